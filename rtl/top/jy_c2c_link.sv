@@ -1,0 +1,371 @@
+// Link stack below the trackers
+
+`include "jy_assert.svh"
+
+module jy_c2c_link
+  import jy_pkg::*;
+  import jy_reg_pkg::*;
+#(
+  parameter role_e       Role = ROLE_DEVICE,
+  parameter bit          CacheEn = 1'b1,
+  parameter int unsigned SpareLanes = 2,
+  parameter int unsigned LlrbDepth = 256,
+  localparam int unsigned PhyLanes = Lanes + SpareLanes
+) (
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+
+  // Lanes
+  input  logic [PhyLanes-1:0][LaneWidth-1:0]     lane_data_i,
+  input  logic [PhyLanes-1:0]                    lane_lock_i,
+  output logic [PhyLanes-1:0][LaneWidth-1:0]     lane_data_o,
+
+  // Sideband
+  input  logic                                   sb_rx_i,
+  output logic                                   sb_tx_o,
+
+  // Transmit classes from the trackers
+  input  logic [NumClasses-1:0]                  tx_valid_i,
+  output logic [NumClasses-1:0]                  tx_ready_o,
+  input  link_msg_t [NumClasses-1:0]             tx_msg_i,
+
+  // Receive classes to the trackers
+  output logic [NumClasses-1:0]                  rx_valid_o,
+  input  logic [NumClasses-1:0]                  rx_ready_i,
+  output link_msg_t [NumClasses-1:0]             rx_msg_o,
+
+  // Link state
+  output logic                                   link_down_o,
+  input  logic                                   drained_i,
+
+  // Registers and events
+  input  csr_ctrl_t                              csr_ctrl_i,
+  output ll_status_t                             ll_status_o,
+  output phy_status_t                            phy_status_o,
+  output corr_events_t                           corr_events_o,
+  output uncorr_event_t                          uncorr_event_o,
+  output logic                                   class_absent_o
+);
+
+  // Lane PHY and training
+  logic                                   rx_flit_valid;
+  logic [FlitWidth-1:0]                   rx_flit;
+  logic                                   tx_flit_valid;
+  logic [FlitWidth-1:0]                   tx_flit;
+  logic [2:0]                             tx_take;
+  logic                                   align_enable;
+  logic [Lanes-1:0][LaneIdWidth-1:0]      rx_lane_map;
+  logic [PhyLanes-1:0][LaneIdWidth-1:0]   tx_lane_select;
+  logic                                   width_x8;
+  logic                                   deskew_start;
+  logic                                   deskew_done;
+  logic                                   deskew_fail;
+  logic                                   rx_sod;
+  logic [PhyLanes-1:0]                    lane_aligned;
+  logic [PhyLanes-1:0][LaneIdWidth-1:0]   lane_id;
+  tx_pattern_e                            tx_pattern;
+  logic                                   phy_up;
+  logic                                   phy_reinit_req;
+  logic                                   ll_fresh;
+  logic                                   far_fresh;
+  corr_events_t                           phy_corr_events;
+  uncorr_event_t                          phy_uncorr_event;
+
+  // Link layer
+  logic                                   ll_clear;
+  logic                                   pack_go;
+  logic                                   prot_valid;
+  logic [PayloadWidth-1:0]                prot_payload;
+  logic                                   prot_all_data;
+  logic                                   tx_owed_zero;
+  logic [SeqCountWidth-1:0]               llr_free;
+  logic                                   up_valid;
+  logic [PayloadWidth-1:0]                up_payload;
+  logic                                   up_all_data;
+  logic [OwedWidth-1:0]                   up_owed;
+  logic [NumClasses-1:0]                  rx_free;
+  logic                                   rx_overflow;
+  logic [NumClasses-1:0][3:0]             tx_credit_ge;
+  logic [NumClasses-1:0][2:0]             tx_credit_take;
+  logic                                   credit_rx_valid;
+  logic [NumClasses-1:0][CreditWidth-1:0] credit_rx;
+  logic [NumClasses-1:0][HdrCreditWidth-1:0] credit_ret_hdr;
+  logic [NumClasses-1:0][CreditWidth-1:0] credit_ret_llcrd;
+  logic                                   credit_ret_pending;
+  logic                                   credit_ret_hdr_take;
+  logic                                   credit_ret_llcrd_take;
+  logic                                   credit_grant;
+  logic [NumClasses-1:0][CreditWidth-1:0] tx_credit_count;
+  logic [NumClasses-1:0][CreditWidth-1:0] rx_credit_return;
+
+  // Replay buffer
+  logic                                   llr_wr_valid;
+  logic [FlitWidth-1:0]                   llr_wr_flit;
+  logic                                   replay_valid;
+  logic [FlitWidth-1:0]                   replay_flit;
+  logic                                   replay_take;
+  logic                                   retry_send;
+  logic [SlotWidth-1:0]                   retry_slot;
+  logic                                   retry_take;
+  logic                                   rx_retryable_good;
+  logic                                   rx_crc_error;
+  logic                                   rx_retry_valid;
+  logic [SlotWidth-1:0]                   rx_retry_slot;
+  logic                                   rx_discard;
+  logic                                   rx_wrap_valid;
+  logic [SeqWidth-1:0]                    rx_wrap;
+  logic                                   ack_rcvd_valid;
+  logic [AckWidth-1:0]                    ack_rcvd_count;
+  logic                                   llr_normal;
+  corr_events_t                           llr_corr_events;
+  uncorr_event_t                          llr_uncorr_event;
+  corr_events_t                           llctl_corr_events;
+  uncorr_event_t                          llctl_uncorr_event;
+  logic [SeqWidth-1:0]                    llr_consumed;
+
+  jy_lphy_rx #(
+    .SpareLanes(SpareLanes)
+  ) u_lphy_rx (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lane_data_i    (lane_data_i),
+    .lane_lock_i    (lane_lock_i),
+    .align_enable_i (align_enable),
+    .lane_map_i     (rx_lane_map),
+    .width_x8_i     (width_x8),
+    .deskew_start_i (deskew_start),
+    .lane_aligned_o (lane_aligned),
+    .lane_id_o      (lane_id),
+    .deskew_done_o  (deskew_done),
+    .deskew_fail_o  (deskew_fail),
+    .sod_o          (rx_sod),
+    .flit_valid_o   (rx_flit_valid),
+    .flit_o         (rx_flit)
+  );
+
+  jy_lphy_tx #(
+    .SpareLanes(SpareLanes)
+  ) u_lphy_tx (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flit_valid_i  (tx_flit_valid),
+    .flit_i        (tx_flit),
+    .take_o        (tx_take),
+    .pattern_i     (tx_pattern),
+    .width_x8_i    (width_x8),
+    .lane_select_i (tx_lane_select),
+    .lane_data_o   (lane_data_o)
+  );
+
+  jy_train #(
+    .SpareLanes(SpareLanes)
+  ) u_train (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .sb_rx_i           (sb_rx_i),
+    .sb_tx_o           (sb_tx_o),
+    .lane_lock_i       (lane_lock_i),
+    .lane_aligned_i    (lane_aligned),
+    .lane_id_i         (lane_id),
+    .deskew_done_i     (deskew_done),
+    .deskew_fail_i     (deskew_fail),
+    .sod_i             (rx_sod),
+    .align_enable_o    (align_enable),
+    .rx_lane_map_o     (rx_lane_map),
+    .deskew_start_o    (deskew_start),
+    .width_x8_o        (width_x8),
+    .tx_pattern_o      (tx_pattern),
+    .tx_lane_select_o  (tx_lane_select),
+    .phy_reinit_req_i  (phy_reinit_req),
+    .ll_fresh_i        (ll_fresh),
+    .far_fresh_o       (far_fresh),
+    .phy_up_o          (phy_up),
+    .retrain_request_i (csr_ctrl_i.retrain_request),
+    .lane_disable_i    (csr_ctrl_i.lane_disable),
+    .phy_status_o      (phy_status_o),
+    .corr_events_o     (phy_corr_events),
+    .uncorr_event_o    (phy_uncorr_event)
+  );
+
+  jy_llctl #(
+    .Role     (Role),
+    .CacheEn  (CacheEn),
+    .LlrbDepth(LlrbDepth)
+  ) u_llctl (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .phy_up_i               (phy_up),
+    .far_fresh_i            (far_fresh),
+    .ll_fresh_o             (ll_fresh),
+    .ll_clear_o             (ll_clear),
+    .link_down_o            (link_down_o),
+    .drained_i              (drained_i),
+    .rx_flit_valid_i        (rx_flit_valid),
+    .rx_flit_i              (rx_flit),
+    .tx_flit_valid_o        (tx_flit_valid),
+    .tx_flit_o              (tx_flit),
+    .tx_take_i              (tx_take),
+    .pack_go_o              (pack_go),
+    .prot_valid_i           (prot_valid),
+    .prot_payload_i         (prot_payload),
+    .prot_all_data_i        (prot_all_data),
+    .tx_owed_zero_i         (tx_owed_zero),
+    .up_valid_o             (up_valid),
+    .up_payload_o           (up_payload),
+    .up_all_data_o          (up_all_data),
+    .up_owed_o              (up_owed),
+    .credit_rx_valid_o      (credit_rx_valid),
+    .credit_rx_o            (credit_rx),
+    .credit_ret_hdr_i       (credit_ret_hdr),
+    .credit_ret_llcrd_i     (credit_ret_llcrd),
+    .credit_ret_pending_i   (credit_ret_pending),
+    .credit_ret_hdr_take_o  (credit_ret_hdr_take),
+    .credit_ret_llcrd_take_o(credit_ret_llcrd_take),
+    .credit_grant_o         (credit_grant),
+    .llr_wr_valid_o         (llr_wr_valid),
+    .llr_wr_flit_o          (llr_wr_flit),
+    .llr_free_i             (llr_free),
+    .replay_valid_i         (replay_valid),
+    .replay_flit_i          (replay_flit),
+    .replay_take_o          (replay_take),
+    .retry_send_i           (retry_send),
+    .retry_slot_i           (retry_slot),
+    .retry_take_o           (retry_take),
+    .rx_retryable_good_o    (rx_retryable_good),
+    .rx_crc_error_o         (rx_crc_error),
+    .rx_retry_valid_o       (rx_retry_valid),
+    .rx_retry_slot_o        (rx_retry_slot),
+    .rx_discard_i           (rx_discard),
+    .rx_wrap_valid_o        (rx_wrap_valid),
+    .rx_wrap_o              (rx_wrap),
+    .ack_rcvd_valid_o       (ack_rcvd_valid),
+    .ack_rcvd_count_o       (ack_rcvd_count),
+    .llr_normal_i           (llr_normal),
+    .rx_overflow_i          (rx_overflow),
+    .uncorr_other_i         (llr_uncorr_event.valid || phy_uncorr_event.valid),
+    .csr_ctrl_i             (csr_ctrl_i),
+    .init_state_o           (ll_status_o.init_state),
+    .version_rcvd_o         (ll_status_o.version_rcvd),
+    .wrap_rcvd_o            (ll_status_o.wrap_rcvd),
+    .ll_reset_busy_o        (ll_status_o.ll_reset_busy),
+    .ll_active_o            (ll_status_o.ll_active),
+    .drain_busy_o           (ll_status_o.drain_busy),
+    .class_absent_o         (class_absent_o),
+    .corr_events_o          (llctl_corr_events),
+    .uncorr_event_o         (llctl_uncorr_event)
+  );
+
+  jy_llr #(
+    .LlrbDepth(LlrbDepth)
+  ) u_llr (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .ll_clear_i          (ll_clear),
+    .phy_up_i            (phy_up),
+    .wr_valid_i          (llr_wr_valid),
+    .wr_flit_i           (llr_wr_flit),
+    .free_o              (llr_free),
+    .replay_valid_o      (replay_valid),
+    .replay_flit_o       (replay_flit),
+    .replay_take_i       (replay_take),
+    .retry_send_o        (retry_send),
+    .retry_slot_o        (retry_slot),
+    .retry_take_i        (retry_take),
+    .rx_retryable_good_i (rx_retryable_good),
+    .rx_crc_error_i      (rx_crc_error),
+    .rx_retry_valid_i    (rx_retry_valid),
+    .rx_retry_slot_i     (rx_retry_slot),
+    .rx_discard_o        (rx_discard),
+    .rx_wrap_valid_i     (rx_wrap_valid),
+    .rx_wrap_i           (rx_wrap),
+    .ack_rcvd_valid_i    (ack_rcvd_valid),
+    .ack_rcvd_count_i    (ack_rcvd_count),
+    .normal_o            (llr_normal),
+    .phy_reinit_req_o    (phy_reinit_req),
+    .num_retry_rcvd_o    (ll_status_o.num_retry_rcvd),
+    .num_phy_reinit_rcvd_o(ll_status_o.num_phy_reinit_rcvd),
+    .wr_ptr_rcvd_o       (ll_status_o.wr_ptr_rcvd),
+    .echo_eseq_rcvd_o    (ll_status_o.echo_eseq_rcvd),
+    .num_free_buf_rcvd_o (ll_status_o.num_free_buf_rcvd),
+    .consumed_o          (llr_consumed),
+    .corr_events_o       (llr_corr_events),
+    .uncorr_event_o      (llr_uncorr_event)
+  );
+
+  jy_credit #(
+    .CacheEn(CacheEn)
+  ) u_credit (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .ll_clear_i         (ll_clear),
+    .rx_credits_i       (csr_ctrl_i.rx_credits),
+    .grant_i            (credit_grant),
+    .tx_ge_o            (tx_credit_ge),
+    .tx_take_i          (tx_credit_take),
+    .rx_valid_i         (credit_rx_valid),
+    .rx_credit_i        (credit_rx),
+    .free_i             (rx_free),
+    .ret_hdr_o          (credit_ret_hdr),
+    .ret_llcrd_o        (credit_ret_llcrd),
+    .ret_pending_o      (credit_ret_pending),
+    .ret_hdr_take_i     (credit_ret_hdr_take),
+    .ret_llcrd_take_i   (credit_ret_llcrd_take),
+    .tx_count_o         (tx_credit_count),
+    .rx_return_o        (rx_credit_return)
+  );
+
+  jy_pack #(
+    .Role   (Role),
+    .CacheEn(CacheEn)
+  ) u_pack (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .ll_clear_i     (ll_clear),
+    .mdh_disable_i  (csr_ctrl_i.mdh_disable),
+    .tx_valid_i     (tx_valid_i),
+    .tx_ready_o     (tx_ready_o),
+    .tx_msg_i       (tx_msg_i),
+    .credit_ge_i    (tx_credit_ge),
+    .credit_take_o  (tx_credit_take),
+    .llr_free_i     (llr_free),
+    .go_i           (pack_go),
+    .flit_valid_o   (prot_valid),
+    .flit_payload_o (prot_payload),
+    .flit_all_data_o(prot_all_data),
+    .owed_zero_o    (tx_owed_zero)
+  );
+
+  jy_unpack #(
+    .Role   (Role),
+    .CacheEn(CacheEn)
+  ) u_unpack (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ll_clear_i    (ll_clear),
+    .flit_valid_i  (up_valid),
+    .flit_payload_i(up_payload),
+    .flit_all_data_i(up_all_data),
+    .flit_owed_i   (up_owed),
+    .rx_valid_o    (rx_valid_o),
+    .rx_ready_i    (rx_ready_i),
+    .rx_msg_o      (rx_msg_o),
+    .free_o        (rx_free),
+    .overflow_o    (rx_overflow)
+  );
+
+  // Status gathering
+  assign ll_status_o.retry_buffer_consumed = llr_consumed;
+  assign ll_status_o.rx_credit_return = rx_credit_return;
+  assign ll_status_o.tx_credit = tx_credit_count;
+  assign ll_status_o.link_up = phy_up;
+
+  assign corr_events_o = phy_corr_events | llr_corr_events | llctl_corr_events;
+
+  // Pick one uncorrectable event per cycle, link layer first
+  always_comb begin
+    uncorr_event_o = llctl_uncorr_event;
+    if (!llctl_uncorr_event.valid && llr_uncorr_event.valid) uncorr_event_o = llr_uncorr_event;
+    if (!llctl_uncorr_event.valid && !llr_uncorr_event.valid) uncorr_event_o = phy_uncorr_event;
+  end
+
+endmodule
