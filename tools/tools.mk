@@ -1,0 +1,24 @@
+# Tool commands for the Makefile
+
+TOOLS_DIR := $(JY_ROOT)/tools
+
+# Tools that the flow needs on PATH
+TOOL_PROGRAMS := poppy gatesyn laypnr eqcheck
+
+# Simulator: one test, filled in by the test runner
+SIM_TEST_CMD := poppy sim --threads 1 -f {filelist} {cfiles} --top {top} --seed {seed} {plusargs}
+
+# Simulator messages that fail a test
+SIM_ERROR_PATTERN := ^(ERROR|FATAL):|^poppy: error|: error:|fatal error:
+
+# Synthesis lint: refuse latches, loops, undriven and multiply driven nets
+# elab_cmd(top, parameters, black boxes, file list)
+elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches \
+  $(addprefix -G ,$(2)) $(addprefix --blackbox ,$(3)) -f $(4)
+
+# Synthesis with the script in this folder, driven by the variables it is given
+# synth_cmd(output folder)
+synth_cmd = SYNTH_OUT=$(1) gatesyn $(TOOLS_DIR)/synth.tcl
+
+# Router for the OpenROAD flow
+PNR_EXE := $(shell command -v laypnr 2>/dev/null)
