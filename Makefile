@@ -1,0 +1,207 @@
+# Jerycho-C2C build
+
+JY_ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+export JY_ROOT
+
+BUILD_DIR ?= $(JY_ROOT)/build
+export BUILD_DIR
+
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+TESTS ?=
+
+include $(JY_ROOT)/tools/tools.mk
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+RTL_LIST := $(JY_ROOT)/rtl/jy_c2c.f
+TOP := jy_c2c
+
+# Shipped builds of the top level, as name:parameters
+BUILDS := default: nocache:CACHE_EN=0 nospare:SPARE_LANES=0
+
+# Further lint tops: the host-role link stack and the RAM wrappers at the sizes in use
+EXTRA_TOPS := \
+  host:jy_c2c_link:Role=jy_pkg::ROLE_HOST \
+  ram_replay:jy_ram_1p:Depth=256,Width=528 \
+  ram_replay_layout:jy_ram_1p:Depth=64,Width=528 \
+  ram_data_bank:jy_ram_1r1w:Depth=32,Width=640 \
+  ram_header:jy_ram_1r1w:Depth=128,Width=64
+
+# Layout build sizes
+LAYOUT_PARAMS := LLRB_DEPTH=64 MEM_TRACKERS=32 CACHE_TRACKERS=32
+
+# Units that still hold only ports
+PORT_ONLY_FILES := $(shell sed -e 's/\#.*//' $(JY_ROOT)/lint/port_only.txt)
+PORT_ONLY_UNITS := $(basename $(notdir $(PORT_ONLY_FILES)))
+
+# ASAP7 RAM macros that have simulation models
+RAM_MACROS := $(filter-out jy_%,$(basename $(notdir $(wildcard $(JY_ROOT)/rtl/common/macros/*.sv))))
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+VERILATOR_WAIVERS := $(JY_ROOT)/lint/verilator.vlt
+SLANG_FLAGS := $(shell sed -e 's/\#.*//' $(JY_ROOT)/lint/slang.flags)
+
+comma := ,
+pkg_sep := ::
+build_name = $(word 1,$(subst :, ,$(1)))
+build_params = $(subst @,$(pkg_sep),$(subst $(comma), ,$(word 2,$(subst :, ,$(subst $(pkg_sep),@,$(1))))))
+extra_name = $(word 1,$(subst :, ,$(1)))
+extra_top = $(word 2,$(subst :, ,$(1)))
+extra_params = $(subst @,$(pkg_sep),$(subst $(comma), ,$(word 3,$(subst :, ,$(subst $(pkg_sep),@,$(1))))))
+
+# Verilator takes no enum names in parameter values
+verilator_params = $(addprefix -G,$(subst jy_pkg::ROLE_HOST,1,$(1)))
+
+.PHONY: all lint test elab model synth pnr format clean check-tools check-port-only check-flow-home
+
+all: lint test elab
+
+check-tools:
+	@missing=0; \
+	for tool in $(TOOL_PROGRAMS) $(VERILATOR) $(SLANG) $(PYTHON); do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH"; missing=1; }; \
+	done; \
+	exit $$missing
+
+# Fail when a listed port-only unit has gained logic, so its waivers never hide real findings
+check-port-only:
+	@status=0; \
+	for file in $(PORT_ONLY_FILES); do \
+	  if [ ! -f $(JY_ROOT)/$$file ]; then \
+	    echo "error: $$file in lint/port_only.txt does not exist"; status=1; \
+	  elif grep -qE '^\s*(always|always_ff|always_comb|always_latch|assign)\b' $(JY_ROOT)/$$file; then \
+	    echo "error: $$file has logic now, take it off lint/port_only.txt"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+$(BUILD_DIR)/lint/port_only.vlt: $(JY_ROOT)/lint/port_only.txt
+	@mkdir -p $(@D)
+	@{ echo '`verilator_config'; \
+	  for file in $(PORT_ONLY_FILES); do \
+	    for rule in UNDRIVEN UNUSEDSIGNAL UNUSEDPARAM; do \
+	      echo "lint_off -rule $$rule -file \"*/$$file\""; \
+	    done; \
+	  done; } > $@
+
+lint: check-port-only $(BUILD_DIR)/lint/port_only.vlt
+	@mkdir -p $(BUILD_DIR)/lint
+	@status=0; \
+	run() { \
+	  local name=$$1; shift; \
+	  echo "lint: $$name"; \
+	  "$$@" > $(BUILD_DIR)/lint/$$name.log 2>&1 || { cat $(BUILD_DIR)/lint/$$name.log; echo "lint: $$name FAILED"; status=1; }; \
+	}; \
+	$(foreach build,$(BUILDS), \
+	  run verilator_$(call build_name,$(build)) $(VERILATOR) --lint-only -Wall \
+	    $(VERILATOR_WAIVERS) $(BUILD_DIR)/lint/port_only.vlt -f $(RTL_LIST) --top-module $(TOP) \
+	    $(call verilator_params,$(call build_params,$(build))); \
+	  run slang_$(call build_name,$(build)) $(SLANG) -q $(SLANG_FLAGS) -f $(RTL_LIST) --top $(TOP) \
+	    $(addprefix -G ,$(call build_params,$(build))); ) \
+	$(foreach extra,$(EXTRA_TOPS), \
+	  run verilator_$(call extra_name,$(extra)) $(VERILATOR) --lint-only -Wall \
+	    $(VERILATOR_WAIVERS) $(BUILD_DIR)/lint/port_only.vlt -f $(RTL_LIST) \
+	    --top-module $(call extra_top,$(extra)) $(call verilator_params,$(call extra_params,$(extra))); \
+	  run slang_$(call extra_name,$(extra)) $(SLANG) -q $(SLANG_FLAGS) -f $(RTL_LIST) \
+	    --top $(call extra_top,$(extra)) $(addprefix -G ,$(call extra_params,$(extra))); ) \
+	if [ $$status -eq 0 ]; then echo "lint: all clean"; fi; \
+	exit $$status
+
+test:
+	@mkdir -p $(BUILD_DIR)/tests
+	@$(PYTHON) $(JY_ROOT)/dv/run_tests.py \
+	  --sim-cmd '$(SIM_TEST_CMD)' \
+	  --error-pattern '$(SIM_ERROR_PATTERN)' \
+	  --tests $(JY_ROOT)/dv/tests/tests.txt \
+	  --known $(JY_ROOT)/dv/tests/known_issues.txt \
+	  --build $(BUILD_DIR)/tests \
+	  --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT) \
+	  $(if $(TESTS),--only '$(TESTS)')
+
+elab: check-port-only
+	@mkdir -p $(BUILD_DIR)/elab
+	@status=0; \
+	run() { \
+	  local name=$$1; shift; \
+	  echo "elab: $$name"; \
+	  "$$@" > $(BUILD_DIR)/elab/$$name.log 2>&1 || { cat $(BUILD_DIR)/elab/$$name.log; echo "elab: $$name FAILED"; status=1; }; \
+	}; \
+	$(foreach build,$(BUILDS), \
+	  run $(call build_name,$(build)) $(call elab_cmd,$(TOP),$(call build_params,$(build)),$(PORT_ONLY_UNITS) $(RAM_MACROS),$(RTL_LIST)); ) \
+	$(foreach extra,$(EXTRA_TOPS), \
+	  run $(call extra_name,$(extra)) $(call elab_cmd,$(call extra_top,$(extra)),$(call extra_params,$(extra)),$(PORT_ONLY_UNITS) $(RAM_MACROS),$(RTL_LIST)); ) \
+	if [ $$status -eq 0 ]; then echo "elab: no findings"; fi; \
+	exit $$status
+
+model:
+	@if [ ! -f $(JY_ROOT)/model/run.sh ]; then echo "error: model/run.sh is missing"; exit 1; fi
+	mkdir -p $(BUILD_DIR)/model
+	bash $(JY_ROOT)/model/run.sh
+
+# ASAP7 libraries at the slow corner, macros last
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+ASAP7_SLOW_LIBS = $(addprefix $(ASAP7_DIR)/lib/NLDM/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+ASAP7_MACRO_LIBS = $(foreach macro,$(RAM_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
+ASAP7_LEFS = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+  $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(foreach macro,$(RAM_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
+ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# synth_run(output folder, parameters)
+synth_run = \
+  SYNTH_TOP='$(TOP)' \
+  SYNTH_FILELIST='$(RTL_LIST)' \
+  SYNTH_PARAMS='$(2)' \
+  SYNTH_BLACKBOXES='$(RAM_MACROS)' \
+  SYNTH_LIBS='$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' \
+  SYNTH_LEFS='$(ASAP7_LEFS)' \
+  SYNTH_DONT_USE='$(ASAP7_DONT_USE)' \
+  SYNTH_SDC='$(JY_ROOT)/syn/jy_c2c.sdc' \
+  SYNTH_THREADS='$(JOBS)' \
+  $(call synth_cmd,$(1))
+
+check-flow-home:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -d "$(ASAP7_DIR)" ]; then \
+	  echo "error: FLOW_HOME must name an OpenROAD-flow-scripts flow folder with the asap7 platform"; \
+	  exit 1; \
+	fi
+
+synth: check-flow-home
+	@mkdir -p $(BUILD_DIR)/synth
+	$(call synth_run,$(BUILD_DIR)/synth,) 2>&1 | tee $(BUILD_DIR)/synth/synth.log
+	@echo "synth: area"; cat $(BUILD_DIR)/synth/area.rpt
+	@echo "synth: worst and total negative slack"; cat $(BUILD_DIR)/synth/wns.rpt $(BUILD_DIR)/synth/tns.rpt
+
+PNR_DIR = $(BUILD_DIR)/pnr
+PNR_NETLIST = $(PNR_DIR)/synth/$(TOP).v
+
+pnr: check-flow-home
+	@if [ -z "$(PNR_EXE)" ]; then echo "error: the router is not on PATH"; exit 1; fi
+	@mkdir -p $(PNR_DIR)/synth
+	$(call synth_run,$(PNR_DIR)/synth,$(LAYOUT_PARAMS)) 2>&1 | tee $(PNR_DIR)/synth/synth.log
+	$(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(JY_ROOT)/syn/config.mk \
+	  WORK_HOME=$(PNR_DIR) \
+	  OPENROAD_EXE=$(PNR_EXE) \
+	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+	  RAM_MACROS='$(RAM_MACROS)' \
+	  NUM_CORES=$(JOBS) \
+	  2>&1 | tee $(PNR_DIR)/flow.log
+
+format:
+	$(VERIBLE_FORMAT) --flagfile=$(JY_ROOT)/.verible-format --inplace \
+	  $$(git -C $(JY_ROOT) ls-files --cached --others --exclude-standard -- '*.sv' '*.svh' | sed 's|^|$(JY_ROOT)/|')
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,25 @@
+# Jerycho-C2C timing constraints
+
+# Clock at 400 MHz, in picoseconds
+set clock_period 2500
+set clock_port clk_i
+create_clock -name clk -period $clock_period [get_ports $clock_port]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port budgets: the far side keeps the rest of the cycle
+set input_max [expr {0.40 * $clock_period}]
+set input_min 20
+set output_max [expr {0.40 * $clock_period}]
+set output_min 20
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+# Drive and load at the ports
+set_load 2.0 [all_outputs]
+
+# The sideband receive wire is asynchronous and enters through the two-flop synchronizer
+set_false_path -from [get_ports sb_rx_i]
