@@ -1,0 +1,547 @@
+The registers are 32 bits wide on APB4. The link layer registers at 0x000 to
+0x034 follow the CXL.cache/CXL.mem link layer registers of the reference
+document (Link Layer Registers), and each of their 64-bit registers is two
+words, the low word at the lower offset. The block's own registers start at
+0x040. ``sw/jy_c2c_regs.h`` gives every offset, shift, mask and reset value
+below for software.
+
+An access completes without wait states. An access to an offset not listed
+here, or any access while the functional reset is asserted or about to be
+(from the first clock edge that samples ``rst_ni`` low), completes with
+``pslverr_o`` high, reads as zero and changes nothing. Byte strobes select the
+bytes a write changes. Bits not listed read as zero and ignore writes.
+
+Access types
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Access
+     - Behaviour
+   * - RO
+     - Read only. Writes are ignored.
+   * - RW
+     - Read and write. Reset by ``rst_ni`` and ``por_rst_ni``.
+   * - RWS
+     - Read and write, sticky. Reset only by ``por_rst_ni``, so the value
+       survives ``rst_ni`` and LL_Reset.
+   * - RW1C
+     - Set by hardware, cleared by writing 1. A hardware set in the same cycle
+       as the clear wins. Reset by ``rst_ni`` and ``por_rst_ni``.
+   * - RW1CS
+     - As RW1C, but sticky: reset only by ``por_rst_ni``, and hardware logs
+       an event only while the block is out of reset.
+   * - SC
+     - Self-clearing. Writing 1 starts an action and the bit returns to 0 by
+       itself. Writing 0 has no effect.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Offset
+     - Name
+     - Contents
+   * - 0x000, 0x004
+     - LL_CAP
+     - Link layer capability and values received from the far end
+   * - 0x008, 0x00C
+     - LL_CTRL
+     - LL_Reset, stall bits, INIT_State, retry buffer use
+   * - 0x010, 0x014
+     - RX_CRD_CTRL
+     - Receive credits advertised at initialization
+   * - 0x018, 0x01C
+     - RX_CRD_RET
+     - Receive credits waiting to be returned
+   * - 0x020, 0x024
+     - TX_CRD
+     - Transmit credits available
+   * - 0x028, 0x02C
+     - ACK_TIMER
+     - Ack Force Threshold and flush timer
+   * - 0x030, 0x034
+     - DEFEATURE
+     - MDH Disable
+   * - 0x040
+     - LINK_STATUS
+     - Link, link layer and training state
+   * - 0x044
+     - LANE_STATUS
+     - Receive lock per physical lane
+   * - 0x048
+     - LANE_GOOD
+     - Lanes found good by training
+   * - 0x04C to 0x054
+     - LANE_MAP0 to LANE_MAP2
+     - Physical lane of each logical lane
+   * - 0x058
+     - ERR_STATUS
+     - First uncorrectable error
+   * - 0x05C
+     - ERR_INFO
+     - Details of the first uncorrectable error
+   * - 0x060
+     - CORR_STATUS
+     - Correctable events
+   * - 0x064
+     - PROTO_STATUS
+     - Protocol errors that do not take the link down
+   * - 0x068
+     - IRQ_ENABLE
+     - Interrupt enables
+   * - 0x06C
+     - IRQ_STATUS
+     - Interrupt sources
+   * - 0x070 to 0x084
+     - CNT_CRC to CNT_DEGRADE
+     - Event counters
+   * - 0x088
+     - BUILD_CONFIG
+     - Build options
+   * - 0x08C
+     - TRAIN_CTRL
+     - Retrain request and lane disable
+
+Link layer registers
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: LL_CAP (0x000 low word, 0x004 high word)
+   :header-rows: 1
+   :widths: 12 28 10 14 36
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 3:0
+     - Link Version Supported
+     - RO
+     - 1
+     - Version sent in INIT.Param
+   * - 7:4
+     - Link Version Received
+     - RO
+     - 0
+     - Version in the last INIT.Param received
+   * - 15:8
+     - LLR Wrap Value Supported
+     - RO
+     - LLRB_DEPTH − 1
+     - Wrap value sent in INIT.Param (0xFF in the default build)
+   * - 23:16
+     - LLR Wrap Value Received
+     - RO
+     - 0
+     - Wrap value in the last INIT.Param received
+   * - 28:24
+     - Num_Retry Received
+     - RO
+     - 0
+     - From the last Retry.Req received
+   * - 33:29
+     - Num_Phy_Reinit Received
+     - RO
+     - 0
+     - From the last Retry.Req received (bits 31:29 of the low word and
+       1:0 of the high word)
+   * - 41:34
+     - Wr_Ptr Received
+     - RO
+     - 0
+     - From the last Retry.Ack received
+   * - 49:42
+     - Echo_Eseq Received
+     - RO
+     - 0
+     - From the last Retry.Ack received
+   * - 57:50
+     - Num_Free_Buf Received
+     - RO
+     - 0
+     - From the last Retry.Ack received
+   * - 58
+     - No_LL_Reset_Support
+     - RO
+     - 0
+     - LL_Reset is supported
+
+The received values follow the link layer and are cleared when it is reset.
+
+.. list-table:: LL_CTRL (0x008, 0x00C reads zero)
+   :header-rows: 1
+   :widths: 12 28 10 14 36
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0
+     - LL_Reset
+     - SC
+     - 0
+     - Writing 1 takes the link down and reinitializes the link layer without
+       a reset. The bit reads 1 until the link layer reset has started and
+       finished (LINK_STATUS.LL_RESET_BUSY has risen and fallen).
+   * - 1
+     - LL_Init_Stall
+     - RWS
+     - 0
+     - Holds INIT.Param back while set
+   * - 2
+     - LL_Crd_Stall
+     - RWS
+     - 0
+     - Holds the initial credit grant back while set
+   * - 4:3
+     - INIT_State
+     - RO
+     - 0
+     - 0 NOT_RDY_FOR_INIT, 1 PARAM_EX, 2 CRD_RETURN_STALL, 3 INIT_DONE
+   * - 12:5
+     - LL_Retry_Buffer_Consumed
+     - RO
+     - 0
+     - Replay buffer entries holding unacknowledged flits
+
+.. list-table:: RX_CRD_CTRL (0x010, 0x014)
+   :header-rows: 1
+   :widths: 12 28 10 14 36
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 9:0
+     - Cache Req Credits
+     - RWS
+     - 32
+     - Snoop credits advertised
+   * - 19:10
+     - Cache Rsp Credits
+     - RWS
+     - 64
+     - GO credits advertised
+   * - 29:20
+     - Cache Data Credits
+     - RWS
+     - 64
+     - Read data credits advertised
+   * - 39:30
+     - Mem Req_Rsp Credits
+     - RWS
+     - 128
+     - Memory request credits advertised (bits 31:30 of the low word and
+       7:0 of the high word)
+   * - 49:40
+     - Mem Data Credits
+     - RWS
+     - 128
+     - Write credits advertised
+
+The reset values are the receive queue depths. A field reads back as written,
+but the block never advertises more than the reset value, so a larger value
+acts as the reset value. The values take effect at the next credit grant of
+link initialization. With ``CACHE_EN`` at 0 the three cache fields read 0 and
+ignore writes, and the low word resets to 0x00000000. The low word otherwise
+resets to 0x04010020 and the high word to 0x00008020.
+
+RX_CRD_RET (0x018, 0x01C) and TX_CRD (0x020, 0x024) have the same layout and
+are RO with reset value 0. RX_CRD_RET shows the credits each receive queue has
+freed and not yet returned. TX_CRD shows the credits the far end has granted
+and that have not been used.
+
+.. list-table:: ACK_TIMER (0x028, 0x02C reads zero)
+   :header-rows: 1
+   :widths: 12 28 10 14 36
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 7:0
+     - Ack Force Threshold
+     - RWS
+     - 0x10
+     - Acknowledgments gathered before an LLCRD is forced
+   * - 17:8
+     - Ack or CRD Flush Timer
+     - RWS
+     - 0x20
+     - Idle cycles before pending acknowledgments or credits are flushed
+
+.. list-table:: DEFEATURE (0x030, 0x034 reads zero)
+   :header-rows: 1
+   :widths: 12 28 10 14 36
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0
+     - MDH Disable
+     - RWS
+     - 0
+     - Disables several data headers in one flit. The value takes effect
+       when the next reset ends (LINK_STATUS.MDH_DISABLED shows the value in
+       effect). Program both ends alike.
+
+Block registers
+~~~~~~~~~~~~~~~
+
+Every register in this group resets to 0, except BUILD_CONFIG.
+
+.. list-table:: LINK_STATUS (0x040)
+   :header-rows: 1
+   :widths: 12 28 10 50
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - LINK_UP
+     - RO
+     - Training has finished and the flit stream runs
+   * - 1
+     - LL_ACTIVE
+     - RO
+     - INIT.Param has been exchanged both ways
+   * - 2
+     - DRAIN_BUSY
+     - RO
+     - The link is down and the trackers are still draining
+   * - 3
+     - LL_RESET_BUSY
+     - RO
+     - A link layer reset is in progress
+   * - 4
+     - WIDTH_X8
+     - RO
+     - The link runs at x8
+   * - 5
+     - TRAIN_FAILED
+     - RO
+     - Training found fewer than 8 good lanes
+   * - 6
+     - MDH_DISABLED
+     - RO
+     - MDH Disable in effect
+   * - 11:8
+     - TRAIN_STATE
+     - RO
+     - State of the training state machine
+
+LANE_STATUS (0x044) shows the receive lock of each physical lane and
+LANE_GOOD (0x048) the lanes that training found good, one bit per physical
+lane in bits 17:0 (bits 17:16 are the spares and read 0 when they are left
+out). Both are RO.
+
+LANE_MAP0 to LANE_MAP2 (0x04C to 0x054) are RO. Logical lane n has a 5-bit
+field at offset 0x04C + 4 × (n / 6), bits 5 × (n mod 6) + 4 to 5 × (n mod 6),
+holding the physical lane that carries it.
+
+.. list-table:: ERR_STATUS (0x058)
+   :header-rows: 1
+   :widths: 12 28 10 50
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - UE_VALID
+     - RW1CS
+     - An uncorrectable error was logged. Clearing it also clears UE_CAUSE
+       and ERR_INFO and re-arms the log.
+   * - 1
+     - UE_MULTIPLE
+     - RW1CS
+     - A further uncorrectable error occurred while UE_VALID was set
+   * - 7:4
+     - UE_CAUSE
+     - RO, sticky
+     - Cause of the first error: 1 early protocol flit, 2 second INIT.Param,
+       3 unknown control type, 4 message without a credit, 5 malformed flit,
+       6 Retry.Req outside the unacknowledged range, 7 reinitialization
+       limit, 8 training failure, 9 far end reset
+
+ERR_INFO (0x05C) is RO and sticky. It holds the details that the unit
+reporting the first error attached to it, and reads 0 once UE_VALID is
+cleared.
+
+.. list-table:: CORR_STATUS (0x060), all RW1C
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Bit
+     - Field
+     - Set when
+   * - 0
+     - CRC_ERROR
+     - A flit failed its CRC
+   * - 1
+     - RETRY_REQ_RCVD
+     - A Retry.Req was received
+   * - 2
+     - RETRY_REQ_SENT
+     - A Retry.Req was sent
+   * - 3
+     - RETRY_TIMEOUT
+     - A Retry.Ack did not arrive in time
+   * - 4
+     - PHY_REINIT
+     - Retry asked for PHY reinitialization
+   * - 5
+     - RETRAIN
+     - The link retrained
+   * - 6
+     - REPAIR
+     - A lane was replaced by a spare
+   * - 7
+     - DEGRADE
+     - The link dropped to x8
+
+.. list-table:: PROTO_STATUS (0x064), all RW1C
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Bit
+     - Field
+     - Set when
+   * - 0
+     - MEM_TAG_REUSE
+     - A memory request arrived with a tag already in flight
+   * - 1
+     - MEM_TAG_RANGE
+     - A memory request arrived with a tag at or above ``MEM_TRACKERS``
+   * - 2
+     - MEM_UNKNOWN_OPCODE
+     - A memory request had an unknown opcode
+   * - 3
+     - CACHE_UNKNOWN_TAG
+     - A GO or read data arrived for no request waiting for it, or the cache
+       returned write-back data that matches no write pull
+   * - 4
+     - CACHE_CLASS_ABSENT
+     - A cache message arrived in a build without the cache classes
+   * - 5
+     - CACHE_SECOND_REQ
+     - The cache sent a request for a line with one pending
+
+IRQ_ENABLE (0x068) is RW and IRQ_STATUS (0x06C) shows the sources, with the
+same bit for each. ``irq_o`` is high while any status bit with its enable set
+is high, one cycle after the status.
+
+.. list-table:: IRQ_STATUS (0x06C)
+   :header-rows: 1
+   :widths: 12 28 10 50
+
+   * - Bit
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - UNCORR
+     - RO
+     - ERR_STATUS.UE_VALID
+   * - 1
+     - CORR
+     - RO
+     - Any bit of CORR_STATUS
+   * - 2
+     - PROTO
+     - RO
+     - Any bit of PROTO_STATUS
+   * - 3
+     - LINK_CHANGE
+     - RW1C
+     - LINK_STATUS.LINK_UP changed
+
+The counters are RW, 32 bits, and stop at 0xFFFFFFFF. Writing one sets its
+value, and an event in the same cycle counts on the written value.
+
+.. list-table:: Counters
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x070
+     - CNT_CRC
+     - CRC errors
+   * - 0x074
+     - CNT_RETRY
+     - Retry.Req sent
+   * - 0x078
+     - CNT_TIMEOUT
+     - Retry timeouts
+   * - 0x07C
+     - CNT_PHY_REINIT
+     - PHY reinitializations asked by retry
+   * - 0x080
+     - CNT_REPAIR
+     - Lane repairs
+   * - 0x084
+     - CNT_DEGRADE
+     - Drops to x8
+
+.. list-table:: BUILD_CONFIG (0x088), RO
+   :header-rows: 1
+   :widths: 12 28 18 42
+
+   * - Bits
+     - Field
+     - Default build
+     - Meaning
+   * - 0
+     - CACHE_EN
+     - 1
+     - The cache classes and port are present
+   * - 7:4
+     - SPARE_LANES
+     - 2
+     - Number of spare lanes
+   * - 11:8
+     - LOG2_LLRB_DEPTH
+     - 8
+     - log2 of the replay buffer entries
+   * - 15:12
+     - LOG2_MEM_TRACKERS
+     - 8
+     - log2 of the memory requests in flight
+   * - 19:16
+     - LOG2_CACHE_TRACKERS
+     - 7
+     - log2 of the cache tracker entries
+
+The default build reads 0x00078821.
+
+.. list-table:: TRAIN_CTRL (0x08C)
+   :header-rows: 1
+   :widths: 12 28 10 50
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - RETRAIN
+     - SC
+     - Writing 1 asks training for a retrain. The bit always reads 0.
+   * - 25:8
+     - LANE_DISABLE
+     - RW
+     - Physical lanes that training must not use, one bit per lane. Bits of
+       absent spare lanes read 0.

@@ -1,0 +1,412 @@
+// Register block unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_csr
+  import jy_pkg::*;
+  import jy_reg_pkg::*;
+#(
+  parameter bit CacheEn = 1'b1
+);
+
+  localparam int unsigned MaxCycles = 20000;
+
+  logic clk;
+  logic raw_por_n;
+  logic raw_rst_n;
+  logic por_rst_n;
+  logic rst_n;
+  logic sticky_we;
+  logic port_en;
+  longint cycle;
+  int errors;
+
+  logic                      psel;
+  logic                      penable;
+  logic                      pwrite;
+  logic [ApbAddrWidth-1:0]   paddr;
+  logic [ApbDataWidth-1:0]   pwdata;
+  logic [ApbDataWidth/8-1:0] pstrb;
+  logic                      pready;
+  logic [ApbDataWidth-1:0]   prdata;
+  logic                      pslverr;
+  csr_ctrl_t                 ctrl;
+  ll_status_t                ll_status;
+  phy_status_t               phy_status;
+  corr_events_t              corr_events;
+  uncorr_event_t             uncorr_event;
+  proto_events_t             proto_events;
+  logic                      irq;
+
+  logic [31:0] read_data;
+  logic        read_err;
+
+  jy_rst_ctrl u_rst_ctrl (
+    .clk_i      (clk),
+    .por_rst_ni (raw_por_n),
+    .rst_ni     (raw_rst_n),
+    .por_rst_no (por_rst_n),
+    .func_rst_no(rst_n),
+    .sticky_we_o(sticky_we),
+    .port_en_o  (port_en)
+  );
+
+  jy_csr #(
+    .CacheEn(CacheEn)
+  ) dut (
+    .clk_i         (clk),
+    .por_rst_ni    (por_rst_n),
+    .rst_ni        (rst_n),
+    .sticky_we_i   (sticky_we),
+    .psel_i        (psel),
+    .penable_i     (penable),
+    .pwrite_i      (pwrite),
+    .paddr_i       (paddr),
+    .pwdata_i      (pwdata),
+    .pstrb_i       (pstrb),
+    .pprot_i       (3'b000),
+    .pready_o      (pready),
+    .prdata_o      (prdata),
+    .pslverr_o     (pslverr),
+    .ctrl_o        (ctrl),
+    .ll_status_i   (ll_status),
+    .phy_status_i  (phy_status),
+    .corr_events_i (corr_events),
+    .uncorr_event_i(uncorr_event),
+    .proto_events_i(proto_events),
+    .irq_o         (irq)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  // APB transfers, driven on the falling edge
+  task automatic apb(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? strb : 4'b0000;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.5;
+    if (!pready) fail("PREADY low");
+    read_data = prdata;
+    read_err = pslverr;
+    @(posedge clk);
+    #0.1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_reg(logic [11:0] addr, logic [31:0] data);
+    apb(1'b1, addr, data, 4'hF);
+    if (read_err) fail($sformatf("write %h: PSLVERR", addr));
+  endtask
+
+  task automatic read_reg(logic [11:0] addr);
+    apb(1'b0, addr, '0, 4'h0);
+    if (read_err) fail($sformatf("read %h: PSLVERR", addr));
+  endtask
+
+  task automatic expect_reg(logic [11:0] addr, logic [31:0] value, string what);
+    read_reg(addr);
+    if (read_data !== value) begin
+      fail($sformatf("%s: %h reads %h, expected %h", what, addr, read_data, value));
+    end
+  endtask
+
+  task automatic pulse_por();
+    @(negedge clk);
+    raw_por_n = 1'b0;
+    raw_rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    raw_por_n = 1'b1;
+    raw_rst_n = 1'b1;
+    @(posedge rst_n);
+  endtask
+
+  task automatic pulse_rst();
+    @(negedge clk);
+    raw_rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    raw_rst_n = 1'b1;
+    @(posedge rst_n);
+  endtask
+
+  // Expected reset values
+  localparam logic [31:0] CapLoReset = 32'h0000_FF01;
+  localparam logic [31:0] RxCrdLoReset = CacheEn ? 32'h0401_0020 : 32'h0000_0000;
+  localparam logic [31:0] RxCrdHiReset = 32'h0000_8020;
+  localparam logic [31:0] AckTimerReset = 32'h0000_2010;
+  localparam logic [31:0] BuildReset = {12'h0, 4'd7, 4'd8, 4'd8, 4'd2, 3'b0, CacheEn};
+
+  task automatic check_reset_values(string when);
+    $display("[%0d] reset values after %s", cycle, when);
+    expect_reg(RegLlCapLo, CapLoReset, "LL capability low");
+    expect_reg(RegLlCapHi, 32'h0, "LL capability high");
+    expect_reg(RegLlCtrlLo, 32'h0, "LL control");
+    expect_reg(RegLlCtrlHi, 32'h0, "LL control high");
+    expect_reg(RegRxCrdCtrlLo, RxCrdLoReset, "Rx credit control low");
+    expect_reg(RegRxCrdCtrlHi, RxCrdHiReset, "Rx credit control high");
+    expect_reg(RegRxCrdRetLo, 32'h0, "Rx credit return low");
+    expect_reg(RegTxCrdLo, 32'h0, "Tx credit low");
+    expect_reg(RegAckTimerLo, AckTimerReset, "Ack timer");
+    expect_reg(RegAckTimerHi, 32'h0, "Ack timer high");
+    expect_reg(RegDefeatureLo, 32'h0, "Defeature");
+    expect_reg(RegDefeatureHi, 32'h0, "Defeature high");
+    expect_reg(RegLinkStatus, 32'h0, "link status");
+    expect_reg(RegErrStatus, 32'h0, "error status");
+    expect_reg(RegErrInfo, 32'h0, "error info");
+    expect_reg(RegCorrStatus, 32'h0, "correctable status");
+    expect_reg(RegProtoStatus, 32'h0, "protocol status");
+    expect_reg(RegIrqEnable, 32'h0, "interrupt enable");
+    expect_reg(RegIrqStatus, 32'h0, "interrupt status");
+    for (int i = 0; i < 6; i++) expect_reg(12'(RegCntCrc + 4 * i), 32'h0, "counter");
+    expect_reg(RegBuildConfig, BuildReset, "build configuration");
+    expect_reg(RegTrainCtrl, 32'h0, "train control");
+    if (ctrl.rx_credits[CiMemData] != CrdMemDataDefault) fail("ctrl credits at reset");
+    if (ctrl.ack_force_threshold != 8'h10 || ctrl.flush_timer != 10'h20) fail("ctrl timers");
+  endtask
+
+  // Hardware event pulses
+  task automatic pulse_events(corr_events_t corr, proto_events_t proto);
+    @(negedge clk);
+    corr_events = corr;
+    proto_events = proto;
+    @(negedge clk);
+    corr_events = '0;
+    proto_events = '0;
+  endtask
+
+  task automatic pulse_uncorr(uncorr_cause_e cause, logic [31:0] info);
+    @(negedge clk);
+    uncorr_event = '{valid: 1'b1, cause: cause, info: info};
+    @(negedge clk);
+    uncorr_event = '0;
+  endtask
+
+  task automatic test_access_types();
+    $display("[%0d] access types", cycle);
+
+    // RO fields ignore writes
+    write_reg(RegLlCapLo, 32'hFFFF_FFFF);
+    expect_reg(RegLlCapLo, CapLoReset, "RO capability");
+    write_reg(RegBuildConfig, 32'h0);
+    expect_reg(RegBuildConfig, BuildReset, "RO build configuration");
+
+    // Received values show through
+    ll_status.version_rcvd = 4'h1;
+    ll_status.wrap_rcvd = 8'hFF;
+    ll_status.num_phy_reinit_rcvd = 5'h1F;
+    ll_status.num_free_buf_rcvd = 8'hA5;
+    ll_status.init_state = INIT_DONE;
+    ll_status.retry_buffer_consumed = 8'h3C;
+    expect_reg(RegLlCapLo, 32'hE0FF_FF11, "capability received");
+    expect_reg(RegLlCapHi, 32'h0294_0003, "capability high received");
+    expect_reg(RegLlCtrlLo, 32'h0000_0798, "INIT_State and consumed");
+
+    // RWS fields
+    write_reg(RegLlCtrlLo, 32'h0000_0006);
+    expect_reg(RegLlCtrlLo, 32'h0000_079E, "stall bits");
+    if (!ctrl.ll_init_stall || !ctrl.ll_crd_stall) fail("stall controls");
+    write_reg(RegAckTimerLo, 32'hFFFF_FFFF);
+    expect_reg(RegAckTimerLo, 32'h0003_FFFF, "Ack timer written");
+    apb(1'b1, RegAckTimerLo, 32'h0000_3340, 4'b0001);
+    expect_reg(RegAckTimerLo, 32'h0003_FF40, "Ack timer byte write");
+
+    // Credits, bounded by the queue depth at the output
+    write_reg(RegRxCrdCtrlLo, 32'h0000_0000);
+    write_reg(RegRxCrdCtrlHi, 32'h0000_1010);
+    expect_reg(RegRxCrdCtrlLo, 32'h0000_0000, "credits low written");
+    expect_reg(RegRxCrdCtrlHi, 32'h0000_1010, "credits high written");
+    if (ctrl.rx_credits[CiMemReqRsp] != 10'd64 || ctrl.rx_credits[CiMemData] != 10'd16) begin
+      fail("credit controls");
+    end
+    write_reg(RegRxCrdCtrlLo, 32'hFFFF_FFFF);
+    if (CacheEn) begin
+      if (ctrl.rx_credits[CiCacheReq] != 10'd32 || ctrl.rx_credits[CiCacheRsp] != 10'd64)
+        fail("credit controls not bounded");
+    end else begin
+      expect_reg(RegRxCrdCtrlLo, 32'hC000_0000, "cache credits not writable");
+      if (ctrl.rx_credits[CiCacheReq] != 0) fail("cache credit control without cache");
+    end
+
+    // RW registers
+    write_reg(RegIrqEnable, 32'hFFFF_FFFF);
+    expect_reg(RegIrqEnable, 32'h0000_000F, "interrupt enable");
+    write_reg(RegTrainCtrl, 32'hFFFF_FF00);
+    expect_reg(RegTrainCtrl, 32'h03FF_FF00, "lane disable");
+    if (ctrl.lane_disable != 18'h3FFFF) fail("lane disable control");
+    write_reg(RegCntRepair, 32'h1234_5678);
+    expect_reg(RegCntRepair, 32'h1234_5678, "counter written");
+    write_reg(RegCntRepair, 32'h0);
+
+    // Self-clearing retrain request
+    fork
+      write_reg(RegTrainCtrl, 32'h0000_0001);
+      begin
+        int seen;
+        seen = 0;
+        repeat (6) begin
+          @(posedge clk);
+          #0.1;
+          if (ctrl.retrain_request) seen++;
+        end
+        if (seen != 1) fail($sformatf("retrain request high for %0d cycles", seen));
+      end
+    join
+    expect_reg(RegTrainCtrl, 32'h0, "retrain self-cleared");
+
+    // LL_Reset clears when the link layer reset finishes
+    write_reg(RegLlCtrlLo, 32'h0000_0007);
+    if (!ctrl.ll_reset) fail("LL_Reset control");
+    ll_status.ll_reset_busy = 1'b1;
+    repeat (5) @(posedge clk);
+    read_reg(RegLlCtrlLo);
+    if (!read_data[0]) fail("LL_Reset cleared while busy");
+    @(negedge clk);
+    ll_status.ll_reset_busy = 1'b0;
+    repeat (2) @(posedge clk);
+    read_reg(RegLlCtrlLo);
+    if (read_data[0] || ctrl.ll_reset) fail("LL_Reset not cleared");
+
+    // RW1C status and interrupts
+    write_reg(RegIrqEnable, 32'h0000_0002);
+    pulse_events(corr_events_t'(8'h81), proto_events_t'(6'h21));
+    repeat (2) @(posedge clk);
+    expect_reg(RegCorrStatus, 32'h0000_0081, "correctable status");
+    expect_reg(RegProtoStatus, 32'h0000_0021, "protocol status");
+    expect_reg(RegCntCrc, 32'h1, "CRC counter");
+    expect_reg(RegCntDegrade, 32'h1, "degrade counter");
+    expect_reg(RegIrqStatus, 32'h0000_0006, "interrupt status");
+    if (!irq) fail("interrupt not raised");
+    write_reg(RegCorrStatus, 32'h0000_0001);
+    expect_reg(RegCorrStatus, 32'h0000_0080, "correctable W1C");
+    write_reg(RegCorrStatus, 32'h0000_0080);
+    repeat (2) @(posedge clk);
+    if (irq) fail("interrupt still raised");
+    write_reg(RegProtoStatus, 32'hFFFF_FFFF);
+    expect_reg(RegProtoStatus, 32'h0, "protocol W1C");
+
+    // First uncorrectable error and later ones
+    pulse_uncorr(UE_MALFORMED, 32'hDEAD_0001);
+    pulse_uncorr(UE_NO_CREDIT, 32'hDEAD_0002);
+    expect_reg(RegErrStatus, 32'h0000_0053, "first error status");
+    expect_reg(RegErrInfo, 32'hDEAD_0001, "first error info");
+    write_reg(RegErrStatus, 32'h0000_0002);
+    expect_reg(RegErrStatus, 32'h0000_0051, "multiple cleared");
+
+    // Link state change
+    @(negedge clk);
+    ll_status.link_up = 1'b1;
+    repeat (2) @(posedge clk);
+    read_reg(RegIrqStatus);
+    if (!read_data[3]) fail("link change not flagged");
+    write_reg(RegIrqStatus, 32'h0000_0008);
+    read_reg(RegIrqStatus);
+    if (read_data[3]) fail("link change not cleared");
+  endtask
+
+  task automatic test_slverr();
+    logic [11:0] bad[5] = '{12'h038, 12'h03C, 12'h090, 12'h002, 12'hFFC};
+    $display("[%0d] PSLVERR on unmapped offsets", cycle);
+    foreach (bad[i]) begin
+      apb(1'b0, bad[i], '0, 4'h0);
+      if (!read_err) fail($sformatf("read %h: no PSLVERR", bad[i]));
+      apb(1'b1, bad[i], 32'hFFFF_FFFF, 4'hF);
+      if (!read_err) fail($sformatf("write %h: no PSLVERR", bad[i]));
+    end
+  endtask
+
+  // Sticky fields survive rst_ni and not por_rst_ni; accesses in reset are refused
+  task automatic test_sticky();
+    $display("[%0d] sticky fields across resets", cycle);
+    write_reg(RegAckTimerLo, 32'h0000_4020);
+    write_reg(RegDefeatureLo, 32'h1);
+    write_reg(RegIrqEnable, 32'h1);
+    write_reg(RegCntCrc, 32'h55);
+    if (ctrl.mdh_disable) fail("MDH Disable took effect before reset");
+    expect_reg(RegErrStatus, 32'h0000_0051, "error status before reset");
+
+    // Access during the warm reset
+    @(negedge clk);
+    raw_rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    apb(1'b1, RegAckTimerLo, 32'h0000_1111, 4'hF);
+    if (!read_err) fail("write in reset: no PSLVERR");
+    apb(1'b0, RegAckTimerLo, '0, 4'h0);
+    if (!read_err || read_data != 0) fail("read in reset: no PSLVERR");
+    pulse_uncorr(UE_TRAIN_FAIL, 32'h1);
+    @(negedge clk);
+    raw_rst_n = 1'b1;
+    @(posedge rst_n);
+
+    // First access right after reset
+    expect_reg(RegAckTimerLo, 32'h0000_4020, "Ack timer kept over rst_ni");
+    expect_reg(RegDefeatureLo, 32'h1, "MDH Disable kept over rst_ni");
+    if (!ctrl.mdh_disable) fail("MDH Disable not in effect after reset");
+    expect_reg(RegLlCtrlLo, 32'h0000_079E, "stall bits kept over rst_ni");
+    expect_reg(RegErrStatus, 32'h0000_0051, "error log kept over rst_ni");
+    expect_reg(RegErrInfo, 32'hDEAD_0001, "error info kept over rst_ni");
+    expect_reg(RegIrqEnable, 32'h0, "interrupt enable reset by rst_ni");
+    expect_reg(RegCntCrc, 32'h0, "counter reset by rst_ni");
+    expect_reg(RegTrainCtrl, 32'h0, "lane disable reset by rst_ni");
+
+    // Clearing the log re-arms it
+    write_reg(RegErrStatus, 32'h1);
+    expect_reg(RegErrStatus, 32'h0, "error status cleared");
+    expect_reg(RegErrInfo, 32'h0, "error info cleared");
+    pulse_uncorr(UE_REQ_RANGE, 32'hBEEF);
+    expect_reg(RegErrStatus, 32'h0000_0061, "error log re-armed");
+
+    // Power-on reset clears everything
+    ll_status = '0;
+    pulse_por();
+    if (ctrl.mdh_disable) fail("MDH Disable kept over por_rst_ni");
+    check_reset_values("por_rst_ni");
+  endtask
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    raw_por_n = 1'b0;
+    raw_rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    ll_status = '0;
+    phy_status = '0;
+    corr_events = '0;
+    uncorr_event = '0;
+    proto_events = '0;
+    $display("tb_csr: CacheEn %0d", CacheEn);
+    repeat (3) @(negedge clk);
+    raw_por_n = 1'b1;
+    raw_rst_n = 1'b1;
+    @(posedge rst_n);
+    check_reset_values("power-on");
+    test_access_types();
+    test_slverr();
+    test_sticky();
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

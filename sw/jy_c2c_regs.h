@@ -1,0 +1,207 @@
+/* Jerycho-C2C registers */
+
+#ifndef JY_C2C_REGS_H
+#define JY_C2C_REGS_H
+
+/* Offsets */
+#define JY_LL_CAP_LO          0x000u
+#define JY_LL_CAP_HI          0x004u
+#define JY_LL_CTRL_LO         0x008u
+#define JY_LL_CTRL_HI         0x00Cu
+#define JY_RX_CRD_CTRL_LO     0x010u
+#define JY_RX_CRD_CTRL_HI     0x014u
+#define JY_RX_CRD_RET_LO      0x018u
+#define JY_RX_CRD_RET_HI      0x01Cu
+#define JY_TX_CRD_LO          0x020u
+#define JY_TX_CRD_HI          0x024u
+#define JY_ACK_TIMER_LO       0x028u
+#define JY_ACK_TIMER_HI       0x02Cu
+#define JY_DEFEATURE_LO       0x030u
+#define JY_DEFEATURE_HI       0x034u
+#define JY_LINK_STATUS        0x040u
+#define JY_LANE_STATUS        0x044u
+#define JY_LANE_GOOD          0x048u
+#define JY_LANE_MAP0          0x04Cu
+#define JY_LANE_MAP1          0x050u
+#define JY_LANE_MAP2          0x054u
+#define JY_ERR_STATUS         0x058u
+#define JY_ERR_INFO           0x05Cu
+#define JY_CORR_STATUS        0x060u
+#define JY_PROTO_STATUS       0x064u
+#define JY_IRQ_ENABLE         0x068u
+#define JY_IRQ_STATUS         0x06Cu
+#define JY_CNT_CRC            0x070u
+#define JY_CNT_RETRY          0x074u
+#define JY_CNT_TIMEOUT        0x078u
+#define JY_CNT_PHY_REINIT     0x07Cu
+#define JY_CNT_REPAIR         0x080u
+#define JY_CNT_DEGRADE        0x084u
+#define JY_BUILD_CONFIG       0x088u
+#define JY_TRAIN_CTRL         0x08Cu
+
+/* Field access */
+#define JY_FIELD_GET(reg, name)   (((reg) & name##_MASK) >> name##_SHIFT)
+#define JY_FIELD_SET(name, value) (((unsigned)(value) << name##_SHIFT) & name##_MASK)
+
+/* LL_CAP_LO */
+#define JY_LL_CAP_VERSION_SUPPORTED_SHIFT   0
+#define JY_LL_CAP_VERSION_SUPPORTED_MASK    0x0000000Fu
+#define JY_LL_CAP_VERSION_RCVD_SHIFT        4
+#define JY_LL_CAP_VERSION_RCVD_MASK         0x000000F0u
+#define JY_LL_CAP_WRAP_SUPPORTED_SHIFT      8
+#define JY_LL_CAP_WRAP_SUPPORTED_MASK       0x0000FF00u
+#define JY_LL_CAP_WRAP_RCVD_SHIFT           16
+#define JY_LL_CAP_WRAP_RCVD_MASK            0x00FF0000u
+#define JY_LL_CAP_NUM_RETRY_RCVD_SHIFT      24
+#define JY_LL_CAP_NUM_RETRY_RCVD_MASK       0x1F000000u
+#define JY_LL_CAP_NUM_PHY_REINIT_LO_SHIFT   29
+#define JY_LL_CAP_NUM_PHY_REINIT_LO_MASK    0xE0000000u
+#define JY_LL_CAP_LO_RESET                  0x0000FF01u
+
+/* LL_CAP_HI */
+#define JY_LL_CAP_NUM_PHY_REINIT_HI_SHIFT   0
+#define JY_LL_CAP_NUM_PHY_REINIT_HI_MASK    0x00000003u
+#define JY_LL_CAP_WR_PTR_RCVD_SHIFT         2
+#define JY_LL_CAP_WR_PTR_RCVD_MASK          0x000003FCu
+#define JY_LL_CAP_ECHO_ESEQ_RCVD_SHIFT      10
+#define JY_LL_CAP_ECHO_ESEQ_RCVD_MASK       0x0003FC00u
+#define JY_LL_CAP_NUM_FREE_BUF_RCVD_SHIFT   18
+#define JY_LL_CAP_NUM_FREE_BUF_RCVD_MASK    0x03FC0000u
+#define JY_LL_CAP_NO_LL_RESET_SHIFT         26
+#define JY_LL_CAP_NO_LL_RESET_MASK          0x04000000u
+#define JY_LL_CAP_HI_RESET                  0x00000000u
+
+/* LL_CTRL_LO */
+#define JY_LL_CTRL_LL_RESET_SHIFT           0
+#define JY_LL_CTRL_LL_RESET_MASK            0x00000001u
+#define JY_LL_CTRL_INIT_STALL_SHIFT         1
+#define JY_LL_CTRL_INIT_STALL_MASK          0x00000002u
+#define JY_LL_CTRL_CRD_STALL_SHIFT          2
+#define JY_LL_CTRL_CRD_STALL_MASK           0x00000004u
+#define JY_LL_CTRL_INIT_STATE_SHIFT         3
+#define JY_LL_CTRL_INIT_STATE_MASK          0x00000018u
+#define JY_LL_CTRL_RETRY_CONSUMED_SHIFT     5
+#define JY_LL_CTRL_RETRY_CONSUMED_MASK      0x00001FE0u
+#define JY_LL_CTRL_LO_RESET                 0x00000000u
+#define JY_INIT_STATE_NOT_RDY               0u
+#define JY_INIT_STATE_PARAM_EX              1u
+#define JY_INIT_STATE_CRD_STALL             2u
+#define JY_INIT_STATE_DONE                  3u
+
+/* RX_CRD_CTRL, RX_CRD_RET and TX_CRD share one layout */
+#define JY_CRD_CACHE_REQ_SHIFT              0
+#define JY_CRD_CACHE_REQ_MASK               0x000003FFu
+#define JY_CRD_CACHE_RSP_SHIFT              10
+#define JY_CRD_CACHE_RSP_MASK               0x000FFC00u
+#define JY_CRD_CACHE_DATA_SHIFT             20
+#define JY_CRD_CACHE_DATA_MASK              0x3FF00000u
+#define JY_CRD_MEM_REQ_RSP_LO_SHIFT         30
+#define JY_CRD_MEM_REQ_RSP_LO_MASK          0xC0000000u
+#define JY_CRD_MEM_REQ_RSP_HI_SHIFT         0
+#define JY_CRD_MEM_REQ_RSP_HI_MASK          0x000000FFu
+#define JY_CRD_MEM_DATA_SHIFT               8
+#define JY_CRD_MEM_DATA_MASK                0x0003FF00u
+#define JY_RX_CRD_CTRL_LO_RESET             0x04010020u
+#define JY_RX_CRD_CTRL_LO_RESET_NO_CACHE    0x00000000u
+#define JY_RX_CRD_CTRL_HI_RESET             0x00008020u
+
+/* ACK_TIMER_LO */
+#define JY_ACK_FORCE_THRESHOLD_SHIFT        0
+#define JY_ACK_FORCE_THRESHOLD_MASK         0x000000FFu
+#define JY_ACK_FLUSH_TIMER_SHIFT            8
+#define JY_ACK_FLUSH_TIMER_MASK             0x0003FF00u
+#define JY_ACK_TIMER_LO_RESET               0x00002010u
+
+/* DEFEATURE_LO */
+#define JY_DEFEATURE_MDH_DISABLE_SHIFT      0
+#define JY_DEFEATURE_MDH_DISABLE_MASK       0x00000001u
+#define JY_DEFEATURE_LO_RESET               0x00000000u
+
+/* LINK_STATUS */
+#define JY_LINK_STATUS_LINK_UP_SHIFT        0
+#define JY_LINK_STATUS_LINK_UP_MASK         0x00000001u
+#define JY_LINK_STATUS_LL_ACTIVE_SHIFT      1
+#define JY_LINK_STATUS_LL_ACTIVE_MASK       0x00000002u
+#define JY_LINK_STATUS_DRAIN_BUSY_SHIFT     2
+#define JY_LINK_STATUS_DRAIN_BUSY_MASK      0x00000004u
+#define JY_LINK_STATUS_LL_RESET_BUSY_SHIFT  3
+#define JY_LINK_STATUS_LL_RESET_BUSY_MASK   0x00000008u
+#define JY_LINK_STATUS_WIDTH_X8_SHIFT       4
+#define JY_LINK_STATUS_WIDTH_X8_MASK        0x00000010u
+#define JY_LINK_STATUS_TRAIN_FAILED_SHIFT   5
+#define JY_LINK_STATUS_TRAIN_FAILED_MASK    0x00000020u
+#define JY_LINK_STATUS_MDH_DISABLED_SHIFT   6
+#define JY_LINK_STATUS_MDH_DISABLED_MASK    0x00000040u
+#define JY_LINK_STATUS_TRAIN_STATE_SHIFT    8
+#define JY_LINK_STATUS_TRAIN_STATE_MASK     0x00000F00u
+
+/* LANE_STATUS and LANE_GOOD, one bit per physical lane */
+#define JY_LANE_BITS_MASK                   0x0003FFFFu
+
+/* LANE_MAP0..2: physical lane of logical lane n, six lanes per word */
+#define JY_LANE_MAP_LANES_PER_WORD          6
+#define JY_LANE_MAP_FIELD_WIDTH             5
+#define JY_LANE_MAP_FIELD_MASK              0x1Fu
+#define JY_LANE_MAP_OFFSET(lane)            (JY_LANE_MAP0 + 4u * ((lane) / 6u))
+#define JY_LANE_MAP_SHIFT(lane)             (5u * ((lane) % 6u))
+
+/* ERR_STATUS */
+#define JY_ERR_STATUS_VALID_SHIFT           0
+#define JY_ERR_STATUS_VALID_MASK            0x00000001u
+#define JY_ERR_STATUS_MULTIPLE_SHIFT        1
+#define JY_ERR_STATUS_MULTIPLE_MASK         0x00000002u
+#define JY_ERR_STATUS_CAUSE_SHIFT           4
+#define JY_ERR_STATUS_CAUSE_MASK            0x000000F0u
+#define JY_ERR_CAUSE_EARLY_PROTO            1u
+#define JY_ERR_CAUSE_SECOND_INIT            2u
+#define JY_ERR_CAUSE_UNKNOWN_CTL            3u
+#define JY_ERR_CAUSE_NO_CREDIT              4u
+#define JY_ERR_CAUSE_MALFORMED              5u
+#define JY_ERR_CAUSE_REQ_RANGE              6u
+#define JY_ERR_CAUSE_REINIT_LIMIT           7u
+#define JY_ERR_CAUSE_TRAIN_FAIL             8u
+#define JY_ERR_CAUSE_FAR_RESET              9u
+
+/* CORR_STATUS */
+#define JY_CORR_CRC_ERROR                   0x00000001u
+#define JY_CORR_RETRY_REQ_RCVD              0x00000002u
+#define JY_CORR_RETRY_REQ_SENT              0x00000004u
+#define JY_CORR_RETRY_TIMEOUT               0x00000008u
+#define JY_CORR_PHY_REINIT                  0x00000010u
+#define JY_CORR_RETRAIN                     0x00000020u
+#define JY_CORR_REPAIR                      0x00000040u
+#define JY_CORR_DEGRADE                     0x00000080u
+
+/* PROTO_STATUS */
+#define JY_PROTO_MEM_TAG_REUSE              0x00000001u
+#define JY_PROTO_MEM_TAG_RANGE              0x00000002u
+#define JY_PROTO_MEM_UNKNOWN_OPCODE         0x00000004u
+#define JY_PROTO_CACHE_UNKNOWN_TAG          0x00000008u
+#define JY_PROTO_CACHE_CLASS_ABSENT         0x00000010u
+#define JY_PROTO_CACHE_SECOND_REQ           0x00000020u
+
+/* IRQ_ENABLE and IRQ_STATUS */
+#define JY_IRQ_UNCORR                       0x00000001u
+#define JY_IRQ_CORR                         0x00000002u
+#define JY_IRQ_PROTO                        0x00000004u
+#define JY_IRQ_LINK_CHANGE                  0x00000008u
+
+/* BUILD_CONFIG */
+#define JY_BUILD_CACHE_EN_SHIFT             0
+#define JY_BUILD_CACHE_EN_MASK              0x00000001u
+#define JY_BUILD_SPARE_LANES_SHIFT          4
+#define JY_BUILD_SPARE_LANES_MASK           0x000000F0u
+#define JY_BUILD_LOG2_LLRB_DEPTH_SHIFT      8
+#define JY_BUILD_LOG2_LLRB_DEPTH_MASK       0x00000F00u
+#define JY_BUILD_LOG2_MEM_TRACKERS_SHIFT    12
+#define JY_BUILD_LOG2_MEM_TRACKERS_MASK     0x0000F000u
+#define JY_BUILD_LOG2_CACHE_TRACKERS_SHIFT  16
+#define JY_BUILD_LOG2_CACHE_TRACKERS_MASK   0x000F0000u
+
+/* TRAIN_CTRL */
+#define JY_TRAIN_RETRAIN_SHIFT              0
+#define JY_TRAIN_RETRAIN_MASK               0x00000001u
+#define JY_TRAIN_LANE_DISABLE_SHIFT         8
+#define JY_TRAIN_LANE_DISABLE_MASK          0x03FFFF00u
+
+#endif
