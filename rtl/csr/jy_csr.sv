@@ -397,8 +397,12 @@ module jy_csr
       irq_q <= |(irq_status & irq_enable_q);
 
       // Clear LL_Reset once the link layer reset has finished
-      if (ll_reset_busy_q && !ll_status_i.ll_reset_busy) ll_reset_q <= 1'b0;
-      if (write_en && paddr_i == RegLlCtrlLo && write_value[0]) ll_reset_q <= 1'b1;
+      // Ignore a new request while one runs, so the clear on completion always wins
+      if (ll_reset_busy_q && !ll_status_i.ll_reset_busy) begin
+        ll_reset_q <= 1'b0;
+      end else if (write_en && paddr_i == RegLlCtrlLo && write_value[0] && !ll_reset_q) begin
+        ll_reset_q <= 1'b1;
+      end
 
       // Status bits, set wins over clear
       if (write_en && paddr_i == RegCorrStatus) begin

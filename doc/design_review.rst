@@ -1,0 +1,196 @@
+Design review
+=============
+
+The architecture plan was reviewed by working concrete cases through it. Each
+row gives a failing case that a review showed, the fix now in the design, and
+the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 20 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - DR1
+     - One host flit can complete four memory requests, or the end of one line
+       and a whole 32-byte write. A receive queue that takes one write per
+       cycle loses three of them, because the receive path cannot stall.
+     - high
+     - Each receive queue takes all the messages one flit can complete in a
+       cycle. Header queues are banked by entry index, and data queues gather
+       chunks in a line register and write two banks by entry parity.
+     - Top-level test with flits packed full of one class, and a 32-byte
+       write stream
+     - not yet run
+   * - DR2
+     - With three replay entries free, a flit with a data header and three
+       chunks leaves one chunk owed. The flit that would finish it is refused
+       for lack of space, and LLCRD cannot go out while data is owed. With
+       both ends in this state neither can acknowledge, and the link
+       deadlocks.
+     - high
+     - A protocol flit is sent only while the free entries cover the empty
+       entry, the two LLCRD entries, the flit itself and every flit needed to
+       finish the data owed after it. Flits that only finish owed data may
+       use that reserve.
+     - Retry model in rumur, SVA on the reservation, two-way data test with
+       64 replay entries
+     - not yet run
+   * - DR3
+     - With all W + 1 entries unacknowledged, the write pointer equals the
+       requested sequence number, so a Retry.Req replays nothing and W + 1
+       flits are lost. Full_Ack also cannot count W + 1.
+     - high
+     - At most W flits are unacknowledged, so one entry is always empty, and
+       the counters hold W + 1.
+     - Retry model in rumur, SVA, test that fills the buffer while a
+       Retry.Req is lost
+     - not yet run
+   * - DR4
+     - A Retry.Frame corrupted while the receiver waits for Retry.Ack causes a
+       second Retry.Req. The second replay of the same flits is taken as new
+       data, so messages are delivered twice. A Retry.Ack that arrives late,
+       after a timeout, does the same.
+     - high
+     - Retry.Req is sent when the receiver leaves the normal state and again
+       only on timeout, and errors are ignored while it waits. Each
+       Retry.Ack makes the receiver discard (Eseq − Echo_Eseq) mod (W + 1)
+       flits. A Retry.Req outside the unacknowledged range is uncorrectable.
+     - Retry model in rumur, directed tests with a corrupted Retry.Frame, a
+       corrupted Retry.Ack and a late Retry.Ack
+     - not yet run
+   * - DR5
+     - Decoding the kind of flit N + 1 needs the data still owed after flit N,
+       which slot decode produced a cycle too late. An all-data flit was then
+       read as a header and could look like an LLCRD or INIT.Param.
+     - high
+     - ``jy_llctl`` computes the next owed count from the flit header in the
+       CRC cycle and registers it.
+     - Write stream with every fifth flit all-data, random traffic with mixed
+       Sz and BE
+     - not yet run
+   * - DR6
+     - The packer cycle chained eligibility, four dependent slot picks, the
+       reserve test, the 128-bit slot muxes and the header encode, about
+       3.4 ns against the 2.5 ns clock.
+     - high
+     - Cycle 1 assigns slots from registered age order, credit flags and a
+       registered reserve flag. The slot muxes and header encode move to
+       cycle 2 with the CRC.
+     - Synthesis and timing of the full-size design
+     - not yet run
+   * - DR7
+     - A snoop takes a line whose DirtyEvict is still held on REQ because
+       all tracker entries are in use. The eviction is not marked, so the
+       later GO_WRITEPULL pulls stale data from the cache without Bogus and
+       overwrites a newer write by another agent.
+     - high
+     - A request is pending from the cycle its valid rises. Snoop responses
+       that give a line away are compared with pending evictions, with an
+       entry allocated in the same cycle and with a DirtyEvict held on REQ,
+       and the mark is carried into the entry.
+     - Snoop model in rumur, directed test with a full tracker and a held
+       DirtyEvict
+     - not yet run
+   * - DR8
+     - ``rst_ni`` alone in mid-traffic with AXI reads outstanding. After the
+       reset a new read reuses an ID and receives the old read's data, and
+       the cache waits forever for a request the block has forgotten.
+     - high
+     - Both resets cover the AXI4 and cache interfaces, and the subordinate
+       and the cache are reset with the block.
+     - Reset tests in mid-traffic for each reset alone, with an access in the
+       first cycle after it
+     - not yet run
+   * - DR9
+     - A reset of the device alone looks like a retrain to the host. The
+       device's new INIT.Param is a second INIT.Param there, and a Retry.Req
+       from the host reads stale replay buffer contents.
+     - medium
+     - After a reset or LL_Reset the sideband announces a fresh link layer,
+       and the far end clears its own link layer and reinitializes instead of
+       retraining with its state kept.
+     - Device reset and LL_Reset tests in mid-traffic
+     - not yet run
+   * - DR10
+     - During link down the cache holds a snoop response and the subordinate
+       holds an R beat because ready is low. After LL_Reset both are taken
+       into the new session and answer a reused tag.
+     - medium
+     - During link down R, B, snoop responses and their data stay ready and
+       are dropped, and nothing new reaches AXI or the host. The link comes
+       up only after AXI and the snoop table have drained.
+     - Link-down test with snoops and reads outstanding, then LL_Reset
+     - not yet run
+   * - DR11
+     - The memory tracker's table needed two reads (R and B) and two writes
+       (AR and AW) per cycle from a 1R1W array, and a synchronous tag read
+       added a cycle to the read data path.
+     - medium
+     - The host's 8-bit tag is the AXI ID, so R and B need no table read.
+     - Read and write mix at full rate, transmit latency of read data
+     - not yet run
+   * - DR12
+     - The replay budget left out the deskew. At 6 cycles of skew a replay
+       takes 107 + 2F cycles, which is over the bound when F is 8.
+     - medium
+     - The round trip counts each receiver's deskew, and F is small enough
+       for both Frame sequences, the buffer read and the gearbox holds to fit
+       in the 20-cycle margin.
+     - Replay latency test at maximum skew with the gearbox phase swept
+     - not yet run
+   * - SR1
+     - A cache tracker entry is reused before the host has received the old
+       transaction's last message. Late write-back data or a late CompAck is
+       then matched to the new transaction, which is for another line.
+     - high
+     - GO and GO_WRITEPULL carry a host completion ID, which CompAck and
+       write-back data return. The host reuses an ID only after it has
+       received them. The snoop model has two lines and tag reuse.
+     - Snoop model with two lines, directed tag-reuse test
+     - not yet run
+   * - SR2
+     - The accelerator cache keeps host lines across a link restart. After
+       the host's directory was reset, the cache hits on stale data.
+     - high
+     - The flush handshake (``cache_flush_req_o``, ``cache_flush_ack_i``)
+       holds the link down until the cache has invalidated every host line.
+       Requests held on REQ during link down are accepted and completed with
+       an error.
+     - Link-restart test that checks the cache was flushed and no stale line
+       survives
+     - not yet run
+   * - SR3
+     - During an outage in both directions, LLCRDs that carry only credits
+       use up the replay reserve at both ends. Neither end can then send the
+       acknowledgments that would free it.
+     - high
+     - The two reserved entries are used only by an LLCRD with a nonzero
+       Full_Ack. An LLCRD that carries only credits obeys the same limit as a
+       protocol flit. The retry model includes such LLCRDs and outages in
+       both directions.
+     - Retry model with credit-only LLCRDs and two-way outages, directed test
+     - not yet run
+   * - SR4
+     - 64 Mem Data credits over a credit loop of about 102 to 114 cycles carry
+       only 0.56 to 0.63 lines per cycle, below the 0.684 target.
+     - medium
+     - The Mem Data receive queues are 128 deep at both ends, and
+       interface.rst states the host credits that the read target needs.
+     - Bandwidth test with the host at its default credits and full skew
+     - not yet run
+   * - SR5
+     - ``rst_ni`` asserted asynchronously can make a sticky error log capture
+       a false or metastable value.
+     - medium
+     - ``rst_ni`` passes through two flops before it resets the functional
+       logic, and sticky fields stop taking hardware and APB writes one cycle
+       earlier. ``por_rst_ni`` stays fully asynchronous.
+     - Reset test that asserts ``rst_ni`` during error traffic and checks the
+       sticky log, and an SVA that sticky fields take no write while sticky
+       writes are disabled
+     - not yet run

@@ -1,0 +1,245 @@
+Errors and resets
+=================
+
+The block sorts what goes wrong into three groups. Correctable events are
+recovered by the link itself, by replay or by retraining, and are counted.
+Uncorrectable events take the link down and log the first error's details.
+Protocol errors at the trackers drop the offending message and keep the link
+up. Each group sets status bits in the registers and has an interrupt enable
+for ``irq_o``, as does a change of link state. registers.rst gives the fields
+and marks which of them are sticky.
+
+Correctable events
+------------------
+
+link_layer.rst and phy.rst give the retry and training rules, with their
+timeouts and limits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Event
+     - Cause and action
+     - Logged in
+   * - CRC error
+     - A flit matches neither CRC form, or a Retry flit has a wrong fixed bit.
+       The receiver starts a retry.
+     - Correctable status, CRC error count
+   * - Retry.Req sent
+     - This end asks for a replay, after a CRC error or again after a retry
+       timeout.
+     - Correctable status, retry count
+   * - Retry.Req received
+     - The far end asks for a replay. This end replays from the requested
+       sequence number.
+     - Correctable status
+   * - Retry timeout
+     - No Retry.Ack arrived in time. Retry.Req is sent again with Num_Retry
+       incremented.
+     - Correctable status, retry timeout count
+   * - PHY reinitialization
+     - Num_Retry reached its limit. The lanes retrain with the link layer
+       state kept, and Num_Phy_Reinit increments.
+     - Correctable status, PHY reinitialization count
+   * - Retrain
+     - A lane in use lost lock, or software asked for a retrain. The lanes
+       retrain with the link layer state kept.
+     - Correctable status
+   * - Repair
+     - Training found a failed lane and mapped its logical lane onto a spare.
+     - Correctable status, repair count
+   * - Degrade
+     - Fewer than 16 lanes are good, spares included, but at least 8 are,
+       and the link runs at x8.
+     - Correctable status, degrade count
+
+No correctable event loses or repeats a message, and none is visible at the
+AXI4 or cache ports except as delay.
+
+Uncorrectable events
+--------------------
+
+An uncorrectable event takes the link down. The error status register records
+the cause of the first one and the error information register its details.
+Both are sticky and hold their value until software clears them. A later
+event does not overwrite them and sets a flag for multiple errors instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Cause
+     - Event
+     - Restart
+   * - ``UE_EARLY_PROTO``
+     - A protocol or all-data flit arrived before INIT.Param.
+     - LL_Reset or reset
+   * - ``UE_SECOND_INIT``
+     - A second INIT.Param arrived in one link-layer session.
+     - LL_Reset or reset
+   * - ``UE_UNKNOWN_CTL``
+     - A control flit has an unknown control type.
+     - LL_Reset or reset
+   * - ``UE_NO_CREDIT``
+     - A message arrived for a full receive queue, so it was sent without a
+       credit.
+     - LL_Reset or reset
+   * - ``UE_MALFORMED``
+     - A flit breaks the slot format or data-owed rules of flit.rst.
+     - LL_Reset or reset
+   * - ``UE_REQ_RANGE``
+     - A Retry.Req asks for a sequence number outside the unacknowledged
+       range.
+     - LL_Reset or reset
+   * - ``UE_REINIT_LIMIT``
+     - Num_Phy_Reinit reached its limit.
+     - LL_Reset or reset
+   * - ``UE_TRAIN_FAIL``
+     - Training failed, for example with fewer than 8 good lanes.
+     - LL_Reset or reset
+   * - ``UE_FAR_RESET``
+     - The far end announced a fresh link layer while this end's was active.
+     - By itself, once drained
+
+The two INIT.Param rules follow the CXL.cache/CXL.mem link layer notes, section
+Link Layer Initialization.
+
+Protocol errors
+---------------
+
+The trackers check the messages they receive and the requests of the cache. A
+host message that fails a check is dropped and its credit is returned, and a
+second cache request to one line is completed with an error. In both cases the
+link stays up and a bit in the protocol error status register is set.
+interface.rst gives the outcome at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Status bit
+     - Event
+   * - ``mem_tag_reuse``
+     - A host memory request or write carries a tag already in flight.
+   * - ``mem_tag_range``
+     - A host memory request or write carries a tag at or above
+       ``MEM_TRACKERS``.
+   * - ``mem_unknown_opcode``
+     - A Mem Req_Rsp or Mem Data message has an unknown opcode.
+   * - ``cache_unknown_tag``
+     - A GO or read data names a cache tracker entry with no request in
+       flight.
+   * - ``cache_class_absent``
+     - A cache-class message arrived in a build with ``CACHE_EN`` at 0.
+   * - ``cache_second_req``
+     - The cache presented a second request for a line with one pending.
+
+Poison and AXI response errors are not errors of the block. They pass through
+as interface.rst describes.
+
+Link down and restart
+---------------------
+
+The link goes down after an uncorrectable event, on LL_Reset, and when the
+far end announces a fresh link layer. It is also down from reset until the
+first initialization completes. A retrain is not a link down, because the link
+layer keeps its state across it.
+
+When the link goes down, the flit stream stops carrying protocol flits and the
+link layer is cleared, which empties the replay buffer, the sequence numbers,
+the credits and the class queues. The trackers then complete or drop
+everything outstanding, the AXI4 manager drains, and the accelerator cache is
+flushed. interface.rst gives what each port does during this time. The link
+layer restarts initialization only once the drain and the flush are complete,
+and the link status register shows the drain while it runs.
+
+After an uncorrectable event the link layer stays down until you write
+LL_Reset or reset the block. After LL_Reset, or when the far end announced a
+fresh link layer, it restarts by itself. A link layer that restarts for any of
+these reasons announces itself as fresh over the sideband, so the far end
+clears its own link layer instead of treating the restart as a retrain. This
+extends the LL_Reset bit of the CXL.cache/CXL.mem link layer notes (section
+CXL Link Layer Control and Status Register), because you do not need to
+quiesce traffic before you write LL_Reset.
+
+Resets
+------
+
+The block has two reset inputs and one link-layer reset bit. Each can be used
+alone, in the middle of traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * -
+     - ``por_rst_ni``
+     - ``rst_ni``
+     - LL_Reset
+   * - Asserted
+     - Asynchronously
+     - At the second rising edge that samples it low
+     - By an APB write of 1
+   * - Released
+     - Two rising edges after it rises
+     - At the second rising edge that samples it high
+     - By hardware, once the link layer has been cleared
+   * - Sticky register fields
+     - Reset
+     - Kept
+     - Kept
+   * - Other register fields
+     - Reset
+     - Reset
+     - Kept
+   * - Lanes and training
+     - Reset, then trained from the start
+     - Reset, then trained from the start
+     - Kept
+   * - Link layer
+     - Reset
+     - Reset
+     - Cleared
+   * - Trackers, AXI4 and cache ports
+     - Reset, with the subordinate and the cache
+     - Reset, with the subordinate and the cache
+     - Link down, drained and flushed
+   * - Far end
+     - Sees a fresh link layer
+     - Sees a fresh link layer
+     - Sees a fresh link layer
+
+``clk_i`` must run while ``rst_ni`` is low, and ``rst_ni`` must stay low for at
+least one cycle to be seen. ``por_rst_ni`` needs no clock to assert.
+
+Functional reset sequence
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_ni`` does not reset the functional logic directly. It is sampled by two
+flops, which ``por_rst_ni`` resets, and the functional reset is taken from the
+second flop. Sticky fields are not reset by ``rst_ni``, but they capture values
+from logic that is. If that logic were reset asynchronously, a reset edge close
+to a clock edge could make a sticky error log capture a false or metastable
+value. Sticky fields therefore stop taking hardware and APB writes at the first
+flop, one cycle before the functional reset asserts, and no asynchronous reset
+edge reaches their data inputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Rising edge
+     - After ``rst_ni`` falls
+     - After ``rst_ni`` rises
+   * - First
+     - Sticky fields stop taking writes. The AXI4 and cache ports close.
+     - Nothing changes.
+   * - Second
+     - The functional reset asserts.
+     - The functional reset ends, the ports reopen and sticky fields take
+       writes again.
+
+``por_rst_ni`` stays fully asynchronous. It resets both flops, the sticky
+fields and everything else at once, and its release is synchronized by two
+flops of its own.

@@ -1,0 +1,84 @@
+# Jerycho-C2C
+
+Jerycho-C2C is the device end of a coherent chip-to-chip link, written in
+SystemVerilog. It connects an AI accelerator to its host CPU over 16 lanes at
+12.8 GT/s. The host reads and writes accelerator memory through an AXI4
+manager, and the accelerator's cache holds host lines coherently through a
+valid/ready cache port. The link layer follows the CXL.cache/CXL.mem link
+layer notes, with slot formats, opcodes and training of its own, and the design
+claims no CXL compatibility.
+
+```text
+                +---------------------------------------------------------------+
+                | jy_c2c            +-------------- jy_c2c_link --------------+ |
+AXI4 manager <->| jy_memtrk   <-->  | jy_pack   -> +----------+ -> jy_lphy_tx | |--> lanes out
+                |                   | jy_credit    | jy_llctl |               | |
+cache port   <->| jy_cachetrk <-->  | jy_unpack <- | jy_llr   | <- jy_lphy_rx | |<-- lanes in
+                |                   |              +----------+    jy_train   | |<-> sideband
+                |                   +-----------------------------------------+ |
+APB4, irq_o  <->| jy_csr                                                        |
+resets       -->| jy_rst_ctrl                                                   |
+                +---------------------------------------------------------------+
+```
+
+## Features
+
+- 16 lanes at 12.8 GT/s, about 25.6 GB/s each way, with lane reversal, two
+  spare lanes for repair and degrade to x8
+- 528-bit flits of four 16-byte slots and a 16-bit CRC
+- 256-entry replay buffer with the Retry handshake and escalation to PHY
+  reinitialization
+- five credited message classes, with credits returned in flit headers or in
+  LLCRD
+- 256 host memory requests in flight over a 512-bit AXI4 manager
+- 128 accelerator cache requests in flight, snoops and a flush handshake for
+  link restart
+- APB4 registers, error logs and a level interrupt
+- one 400 MHz clock for the whole block
+- build options to leave out the cache channels (`CACHE_EN=0`) or the spare
+  lanes (`SPARE_LANES=0`)
+
+The documentation starts at [doc/index.rst](doc/index.rst), and the ports are
+specified in [doc/interface.rst](doc/interface.rst).
+
+## Build and test
+
+You need Verilator, slang, Python 3 and the tools of the flow in
+[tools/](tools/). Build output goes to `build/`, or to
+`BUILD_DIR` if you set it.
+
+| Command | What it does |
+|---|---|
+| `make test` | Runs the tests listed in `dv/tests/tests.txt` in the simulator and prints a pass or fail line for each |
+| `make lint` | Lints each shipped build (default, `CACHE_EN=0`, `SPARE_LANES=0`) with Verilator `-Wall` and slang |
+| `make elab` | Reads the whole design into synthesis and checks for latches, combinational loops and undriven or multiply driven nets |
+
+`make synth` synthesizes and times the full-size design. `make pnr` places and
+routes the layout build, which has a 64-entry replay buffer and 32 entries in
+each tracker (`LLRB_DEPTH=64 MEM_TRACKERS=32 CACHE_TRACKERS=32`). Both need
+`FLOW_HOME` set to an OpenROAD-flow-scripts folder with the ASAP7 platform.
+`make model` runs the rumur models of the retry handshake and the snoop
+conflict.
+
+## Measured results
+
+| Measure | Target | Result | Measured by |
+|---|---|---|---|
+| Idle transmit latency | at most 5 cycles | not yet measured | `make test` |
+| Receive latency | at most 6 cycles plus the deskew | not yet measured | `make test` |
+| Replay latency after one corrupted flit | at most the round trip plus 20 cycles | not yet measured | `make test` |
+| Read bandwidth, 64-byte lines, 200 ns memory | at least 17.5 GB/s | not yet measured | `make test` |
+| Line and branch coverage | at least 90 % | not yet measured | coverage run, not yet in the Makefile |
+| Full-size design at 400 MHz | no negative slack | not yet measured | `make synth` |
+| Layout build, routed | no DRC violation, no negative setup or hold slack at either corner | not yet measured | `make pnr` |
+
+## Known issues
+
+Failing tests, missed targets and features not yet built are listed in
+[dv/tests/known_issues.txt](dv/tests/known_issues.txt), one line and a reason
+each.
+
+## Tool flow
+
+The simulator, synthesis, router and equivalence checker, their versions and
+the step each one runs are described in [tools/](tools/).
