@@ -5,23 +5,409 @@
 module jy_pack
   import jy_pkg::*;
 #(
-  parameter role_e Role = ROLE_DEVICE,
-  parameter bit    CacheEn = 1'b1
+    parameter role_e Role = ROLE_DEVICE,
+    parameter bit    CacheEn = 1'b1
 ) (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
-  input  logic                           ll_clear_i,
-  input  logic                           mdh_disable_i,
-  input  logic [NumClasses-1:0]          tx_valid_i,
-  output logic [NumClasses-1:0]          tx_ready_o,
-  input  link_msg_t [NumClasses-1:0]     tx_msg_i,
-  input  logic [NumClasses-1:0][3:0]     credit_ge_i,
-  output logic [NumClasses-1:0][2:0]     credit_take_o,
-  input  logic [SeqCountWidth-1:0]       llr_free_i,
-  input  logic                           go_i,
-  output logic                           flit_valid_o,
-  output logic [PayloadWidth-1:0]        flit_payload_o,
-  output logic                           flit_all_data_o,
-  output logic                           owed_zero_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               ll_clear_i,
+    input  logic                               mdh_disable_i,
+    input  logic      [   NumClasses-1:0]      tx_valid_i,
+    output logic      [   NumClasses-1:0]      tx_ready_o,
+    input  link_msg_t [   NumClasses-1:0]      tx_msg_i,
+    input  logic      [   NumClasses-1:0][3:0] credit_ge_i,
+    output logic      [   NumClasses-1:0][2:0] credit_take_o,
+    input  logic      [SeqCountWidth-1:0]      llr_free_i,
+    input  logic                               go_i,
+    output logic                               flit_valid_o,
+    output logic      [ PayloadWidth-1:0]      flit_payload_o,
+    output logic                               flit_all_data_o,
+    output logic                               owed_zero_o
 );
+
+  localparam int unsigned TxDepth = 4;
+  localparam int unsigned PtrWidth = $clog2(TxDepth);
+  localparam int unsigned CountWidth = $clog2(TxDepth + 1);
+  localparam int unsigned OwedItems = 2;
+  localparam int unsigned ItemCountWidth = $clog2(OwedItems + 1);
+  localparam int unsigned TakeWidth = 3;
+  localparam int unsigned ChunkNumWidth = 3;
+  localparam int unsigned AgeWidth = CountWidth;
+  localparam int unsigned PassWidth = $clog2(StarveBound + 1);
+
+  // Class queue state
+  logic [NumClasses-1:0][PtrWidth-1:0] wr_ptr_q;
+  logic [NumClasses-1:0][PtrWidth-1:0] head_q;
+  logic [NumClasses-1:0][CountWidth-1:0] avail_q;
+  logic [NumClasses-1:0][CountWidth-1:0] used_q;
+  logic [NumClasses-1:0][TxDepth-1:0][NumClasses-1:0][AgeWidth-1:0] ahead_q;
+  logic [NumClasses-1:0][PassWidth-1:0] pass_q;
+  msg_t [NumClasses-1:0][TxDepth-1:0] hdr_q;
+  logic [1:0][TxDepth-1:0][LineWidth-1:0] line_q;
+  logic [1:0][TxDepth-1:0][LineBytes-1:0] be_mask_q;
+  logic [1:0][TxDepth-1:0] full_q;
+  logic [1:0][TxDepth-1:0] be_en_q;
+
+  // Owed stream state
+  logic [OwedWidth-1:0] owed_q;
+  logic [ItemCountWidth-1:0] owed_items_q;
+  logic [OwedItems-1:0] owed_mem_q;
+  logic [OwedItems-1:0][PtrWidth-1:0] owed_entry_q;
+  logic [OwedItems-1:0] owed_full_q;
+  logic [OwedItems-1:0] owed_be_en_q;
+  logic [ChunkNumWidth-1:0] owed_sent_q;
+
+  // Registered assignment for the build cycle
+  logic asg_valid_q;
+  logic asg_all_data_q;
+  logic asg_be_q;
+  logic asg_sz_q;
+  slot_fmt_e [SlotsPerFlit-1:0] asg_fmt_q;
+  logic [MaxMsgsPerFlit-1:0] asg_pos_valid_q;
+  logic [MaxMsgsPerFlit-1:0][2:0] asg_pos_class_q;
+  logic [MaxMsgsPerFlit-1:0][PtrWidth-1:0] asg_pos_entry_q;
+  logic [SlotsPerFlit-1:0] asg_chunk_mem_q;
+  logic [SlotsPerFlit-1:0][PtrWidth-1:0] asg_chunk_entry_q;
+  logic [SlotsPerFlit-1:0][ChunkNumWidth-1:0] asg_chunk_num_q;
+
+  // Accept messages into the class queues
+  logic [NumClasses-1:0] present;
+  logic [NumClasses-1:0] push;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      present[c] = CacheEn || !index_is_cache(c);
+      tx_ready_o[c] = present[c] && !ll_clear_i && (used_q[c] < CountWidth'(TxDepth));
+      push[c] = tx_valid_i[c] && tx_ready_o[c];
+    end
+  end
+
+  // Compare head ages and flag starving classes
+  logic [NumClasses-1:0][NumClasses-1:0] older;
+  logic [NumClasses-1:0] starve;
+
+  always_comb begin
+    for (int a = 0; a < NumClasses; a++) begin
+      starve[a] = pass_q[a] >= PassWidth'(StarveBound);
+      for (int b = 0; b < NumClasses; b++) begin
+        older[a][b] = (a != b) && (ahead_q[b][head_q[b]][a] != '0);
+      end
+    end
+  end
+
+  // Rotate data entry sizes into head order
+  logic [1:0][TxDepth-1:0] pend_full;
+  logic [1:0][TxDepth-1:0] pend_be_en;
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      int unsigned cls;
+      cls = (d == 1) ? CiMemData : CiCacheData;
+      for (int o = 0; o < TxDepth; o++) begin
+        pend_full[d][o]  = full_q[d][head_q[cls]+PtrWidth'(o)];
+        pend_be_en[d][o] = be_en_q[d][head_q[cls]+PtrWidth'(o)];
+      end
+    end
+  end
+
+  // Assign slots from registered state
+  logic build;
+  logic all_data;
+  logic be;
+  logic sz;
+  slot_fmt_e [SlotsPerFlit-1:0] fmt;
+  logic [MaxMsgsPerFlit-1:0] pos_valid;
+  logic [MaxMsgsPerFlit-1:0][2:0] pos_class;
+  logic [MaxMsgsPerFlit-1:0][PtrWidth-1:0] pos_entry;
+  logic [SlotsPerFlit-1:0] chunk_mem;
+  logic [SlotsPerFlit-1:0][PtrWidth-1:0] chunk_entry;
+  logic [SlotsPerFlit-1:0][ChunkNumWidth-1:0] chunk_num;
+  logic [NumClasses-1:0] eligible;
+  logic [NumClasses-1:0][TakeWidth-1:0] taken;
+  logic [1:0][TakeWidth-1:0] release_count;
+  logic [OwedWidth-1:0] owed_next;
+  logic [ItemCountWidth-1:0] owed_items_next;
+  logic [OwedItems-1:0] owed_mem_next;
+  logic [OwedItems-1:0][PtrWidth-1:0] owed_entry_next;
+  logic [OwedItems-1:0] owed_full_next;
+  logic [OwedItems-1:0] owed_be_en_next;
+  logic [ChunkNumWidth-1:0] owed_sent_next;
+
+  jy_pack_assign #(
+      .CacheEn  (CacheEn),
+      .TxDepth  (TxDepth),
+      .OwedItems(OwedItems)
+  ) u_assign (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (go_i && !ll_clear_i),
+      .mdh_disable_i    (mdh_disable_i),
+      .credit_ge_i      (credit_ge_i),
+      .llr_free_i       (llr_free_i),
+      .avail_i          (avail_q),
+      .head_i           (head_q),
+      .older_i          (older),
+      .starve_i         (starve),
+      .pend_full_i      (pend_full),
+      .pend_be_en_i     (pend_be_en),
+      .owed_i           (owed_q),
+      .owed_items_i     (owed_items_q),
+      .owed_mem_i       (owed_mem_q),
+      .owed_entry_i     (owed_entry_q),
+      .owed_full_i      (owed_full_q),
+      .owed_be_en_i     (owed_be_en_q),
+      .owed_sent_i      (owed_sent_q),
+      .build_o          (build),
+      .all_data_o       (all_data),
+      .be_o             (be),
+      .sz_o             (sz),
+      .fmt_o            (fmt),
+      .pos_valid_o      (pos_valid),
+      .pos_class_o      (pos_class),
+      .pos_entry_o      (pos_entry),
+      .chunk_mem_o      (chunk_mem),
+      .chunk_entry_o    (chunk_entry),
+      .chunk_num_o      (chunk_num),
+      .eligible_o       (eligible),
+      .taken_o          (taken),
+      .release_o        (release_count),
+      .owed_next_o      (owed_next),
+      .owed_items_next_o(owed_items_next),
+      .owed_mem_next_o  (owed_mem_next),
+      .owed_entry_next_o(owed_entry_next),
+      .owed_full_next_o (owed_full_next),
+      .owed_be_en_next_o(owed_be_en_next),
+      .owed_sent_next_o (owed_sent_next)
+  );
+
+  // Take credits with the build
+  logic [NumClasses-1:0][TakeWidth-1:0] sent;
+  logic [NumClasses-1:0][TakeWidth-1:0] freed;
+  logic [NumClasses-1:0][TakeWidth-1:0] freed_q;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      sent[c]  = build ? taken[c] : '0;
+      freed[c] = sent[c];
+    end
+    freed[CiCacheData] = build ? release_count[0] : '0;
+    freed[CiMemData]   = build ? release_count[1] : '0;
+  end
+
+  assign credit_take_o = sent;
+
+  // Advance queue pointers and counts
+  // Freed entries return to the count a cycle late, which keeps the release
+  // decode off the path into used_q and only delays reuse of an entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      head_q   <= '0;
+      avail_q  <= '0;
+      used_q   <= '0;
+      freed_q  <= '0;
+    end else if (ll_clear_i) begin
+      wr_ptr_q <= '0;
+      head_q   <= '0;
+      avail_q  <= '0;
+      used_q   <= '0;
+      freed_q  <= '0;
+    end else begin
+      freed_q <= freed;
+      for (int c = 0; c < NumClasses; c++) begin
+        wr_ptr_q[c] <= wr_ptr_q[c] + PtrWidth'(push[c]);
+        head_q[c]   <= head_q[c] + PtrWidth'(sent[c]);
+        avail_q[c]  <= avail_q[c] + CountWidth'(push[c]) - CountWidth'(sent[c]);
+        used_q[c]   <= used_q[c] + CountWidth'(push[c]) - CountWidth'(freed_q[c]);
+      end
+    end
+  end
+
+  // Count the older heads each entry waits behind
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= '0;
+    end else if (ll_clear_i) begin
+      ahead_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        for (int e = 0; e < TxDepth; e++) begin
+          for (int j = 0; j < NumClasses; j++) begin
+            if (push[c] && wr_ptr_q[c] == PtrWidth'(e)) begin
+              // Same-cycle arrivals rank by class index
+              ahead_q[c][e][j] <= (j == c) ? '0 :
+                  avail_q[j] - AgeWidth'(sent[j]) + AgeWidth'(push[j] && (j < c));
+            end else if (ahead_q[c][e][j] > AgeWidth'(sent[j])) begin
+              ahead_q[c][e][j] <= ahead_q[c][e][j] - AgeWidth'(sent[j]);
+            end else begin
+              ahead_q[c][e][j] <= '0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Count flits that pass over an eligible class
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_q <= '0;
+    end else if (ll_clear_i) begin
+      pass_q <= '0;
+    end else if (build && !all_data) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (taken[c] != '0) begin
+          pass_q[c] <= '0;
+        end else if (eligible[c] && !starve[c]) begin
+          pass_q[c] <= pass_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Store messages, without reset
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumClasses; c++) begin
+      if (push[c]) hdr_q[c][wr_ptr_q[c]] <= tx_msg_i[c].hdr;
+    end
+    for (int d = 0; d < 2; d++) begin
+      int unsigned cls;
+      cls = (d == 1) ? CiMemData : CiCacheData;
+      if (push[cls]) begin
+        line_q[d][wr_ptr_q[cls]] <= tx_msg_i[cls].data;
+        be_mask_q[d][wr_ptr_q[cls]] <= tx_msg_i[cls].be;
+        full_q[d][wr_ptr_q[cls]] <= tx_msg_i[cls].full;
+        be_en_q[d][wr_ptr_q[cls]] <= tx_msg_i[cls].be_en;
+      end
+    end
+  end
+
+  // Track the owed stream
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      owed_items_q <= '0;
+      owed_mem_q <= '0;
+      owed_entry_q <= '0;
+      owed_full_q <= '0;
+      owed_be_en_q <= '0;
+      owed_sent_q <= '0;
+    end else if (ll_clear_i) begin
+      owed_q <= '0;
+      owed_items_q <= '0;
+      owed_mem_q <= '0;
+      owed_entry_q <= '0;
+      owed_full_q <= '0;
+      owed_be_en_q <= '0;
+      owed_sent_q <= '0;
+    end else if (build) begin
+      owed_q <= owed_next;
+      owed_items_q <= owed_items_next;
+      owed_mem_q <= owed_mem_next;
+      owed_entry_q <= owed_entry_next;
+      owed_full_q <= owed_full_next;
+      owed_be_en_q <= owed_be_en_next;
+      owed_sent_q <= owed_sent_next;
+    end
+  end
+
+  // Register the assignment
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asg_valid_q <= 1'b0;
+      asg_all_data_q <= 1'b0;
+      asg_be_q <= 1'b0;
+      asg_sz_q <= 1'b0;
+      asg_fmt_q <= {SlotsPerFlit{SF_EMPTY}};
+      asg_pos_valid_q <= '0;
+      asg_pos_class_q <= '0;
+      asg_pos_entry_q <= '0;
+      asg_chunk_mem_q <= '0;
+      asg_chunk_entry_q <= '0;
+      asg_chunk_num_q <= '0;
+    end else begin
+      asg_valid_q <= build;
+      if (build) begin
+        asg_all_data_q <= all_data;
+        asg_be_q <= be;
+        asg_sz_q <= sz;
+        asg_fmt_q <= fmt;
+        asg_pos_valid_q <= pos_valid;
+        asg_pos_class_q <= pos_class;
+        asg_pos_entry_q <= pos_entry;
+        asg_chunk_mem_q <= chunk_mem;
+        asg_chunk_entry_q <= chunk_entry;
+        asg_chunk_num_q <= chunk_num;
+      end
+    end
+  end
+
+  // Build the payload from the registered assignment
+  jy_pack_build #(
+      .TxDepth(TxDepth)
+  ) u_build (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (asg_valid_q),
+      .all_data_i   (asg_all_data_q),
+      .be_i         (asg_be_q),
+      .sz_i         (asg_sz_q),
+      .fmt_i        (asg_fmt_q),
+      .pos_valid_i  (asg_pos_valid_q),
+      .pos_class_i  (asg_pos_class_q),
+      .pos_entry_i  (asg_pos_entry_q),
+      .chunk_mem_i  (asg_chunk_mem_q),
+      .chunk_entry_i(asg_chunk_entry_q),
+      .chunk_num_i  (asg_chunk_num_q),
+      .hdr_i        (hdr_q),
+      .line_i       (line_q),
+      .be_mask_i    (be_mask_q),
+      .full_i       (full_q),
+      .payload_o    (flit_payload_o)
+  );
+
+  assign flit_valid_o = asg_valid_q;
+  assign flit_all_data_o = asg_valid_q && asg_all_data_q;
+  assign owed_zero_o = (owed_q == '0);
+
+  // Bound the opcodes this role sends
+  function automatic logic [OpcodeWidth-1:0] max_opcode(int unsigned cls);
+    if (Role == ROLE_DEVICE) begin
+      case (cls)
+        CiCacheReq: return OpcodeWidth'(OP_DIRTY_EVICT);
+        CiCacheRsp: return OpcodeWidth'(OP_COMP_ACK);
+        CiCacheData: return OpcodeWidth'(OP_D2H_WB_DATA);
+        CiMemReqRsp: return OpcodeWidth'(OP_CMP_INV);
+        default: return OpcodeWidth'(OP_RD_DATA);
+      endcase
+    end else begin
+      case (cls)
+        CiCacheReq: return OpcodeWidth'(OP_SNP_INV);
+        CiCacheRsp: return OpcodeWidth'(OP_GO_ERR);
+        CiCacheData: return OpcodeWidth'(OP_H2D_DATA);
+        CiMemReqRsp: return OpcodeWidth'(OP_MEM_INV);
+        default: return OpcodeWidth'(OP_MEM_WR_PTL);
+      endcase
+    end
+  endfunction
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_class_checks
+    `JY_ASSERT_HANDSHAKE(tx_hs_a, tx_valid_i[c], tx_ready_o[c], tx_msg_i[c])
+    `JY_ASSERT(tx_class_a, push[c] |-> (tx_msg_i[c].hdr.cls == msg_class_e'(c + 1)))
+    `JY_ASSERT(tx_opcode_a, push[c] |-> (tx_msg_i[c].hdr.opcode <= max_opcode(c)))
+    `JY_ASSERT(absent_idle_a, !present[c] |-> !tx_ready_o[c])
+    `JY_ASSERT(queue_bound_a, (avail_q[c] <= used_q[c]) && (used_q[c] <= CountWidth'(TxDepth)))
+    `JY_ASSERT(take_bound_a, credit_take_o[c] <= TakeWidth'(MaxHdrPerClass))
+    `JY_ASSERT(take_credit_a, (credit_take_o[c] != '0) |-> credit_ge_i[c][credit_take_o[c]-1])
+    `JY_ASSERT(take_avail_a, credit_take_o[c] <= TakeWidth'(avail_q[c]))
+    `JY_ASSERT(starve_bound_a, pass_q[c] <= PassWidth'(StarveBound))
+  end
+
+  `JY_ASSERT(build_go_a, build |-> go_i && !ll_clear_i)
+  `JY_ASSERT(owed_bound_a, owed_q <= OwedWidth'(10))
+  `JY_ASSERT(all_data_reserve_a, build && all_data |-> llr_free_i >= SeqCountWidth'(3))
+  `JY_ASSERT(items_match_owed_a, (owed_items_q == '0) == (owed_q == '0))
+  `JY_ASSERT_KNOWN(flit_valid_known_a, flit_valid_o)
+  `JY_ASSERT_KNOWN(ready_known_a, tx_ready_o)
+
 endmodule

@@ -1,0 +1,722 @@
+// Packer unit testbench
+
+module tb_pack;
+  import jy_pkg::*;
+
+  localparam int unsigned PhaseCycles = 3000;
+  localparam int unsigned Phases = 9;
+  localparam int unsigned DrainCycles = 3000;
+  localparam int unsigned WatchdogCycles = PhaseCycles * Phases + DrainCycles + 1000;
+  localparam int unsigned LlrEntries = 256;
+  localparam int unsigned FinishFree = 3;
+  localparam int unsigned HeaderFree = 5;
+  localparam int unsigned DataFree = 8;
+  localparam int unsigned GearboxPeriod = 33;
+
+  // Phase settings
+  typedef struct {
+    string       name;
+    int unsigned valid_pct[NumClasses];
+    int unsigned credit_pct;
+    int unsigned credit_max;
+    int unsigned go_pct;
+    bit          gearbox;
+    int unsigned ack_pct;
+    int unsigned ack_max;
+    bit          mdh;
+    int unsigned full_pct;
+    int unsigned be_pct;
+    bit          clear;
+  } phase_t;
+
+  // Build-cycle snapshot
+  typedef struct {
+    bit          valid;
+    bit          go;
+    bit          clear;
+    bit          mdh;
+    int unsigned llr_free;
+    int unsigned llr_view;
+    int unsigned credit[NumClasses];
+    int unsigned take[NumClasses];
+    int unsigned queued[NumClasses];
+    int unsigned head_cycle[NumClasses];
+    int unsigned owed;
+    bit          eligible[NumClasses];
+    int unsigned group_run[NumClasses][2][2];
+  } snap_t;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic ll_clear;
+  logic mdh_disable;
+  logic [NumClasses-1:0] tx_valid;
+  logic [NumClasses-1:0] tx_ready;
+  link_msg_t [NumClasses-1:0] tx_msg;
+  logic [NumClasses-1:0][3:0] credit_ge;
+  logic [NumClasses-1:0][2:0] credit_take;
+  logic [SeqCountWidth-1:0] llr_free;
+  logic go;
+  logic flit_valid;
+  logic [PayloadWidth-1:0] flit_payload;
+  logic flit_all_data;
+  logic owed_zero;
+
+  always #1 clk = ~clk;
+
+  jy_pack #(
+      .Role   (ROLE_DEVICE),
+      .CacheEn(1'b1)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ll_clear_i     (ll_clear),
+      .mdh_disable_i  (mdh_disable),
+      .tx_valid_i     (tx_valid),
+      .tx_ready_o     (tx_ready),
+      .tx_msg_i       (tx_msg),
+      .credit_ge_i    (credit_ge),
+      .credit_take_o  (credit_take),
+      .llr_free_i     (llr_free),
+      .go_i           (go),
+      .flit_valid_o   (flit_valid),
+      .flit_payload_o (flit_payload),
+      .flit_all_data_o(flit_all_data),
+      .owed_zero_o    (owed_zero)
+  );
+
+  // Reference state
+  link_msg_t   expect_q              [NumClasses] [$];
+  int unsigned expect_cycle          [NumClasses] [$];
+  link_msg_t   stream_q              [         $];
+  int unsigned stream_sent;
+  int unsigned owed;
+  int unsigned pass_count            [NumClasses];
+  int unsigned credit                [NumClasses];
+  int unsigned cycle;
+  int unsigned errors;
+  snap_t       snap;
+  int unsigned llr_view;
+  phase_t      phase;
+  int unsigned phase_index;
+
+  // Statistics
+  int unsigned stat_flits;
+  int unsigned stat_all_data;
+  int unsigned stat_msgs             [NumClasses];
+  int unsigned stat_max_pass;
+  int unsigned stat_full_class_flits;
+  int unsigned stat_idle_latency;
+  int unsigned stat_starved_headers;
+  int unsigned stat_reserve_blocks;
+  int unsigned stat_lines;
+  int unsigned stat_line_cycles;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int k = 0; k < 4; k++) credit_ge[c][k] = credit[c] >= k + 1;
+    end
+  end
+
+  // Count an error and go on
+  function automatic void fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Chunks a data message needs
+  function automatic int unsigned chunks_of(link_msg_t m);
+    return (m.full ? 4 : 2) + (m.be_en ? 1 : 0);
+  endfunction
+
+  // Expected contents of chunk k of a message
+  function automatic logic [ChunkWidth-1:0] expected_chunk(link_msg_t m, int unsigned k);
+    int unsigned position;
+    if (m.be_en && k == chunks_of(m) - 1) return {{(ChunkWidth - LineBytes) {1'b0}}, m.be};
+    position = m.full ? k : 2 * m.hdr.flag + k;
+    return m.data[ChunkWidth*position+:ChunkWidth];
+  endfunction
+
+  // Largest opcode each class sends in the device role
+  function automatic int unsigned max_opcode(int unsigned c);
+    case (c)
+      CiCacheReq: return 3;
+      CiCacheRsp: return 4;
+      CiCacheData: return 1;
+      CiMemReqRsp: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Draw a random message of class c
+  function automatic link_msg_t random_msg(int unsigned c);
+    link_msg_t m;
+    m = '0;
+    m.hdr.cls = msg_class_e'(c + 1);
+    m.hdr.opcode = OpcodeWidth'($urandom_range(max_opcode(c), 0));
+    m.hdr.tag = TagWidth'($urandom);
+    m.hdr.id = IdWidth'($urandom);
+    m.hdr.addr = {$urandom, $urandom};
+    if (index_has_data(c)) begin
+      m.hdr.poison = ($urandom_range(99, 0) < 5);
+      m.hdr.flag = $urandom_range(1, 0);
+      m.full = ($urandom_range(99, 0) < phase.full_pct);
+      m.be_en = ($urandom_range(99, 0) < phase.be_pct);
+      for (int w = 0; w < LineWidth / 32; w++) m.data[32*w+:32] = $urandom;
+      if (m.be_en) m.be = {$urandom, $urandom};
+    end
+    return m;
+  endfunction
+
+  // Phase table
+  function automatic phase_t phase_setting(int unsigned index);
+    phase_t p;
+    p.name = "random";
+    for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 30;
+    p.credit_pct = 20;
+    p.credit_max = 4;
+    p.go_pct = 85;
+    p.gearbox = 1'b0;
+    p.ack_pct = 90;
+    p.ack_max = LlrEntries;
+    p.mdh = 1'b0;
+    p.full_pct = 50;
+    p.be_pct = 30;
+    p.clear = 1'b0;
+    case (index)
+      1: begin
+        p.name = "one class, four headers per flit";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 0;
+        p.valid_pct[CiMemReqRsp] = 100;
+        p.credit_pct = 100;
+        p.go_pct = 40;
+      end
+      2: begin
+        p.name = "64-byte reads at the gearbox rate";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 0;
+        p.valid_pct[CiMemData] = 100;
+        p.credit_pct = 100;
+        p.gearbox = 1'b1;
+        p.go_pct = 100;
+        p.full_pct = 100;
+        p.be_pct = 0;
+      end
+      3: begin
+        p.name = "tight replay buffer";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 50;
+        p.credit_pct = 60;
+        p.ack_pct = 40;
+        p.ack_max = 2;
+        p.go_pct = 95;
+      end
+      4: begin
+        p.name = "scarce credits";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 70;
+        p.credit_pct = 5;
+        p.credit_max = 2;
+        p.go_pct = 100;
+      end
+      5: begin
+        p.name = "mixed sizes and byte enables";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 20;
+        p.valid_pct[CiCacheData] = 90;
+        p.valid_pct[CiMemData] = 90;
+        p.credit_pct = 100;
+        p.go_pct = 100;
+      end
+      6: begin
+        p.name = "one data header per flit";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 60;
+        p.credit_pct = 60;
+        p.mdh = 1'b1;
+        p.gearbox = 1'b1;
+      end
+      7: begin
+        p.name = "link layer clear in traffic";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 60;
+        p.credit_pct = 50;
+        p.clear = 1'b1;
+      end
+      8: begin
+        p.name = "32-byte writes";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 10;
+        p.valid_pct[CiMemData] = 100;
+        p.credit_pct = 100;
+        p.go_pct = 100;
+        p.full_pct = 0;
+        p.be_pct = 50;
+      end
+      default: ;
+    endcase
+    return p;
+  endfunction
+
+  // Check one decoded message against the class queue
+  function automatic void take_message(msg_t m, logic flit_be, logic flit_sz,
+                                       ref int count[NumClasses]);
+    int unsigned c;
+    link_msg_t   want;
+    if (m.cls == MC_NONE || int'(m.cls) > NumClasses) begin
+      fail($sformatf("message with class %0d", m.cls));
+      return;
+    end
+    c = class_index(m.cls);
+    count[c]++;
+    stat_msgs[c]++;
+    if (expect_q[c].size() == 0) begin
+      fail($sformatf("class %0d message never sent to the packer", c));
+      return;
+    end
+    want = expect_q[c].pop_front();
+    void'(expect_cycle[c].pop_front());
+    if (m !== want.hdr) begin
+      fail($sformatf("class %0d message out of order: got %h want %h", c, m, want.hdr));
+    end
+    if (index_has_data(c)) begin
+      if (want.full != flit_sz || want.be_en != flit_be) begin
+        fail($sformatf(
+             "class %0d data header grouped with sz %0d be %0d, message has %0d %0d",
+             c,
+             flit_sz,
+             flit_be,
+             want.full,
+             want.be_en
+             ));
+      end
+      stream_q.push_back(want);
+      owed += chunks_of(want);
+      if (phase_index == 2) stat_lines++;
+    end
+  endfunction
+
+  // Check one chunk slot against the owed stream
+  function automatic void take_chunk(slot_fmt_e fmt, logic [SlotWidth-1:0] slot, bit all_data);
+    link_msg_t m;
+    bit want_be;
+    if (stream_q.size() == 0) begin
+      fail("chunk with nothing owed");
+      return;
+    end
+    m = stream_q[0];
+    want_be = m.be_en && (stream_sent == chunks_of(m) - 1);
+    if (!all_data && fmt != (want_be ? SF_BE : SF_DATA)) begin
+      fail($sformatf("owed slot has format %0d, want %0d", fmt, want_be ? SF_BE : SF_DATA));
+    end
+    if (slot !== expected_chunk(m, stream_sent)) begin
+      fail($sformatf(
+           "chunk %0d of class %0d tag %0h wrong: got %h want %h full %0d flag %0d",
+           stream_sent,
+           m.hdr.cls,
+           m.hdr.tag,
+           slot,
+           expected_chunk(
+               m, stream_sent
+           ),
+           m.full,
+           m.hdr.flag
+           ));
+    end
+    stream_sent++;
+    owed--;
+    if (stream_sent == chunks_of(m)) begin
+      void'(stream_q.pop_front());
+      stream_sent = 0;
+    end
+  endfunction
+
+  // Oldest eligible class, starving classes first
+  function automatic int header_choice(snap_t s);
+    int best;
+    bit any_starving;
+    best = -1;
+    any_starving = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (s.eligible[c] && pass_count[c] >= StarveBound) any_starving = 1'b1;
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      if (!s.eligible[c]) continue;
+      if (any_starving && pass_count[c] < StarveBound) continue;
+      if (best < 0 || s.head_cycle[c] < s.head_cycle[best]) best = c;
+    end
+    return best;
+  endfunction
+
+  // Decode and check a flit built in the snapshot cycle
+  function automatic void check_flit(snap_t s);
+    flit_hdr_t hdr;
+    int count[NumClasses];
+    int data_headers;
+    bit free_position;
+    bit any_message;
+    int unsigned owed_start;
+    int want_header;
+    int unsigned need;
+    msg_t slot0_msg;
+
+    stat_flits++;
+    owed_start = owed;
+    for (int c = 0; c < NumClasses; c++) count[c] = 0;
+    data_headers  = 0;
+    free_position = 1'b0;
+    any_message   = 1'b0;
+
+    if (!s.valid || !s.go || s.clear) fail("flit built without go or during a clear");
+    if (flit_all_data != (owed >= SlotsPerFlit)) begin
+      fail($sformatf("all-data flag %0d with %0d chunks owed", flit_all_data, owed));
+    end
+
+    if (flit_all_data) begin
+      stat_all_data++;
+      if (s.llr_free < FinishFree) fail($sformatf("all-data flit with %0d free", s.llr_free));
+      for (int i = 0; i < SlotsPerFlit; i++) begin
+        take_chunk(SF_DATA, flit_payload[SlotWidth*i+:SlotWidth], 1'b1);
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        if (s.take[c] != 0) fail("credit taken for an all-data flit");
+      end
+      return;
+    end
+
+    // Flit header
+    hdr = flit_hdr_t'(flit_payload[FlitHdrWidth-1:0]);
+    if (hdr.ftype !== 1'b0 || hdr.ak !== 1'b0 || hdr.crd !== '0 || hdr.rsvd !== '0) begin
+      fail($sformatf("flit header fields wrong: %h", hdr));
+    end
+
+    // Header slot
+    slot0_msg = msg_t'(flit_payload[SlotWidth-1:MsgWidth]);
+    if (hdr.fmt[0] == SF_MSG) begin
+      any_message = 1'b1;
+      if (index_has_data(class_index(slot0_msg.cls))) data_headers++;
+      take_message(slot0_msg, hdr.be, hdr.sz, count);
+    end else if (hdr.fmt[0] == SF_EMPTY) begin
+      free_position = 1'b1;
+      if (slot0_msg !== '0) fail("empty header slot not zero");
+    end else begin
+      fail($sformatf("header slot format %0d", hdr.fmt[0]));
+    end
+
+    // Generic slots in order
+    for (int i = 1; i < SlotsPerFlit; i++) begin
+      logic [SlotWidth-1:0] slot;
+      slot = flit_payload[SlotWidth*i+:SlotWidth];
+      if (owed > 0) begin
+        take_chunk(slot_fmt_e'(hdr.fmt[i]), slot, 1'b0);
+        continue;
+      end
+      case (hdr.fmt[i])
+        SF_EMPTY: begin
+          free_position = 1'b1;
+          if (slot !== '0) fail("empty slot not zero");
+        end
+        SF_MSG: begin
+          msg_t lo;
+          msg_t hi;
+          lo = msg_t'(slot[MsgWidth-1:0]);
+          hi = msg_t'(slot[SlotWidth-1:MsgWidth]);
+          if (lo.cls == MC_NONE && hi.cls == MC_NONE) fail("message slot with no message");
+          if (lo.cls == MC_NONE && lo !== '0) fail("empty low half not zero");
+          if (hi.cls == MC_NONE && hi !== '0) fail("empty high half not zero");
+          if (lo.cls == MC_NONE || hi.cls == MC_NONE) free_position = 1'b1;
+          if (lo.cls != MC_NONE) begin
+            any_message = 1'b1;
+            if (index_has_data(class_index(lo.cls))) data_headers++;
+            take_message(lo, hdr.be, hdr.sz, count);
+          end
+          if (hi.cls != MC_NONE) begin
+            any_message = 1'b1;
+            if (index_has_data(class_index(hi.cls))) data_headers++;
+            take_message(hi, hdr.be, hdr.sz, count);
+          end
+        end
+        default: fail($sformatf("slot %0d format %0d with nothing owed", i, hdr.fmt[i]));
+      endcase
+    end
+
+    // Counts and credits
+    for (int c = 0; c < NumClasses; c++) begin
+      if (count[c] > MaxHdrPerClass) fail($sformatf("%0d headers of class %0d", count[c], c));
+      if (count[c] != s.take[c]) begin
+        fail($sformatf("class %0d: %0d headers, %0d credits taken", c, count[c], s.take[c]));
+      end
+      if (count[c] > s.credit[c]) fail($sformatf("class %0d sent beyond its credits", c));
+      if (count[c] == MaxHdrPerClass) stat_full_class_flits++;
+    end
+    if (s.mdh && data_headers > 1) fail("several data headers with multiple data headers off");
+
+    // Replay buffer reserve
+    need = any_message ? HeaderFree + (owed + SlotsPerFlit - 1) / SlotsPerFlit : FinishFree;
+    if (s.llr_free < need) begin
+      fail($sformatf("flit built with %0d free entries, needs %0d", s.llr_free, need));
+    end
+    if (!any_message && owed_start == 0) fail("protocol flit with nothing to carry");
+
+    // Header slot choice
+    want_header = header_choice(s);
+    if (want_header >= 0) begin
+      if (hdr.fmt[0] != SF_MSG) begin
+        fail($sformatf("class %0d eligible but header slot empty", want_header));
+      end else if (class_index(slot0_msg.cls) != want_header) begin
+        fail($sformatf(
+             "header slot went to class %0d, oldest eligible is %0d",
+             class_index(
+                 slot0_msg.cls
+             ),
+             want_header
+             ));
+      end
+      if (pass_count[want_header] >= StarveBound) stat_starved_headers++;
+      if (s.queued[want_header] == 1 && s.owed == 0 && count[want_header] == 1) stat_idle_latency++;
+    end
+
+    // Nothing left behind while a position is free
+    if (free_position) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        int unsigned room;
+        if (!s.eligible[c]) continue;
+        room = s.queued[c];
+        if (s.credit[c] < room) room = s.credit[c];
+        if (room > MaxHdrPerClass) room = MaxHdrPerClass;
+        if (!index_has_data(c)) begin
+          if (count[c] != room) begin
+            fail($sformatf("class %0d sent %0d of %0d with a free position", c, count[c], room));
+          end
+        end else if (s.mdh) begin
+          if (data_headers == 0) fail("data class eligible, none sent, a position free");
+        end else if (data_headers == 0) begin
+          fail($sformatf("data class %0d eligible, none sent, a position free", c));
+        end else begin
+          room = s.group_run[c][hdr.sz][hdr.be];
+          if (s.credit[c] < room) room = s.credit[c];
+          if (room > MaxHdrPerClass) room = MaxHdrPerClass;
+          if (count[c] != room) begin
+            fail($sformatf("data class %0d sent %0d of %0d matching", c, count[c], room));
+          end
+        end
+      end
+    end
+
+    // Starvation counts
+    for (int c = 0; c < NumClasses; c++) begin
+      if (count[c] > 0) pass_count[c] = 0;
+      else if (s.eligible[c]) pass_count[c]++;
+      if (pass_count[c] > stat_max_pass) stat_max_pass = pass_count[c];
+      if (pass_count[c] > StarveBound + NumClasses - 1) begin
+        fail($sformatf("class %0d passed over %0d flits", c, pass_count[c]));
+      end
+    end
+  endfunction
+
+  // Record the state a flit is built from
+  function automatic snap_t take_snapshot();
+    snap_t s;
+    s.valid = rst_n;
+    s.go = go;
+    s.clear = ll_clear;
+    s.mdh = mdh_disable;
+    s.llr_free = llr_free;
+    s.llr_view = llr_view;
+    s.owed = owed;
+    for (int c = 0; c < NumClasses; c++) begin
+      s.credit[c] = credit[c];
+      s.take[c] = credit_take[c];
+      s.queued[c] = 0;
+      s.head_cycle[c] = 0;
+      for (int i = 0; i < expect_q[c].size(); i++) begin
+        if (expect_cycle[c][i] < cycle) s.queued[c]++;
+      end
+      if (s.queued[c] != 0) s.head_cycle[c] = expect_cycle[c][0] * NumClasses + c;
+      s.eligible[c] = (s.queued[c] != 0) && (credit[c] != 0) && (llr_view >= HeaderFree) &&
+                      (!index_has_data(c) || llr_view >= DataFree);
+      for (int f = 0; f < 2; f++) begin
+        for (int b = 0; b < 2; b++) begin
+          s.group_run[c][f][b] = 0;
+          for (int i = 0; i < s.queued[c]; i++) begin
+            if (expect_q[c][i].full != f || expect_q[c][i].be_en != b) break;
+            s.group_run[c][f][b]++;
+          end
+        end
+      end
+    end
+    return s;
+  endfunction
+
+  // Something to carry in the snapshot cycle
+  function automatic bit must_build(snap_t s);
+    bit any;
+    if (!s.valid || !s.go || s.clear) return 1'b0;
+    if (s.owed >= SlotsPerFlit) return s.llr_view >= FinishFree;
+    any = (s.owed > 0) && (s.llr_view >= FinishFree);
+    for (int c = 0; c < NumClasses; c++) any |= s.eligible[c];
+    return any;
+  endfunction
+
+  // Drop the reference state on a clear
+  function automatic void flush_model();
+    for (int c = 0; c < NumClasses; c++) begin
+      expect_q[c].delete();
+      expect_cycle[c].delete();
+      pass_count[c] = 0;
+    end
+    stream_q.delete();
+    stream_sent = 0;
+    owed = 0;
+  endfunction
+
+  // Per-cycle reference and stimulus
+  int unsigned gearbox_count;
+  int unsigned clear_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= cycle + 1;
+    end else begin
+      // Accepted messages
+      for (int c = 0; c < NumClasses; c++) begin
+        if (tx_valid[c] && tx_ready[c]) begin
+          expect_q[c].push_back(tx_msg[c]);
+          expect_cycle[c].push_back(cycle);
+        end
+      end
+
+      // Flit built last cycle
+      if (flit_valid) check_flit(snap);
+      else if (must_build(snap)) fail("packer held a flit that had something to carry");
+      if (!flit_valid && snap.valid && snap.go && !snap.clear && snap.llr_free < DataFree) begin
+        stat_reserve_blocks++;
+      end
+      if (owed_zero != (owed == 0)) fail($sformatf("owed_zero %0d with %0d owed", owed_zero, owed));
+
+      // This cycle's build state, seeing last cycle's replay space less one
+      snap = take_snapshot();
+      llr_view = (llr_free > 0) ? llr_free - 1 : 0;
+      if (ll_clear) flush_model();
+
+      // Credits, replay buffer and go
+      for (int c = 0; c < NumClasses; c++) begin
+        int unsigned next;
+        if (credit_take[c] > credit[c]) fail($sformatf("class %0d took more credits than held", c));
+        next = credit[c] - credit_take[c];
+        if ($urandom_range(99, 0) < phase.credit_pct) next += $urandom_range(phase.credit_max, 1);
+        if (next > 1023) next = 1023;
+        credit[c] <= next;
+      end
+      begin
+        int unsigned unacked;
+        int unsigned ack;
+        unacked = LlrEntries - llr_free + flit_valid;
+        ack = 0;
+        if ($urandom_range(99, 0) < phase.ack_pct) begin
+          ack = $urandom_range((unacked < phase.ack_max) ? unacked : phase.ack_max, 0);
+        end
+        llr_free <= SeqCountWidth'(llr_free - flit_valid + ack);
+      end
+      if (llr_free < 1 + flit_valid) fail("replay buffer overwritten");
+      gearbox_count <= (gearbox_count == GearboxPeriod - 1) ? 0 : gearbox_count + 1;
+      go <= (phase.gearbox ? (gearbox_count != GearboxPeriod - 2) : 1'b1) && ($urandom_range(
+          99, 0
+      ) < phase.go_pct);
+      mdh_disable <= phase.mdh;
+      if (phase_index == 2) stat_line_cycles++;
+
+      // Link layer clear now and then
+      if (phase.clear && clear_count == 0 && $urandom_range(999, 0) < 4) clear_count = 3;
+      ll_clear <= (clear_count != 0);
+      if (clear_count != 0) clear_count--;
+
+      // Producers hold valid until accepted
+      for (int c = 0; c < NumClasses; c++) begin
+        if (!tx_valid[c] || tx_ready[c]) begin
+          if ($urandom_range(99, 0) < phase.valid_pct[c]) begin
+            tx_valid[c] <= 1'b1;
+            tx_msg[c]   <= random_msg(c);
+          end else begin
+            tx_valid[c] <= 1'b0;
+          end
+        end
+      end
+      cycle <= cycle + 1;
+    end
+  end
+
+  // Stop a run that never finishes
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog expired after %0d cycles", cycle);
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    errors = 0;
+    cycle = 0;
+    owed = 0;
+    llr_view = 0;
+    stream_sent = 0;
+    gearbox_count = 0;
+    clear_count = 0;
+    phase_index = 0;
+    phase = phase_setting(0);
+    snap = '{default: 0};
+    for (int c = 0; c < NumClasses; c++) begin
+      credit[c] = 0;
+      pass_count[c] = 0;
+      stat_msgs[c] = 0;
+    end
+    ll_clear = 1'b0;
+    mdh_disable = 1'b0;
+    tx_valid = '0;
+    tx_msg = '0;
+    llr_free = SeqCountWidth'(LlrEntries);
+    go = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Run every phase
+    for (int p = 0; p < Phases; p++) begin
+      phase = phase_setting(p);
+      phase_index = p;
+      $display("phase %0d: %s", p, phase.name);
+      repeat (PhaseCycles) @(posedge clk);
+      $display("  flits %0d, all-data %0d, errors %0d", stat_flits, stat_all_data, errors);
+      if (p == 2) begin
+        $display("  64-byte lines %0d in %0d cycles: %0d.%03d lines per cycle", stat_lines,
+                 stat_line_cycles, stat_lines / stat_line_cycles,
+                 (stat_lines * 1000 / stat_line_cycles) % 1000);
+        if (stat_lines * 1000 < stat_line_cycles * 684) begin
+          fail("64-byte reads below 0.684 lines per cycle");
+        end
+      end
+    end
+
+    // Drain with every credit and go
+    $display("drain");
+    phase.name = "drain";
+    for (int c = 0; c < NumClasses; c++) phase.valid_pct[c] = 0;
+    phase.credit_pct = 100;
+    phase.credit_max = 8;
+    phase.go_pct = 100;
+    phase.gearbox = 1'b0;
+    phase.ack_pct = 100;
+    phase.ack_max = LlrEntries;
+    phase.clear = 1'b0;
+    phase_index = Phases;
+    repeat (DrainCycles) @(posedge clk);
+    for (int c = 0; c < NumClasses; c++) begin
+      if (expect_q[c].size() != 0)
+        fail($sformatf("class %0d: %0d messages never sent", c, expect_q[c].size()));
+    end
+    if (owed != 0) fail($sformatf("%0d chunks never sent", owed));
+
+    $display("flits %0d, all-data %0d, four-header flits %0d, starved header slots %0d",
+             stat_flits, stat_all_data, stat_full_class_flits, stat_starved_headers);
+    $display("flits held by the replay reserve %0d", stat_reserve_blocks);
+    $display("messages per class %0d %0d %0d %0d %0d, longest pass %0d, idle sends %0d",
+             stat_msgs[0], stat_msgs[1], stat_msgs[2], stat_msgs[3], stat_msgs[4], stat_max_pass,
+             stat_idle_latency);
+    if (stat_full_class_flits == 0) fail("no flit carried four headers of one class");
+    if (stat_starved_headers == 0) fail("starvation bound never exercised");
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

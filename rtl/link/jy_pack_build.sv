@@ -1,0 +1,97 @@
+// Packer payload build
+
+`include "jy_assert.svh"
+
+module jy_pack_build
+  import jy_pkg::*;
+#(
+    parameter int unsigned TxDepth = 4,
+    localparam int unsigned PtrWidth = $clog2(TxDepth),
+    localparam int unsigned ChunkNumWidth = 3
+) (
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
+    input  logic                                                             valid_i,
+    input  logic                                                             all_data_i,
+    input  logic                                                             be_i,
+    input  logic                                                             sz_i,
+    input  slot_fmt_e [  SlotsPerFlit-1:0]                                   fmt_i,
+    input  logic      [MaxMsgsPerFlit-1:0]                                   pos_valid_i,
+    input  logic      [MaxMsgsPerFlit-1:0][              2:0]                pos_class_i,
+    input  logic      [MaxMsgsPerFlit-1:0][     PtrWidth-1:0]                pos_entry_i,
+    input  logic      [  SlotsPerFlit-1:0]                                   chunk_mem_i,
+    input  logic      [  SlotsPerFlit-1:0][     PtrWidth-1:0]                chunk_entry_i,
+    input  logic      [  SlotsPerFlit-1:0][ChunkNumWidth-1:0]                chunk_num_i,
+    input  msg_t      [    NumClasses-1:0][      TxDepth-1:0]                hdr_i,
+    input  logic      [               1:0][      TxDepth-1:0][LineWidth-1:0] line_i,
+    input  logic      [               1:0][      TxDepth-1:0][LineBytes-1:0] be_mask_i,
+    input  logic      [               1:0][      TxDepth-1:0]                full_i,
+    output logic      [  PayloadWidth-1:0]                                   payload_o
+);
+
+  // Select messages by position
+  msg_t [MaxMsgsPerFlit-1:0] msg;
+
+  always_comb begin
+    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+      msg[p] = pos_valid_i[p] ? hdr_i[pos_class_i[p]][pos_entry_i[p]] : '0;
+    end
+  end
+
+  // Select chunks by slot
+  logic [SlotsPerFlit-1:0][ChunkWidth-1:0] chunk;
+
+  always_comb begin
+    for (int s = 0; s < SlotsPerFlit; s++) begin
+      logic [1:0] position;
+      logic [2:0] data_class;
+      logic full;
+      logic flag;
+      data_class = chunk_mem_i[s] ? 3'(CiMemData) : 3'(CiCacheData);
+      full = full_i[chunk_mem_i[s]][chunk_entry_i[s]];
+      flag = hdr_i[data_class][chunk_entry_i[s]].flag;
+      position = full ? chunk_num_i[s][1:0] : {flag, chunk_num_i[s][0]};
+      if (fmt_i[s] == SF_BE) begin
+        chunk[s] = {{(ChunkWidth - LineBytes) {1'b0}}, be_mask_i[chunk_mem_i[s]][chunk_entry_i[s]]};
+      end else begin
+        chunk[s] = line_i[chunk_mem_i[s]][chunk_entry_i[s]][ChunkWidth*position+:ChunkWidth];
+      end
+    end
+  end
+
+  // Encode the flit header and slots
+  flit_hdr_t header;
+
+  always_comb begin
+    header = '0;
+    header.ftype = 1'b0;
+    header.be = be_i;
+    header.sz = sz_i;
+    header.fmt = fmt_i;
+  end
+
+  always_comb begin
+    payload_o = '0;
+    if (valid_i) begin
+      if (all_data_i) begin
+        for (int s = 0; s < SlotsPerFlit; s++) begin
+          payload_o[SlotWidth*s+:SlotWidth] = chunk[s];
+        end
+      end else begin
+        payload_o[SlotWidth-1:0] = {msg[0], header};
+        for (int s = 1; s < SlotsPerFlit; s++) begin
+          unique case (fmt_i[s])
+            SF_MSG: payload_o[SlotWidth*s+:SlotWidth] = {msg[2*s], msg[2*s-1]};
+            SF_DATA, SF_BE: payload_o[SlotWidth*s+:SlotWidth] = chunk[s];
+            default: payload_o[SlotWidth*s+:SlotWidth] = '0;
+          endcase
+        end
+      end
+    end
+  end
+
+  `JY_ASSERT(slot0_format_a, valid_i && !all_data_i |-> fmt_i[0] inside {SF_EMPTY, SF_MSG})
+  `JY_ASSERT(slot0_message_a, valid_i && !all_data_i |-> ((fmt_i[0] == SF_MSG) == pos_valid_i[0]))
+  `JY_ASSERT_KNOWN(payload_known_a, payload_o)
+
+endmodule

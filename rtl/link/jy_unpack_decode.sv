@@ -1,0 +1,264 @@
+// Unpacker slot decode and line assembly
+
+`include "jy_assert.svh"
+
+module jy_unpack_decode
+  import jy_pkg::*;
+#(
+    localparam int unsigned Pending = 2,
+    localparam int unsigned ChunkNumWidth = 3,
+    localparam int unsigned HdrCountWidth = $clog2(MaxHdrPerClass + 1),
+    localparam int unsigned DataCountWidth = $clog2(Pending + 1)
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             flit_valid_i,
+    input  logic      [PayloadWidth-1:0]                     flit_payload_i,
+    input  logic                                             flit_all_data_i,
+    input  logic      [   OwedWidth-1:0]                     flit_owed_i,
+    input  logic      [     Pending-1:0]                     pend_valid_i,
+    input  msg_t      [     Pending-1:0]                     pend_hdr_i,
+    input  logic      [     Pending-1:0]                     pend_sz_i,
+    input  logic      [     Pending-1:0]                     pend_be_en_i,
+    input  logic      [     Pending-1:0][ ChunkNumWidth-1:0] pend_got_i,
+    input  logic      [     Pending-1:0][     LineWidth-1:0] pend_line_i,
+    input  logic      [     Pending-1:0][     LineBytes-1:0] pend_be_i,
+    output logic      [     Pending-1:0]                     pend_valid_o,
+    output msg_t      [     Pending-1:0]                     pend_hdr_o,
+    output logic      [     Pending-1:0]                     pend_sz_o,
+    output logic      [     Pending-1:0]                     pend_be_en_o,
+    output logic      [     Pending-1:0][ ChunkNumWidth-1:0] pend_got_o,
+    output logic      [     Pending-1:0][     LineWidth-1:0] pend_line_o,
+    output logic      [     Pending-1:0][     LineBytes-1:0] pend_be_o,
+    output logic      [  NumClasses-1:0][ HdrCountWidth-1:0] hdr_count_o,
+    output msg_t      [  NumClasses-1:0][MaxHdrPerClass-1:0] hdr_msg_o,
+    output logic      [             1:0][DataCountWidth-1:0] data_count_o,
+    output link_msg_t [             1:0][       Pending-1:0] data_msg_o
+);
+
+  localparam int unsigned Items = 5;
+  localparam int unsigned ChunkItems = 3;
+
+  // Count the chunks of one data message
+  function automatic logic [ChunkNumWidth-1:0] chunk_count(logic sz, logic be_en);
+    return (sz ? ChunkNumWidth'(4) : ChunkNumWidth'(2)) + ChunkNumWidth'(be_en);
+  endfunction
+
+  // Decode the flit header and message positions
+  flit_hdr_t header;
+  logic [MaxMsgsPerFlit-1:0] pos_valid;
+  msg_t [MaxMsgsPerFlit-1:0] pos_msg;
+  logic [SlotsPerFlit-1:0] is_chunk;
+
+  assign header = flit_hdr_t'(flit_payload_i[FlitHdrWidth-1:0]);
+
+  // Credit and acknowledgment fields belong to the link layer
+  logic unused_header;
+  assign unused_header = ^{header.rsvd, header.crd, header.ak, header.ftype};
+
+  always_comb begin
+    pos_valid = '0;
+    pos_msg   = '0;
+    is_chunk  = '0;
+    if (flit_valid_i) begin
+      if (flit_all_data_i) begin
+        is_chunk = '1;
+      end else begin
+        pos_msg[0]   = msg_t'(flit_payload_i[SlotWidth-1:MsgWidth]);
+        pos_valid[0] = (header.fmt[0] == SF_MSG);
+        for (int s = 1; s < SlotsPerFlit; s++) begin
+          pos_msg[2*s-1] = msg_t'(flit_payload_i[SlotWidth*s+:MsgWidth]);
+          pos_msg[2*s]   = msg_t'(flit_payload_i[SlotWidth*s+MsgWidth+:MsgWidth]);
+          if (header.fmt[s] == SF_MSG) begin
+            pos_valid[2*s-1] = (pos_msg[2*s-1].cls != MC_NONE);
+            pos_valid[2*s]   = (pos_msg[2*s].cls != MC_NONE);
+          end
+          is_chunk[s] = (header.fmt[s] == SF_DATA) || (header.fmt[s] == SF_BE);
+        end
+      end
+    end
+  end
+
+  // List pending lines, then new data headers in order
+  logic [Items-1:0] item_valid;
+  msg_t [Items-1:0] item_hdr;
+  logic [Items-1:0] item_sz;
+  logic [Items-1:0] item_be_en;
+  logic [Items-1:0][ChunkNumWidth-1:0] item_got;
+  logic [Items-1:0][LineWidth-1:0] item_line;
+  logic [Items-1:0][LineBytes-1:0] item_be;
+
+  always_comb begin
+    int unsigned next;
+    next = Pending;
+    item_valid = '0;
+    item_hdr = '0;
+    item_sz = '0;
+    item_be_en = '0;
+    item_got = '0;
+    item_line = '0;
+    item_be = '0;
+    for (int i = 0; i < Pending; i++) begin
+      item_valid[i] = pend_valid_i[i];
+      item_hdr[i] = pend_hdr_i[i];
+      item_sz[i] = pend_sz_i[i];
+      item_be_en[i] = pend_be_en_i[i];
+      item_got[i] = pend_got_i[i];
+      item_line[i] = pend_line_i[i];
+      item_be[i] = pend_be_i[i];
+    end
+    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+      if (pos_valid[p] && class_has_data(pos_msg[p].cls) && next < Items) begin
+        item_valid[next] = 1'b1;
+        item_hdr[next] = pos_msg[p];
+        item_sz[next] = header.sz;
+        item_be_en[next] = header.be;
+        next++;
+      end
+    end
+  end
+
+  // Route each chunk slot to an item
+  logic [ChunkNumWidth-1:0] left0;
+  logic [ChunkNumWidth-1:0] left1;
+  logic [SlotsPerFlit-1:0][1:0] chunk_item;
+  logic [SlotsPerFlit-1:0][ChunkNumWidth-1:0] chunk_num;
+
+  assign left0 = pend_valid_i[0] ? chunk_count(pend_sz_i[0], pend_be_en_i[0]) - pend_got_i[0] : '0;
+  assign left1 = pend_valid_i[1] ? chunk_count(pend_sz_i[1], pend_be_en_i[1]) - pend_got_i[1] : '0;
+
+  always_comb begin
+    logic [ChunkNumWidth-1:0] ordinal;
+    ordinal = '0;
+    for (int s = 0; s < SlotsPerFlit; s++) begin
+      if (ordinal < left0) begin
+        chunk_item[s] = 2'd0;
+        chunk_num[s]  = pend_got_i[0] + ordinal;
+      end else if (4'(ordinal) < 4'(left0) + 4'(left1)) begin
+        chunk_item[s] = 2'd1;
+        chunk_num[s]  = pend_got_i[1] + ordinal - left0;
+      end else begin
+        chunk_item[s] = 2'd2;
+        chunk_num[s]  = ordinal - left0 - left1;
+      end
+      if (is_chunk[s]) ordinal = ordinal + 1'b1;
+    end
+  end
+
+  // Merge chunks into their lines
+  logic [Items-1:0][LineWidth-1:0] merged_line;
+  logic [Items-1:0][LineBytes-1:0] merged_be;
+  logic [Items-1:0][ChunkNumWidth-1:0] merged_got;
+  logic [Items-1:0] complete;
+
+  always_comb begin
+    merged_line = item_line;
+    merged_be   = item_be;
+    merged_got  = item_got;
+    for (int x = 0; x < ChunkItems; x++) begin
+      for (int s = 0; s < SlotsPerFlit; s++) begin
+        logic [ChunkWidth-1:0] slot;
+        logic [1:0] position;
+        slot = flit_payload_i[SlotWidth*s+:SlotWidth];
+        position = item_sz[x] ? chunk_num[s][1:0] : {item_hdr[x].flag, chunk_num[s][0]};
+        if (is_chunk[s] && chunk_item[s] == 2'(x)) begin
+          if (item_be_en[x] && chunk_num[s] == chunk_count(item_sz[x], 1'b0)) begin
+            merged_be[x] = slot[LineBytes-1:0];
+          end else begin
+            merged_line[x][ChunkWidth*position+:ChunkWidth] = slot;
+          end
+          merged_got[x] = merged_got[x] + 1'b1;
+        end
+      end
+    end
+    for (int x = 0; x < Items; x++) begin
+      complete[x] = item_valid[x] && (merged_got[x] == chunk_count(item_sz[x], item_be_en[x]));
+    end
+  end
+
+  // Gather header messages per class in flit order
+  always_comb begin
+    int unsigned c;
+    c = 0;
+    hdr_count_o = '0;
+    hdr_msg_o = '0;
+    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+      if (pos_valid[p] && !class_has_data(pos_msg[p].cls) && pos_msg[p].cls <= MC_MEM_DATA) begin
+        c = class_index(pos_msg[p].cls);
+        if (hdr_count_o[c] < HdrCountWidth'(MaxHdrPerClass)) begin
+          hdr_msg_o[c][hdr_count_o[c]] = pos_msg[p];
+          hdr_count_o[c] = hdr_count_o[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Gather finished data messages per class
+  always_comb begin
+    link_msg_t m;
+    logic [LineBytes-1:0] carried;
+    logic d;
+    m = '0;
+    carried = '0;
+    d = 1'b0;
+    data_count_o = '0;
+    data_msg_o = '0;
+    for (int x = 0; x < ChunkItems; x++) begin
+      if (complete[x]) begin
+        carried = item_sz[x] ? '1 : item_hdr[x].flag ? {{(LineBytes / 2) {1'b1}}, {(LineBytes / 2) {1'b0}}} :
+                  {{(LineBytes / 2) {1'b0}}, {(LineBytes / 2) {1'b1}}};
+        m.hdr = item_hdr[x];
+        m.full = item_sz[x];
+        m.be_en = item_be_en[x];
+        m.be = item_be_en[x] ? (merged_be[x] & carried) : carried;
+        m.data = merged_line[x];
+        d = (item_hdr[x].cls == MC_MEM_DATA);
+        if (data_count_o[d] < DataCountWidth'(Pending)) begin
+          data_msg_o[d][data_count_o[d]] = m;
+          data_count_o[d] = data_count_o[d] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Keep lines still waiting for chunks
+  always_comb begin
+    int unsigned next;
+    next = 0;
+    pend_valid_o = '0;
+    pend_hdr_o = '0;
+    pend_sz_o = '0;
+    pend_be_en_o = '0;
+    pend_got_o = '0;
+    pend_line_o = '0;
+    pend_be_o = '0;
+    for (int x = 0; x < Items; x++) begin
+      if (item_valid[x] && !complete[x] && next < Pending) begin
+        pend_valid_o[next] = 1'b1;
+        pend_hdr_o[next] = item_hdr[x];
+        pend_sz_o[next] = item_sz[x];
+        pend_be_en_o[next] = item_be_en[x];
+        pend_got_o[next] = merged_got[x];
+        pend_line_o[next] = merged_line[x];
+        pend_be_o[next] = merged_be[x];
+        next++;
+      end
+    end
+  end
+
+  // Count waiting lines for the checks
+  logic [2:0] waiting;
+
+  always_comb begin
+    waiting = '0;
+    for (int x = 0; x < Items; x++) begin
+      if (item_valid[x] && !complete[x]) waiting = waiting + 1'b1;
+    end
+  end
+
+  `JY_ASSERT(owed_match_a, flit_valid_i |-> (flit_owed_i == OwedWidth'(left0) + OwedWidth'(left1)))
+  `JY_ASSERT(all_data_owed_a, flit_valid_i && flit_all_data_i |-> (flit_owed_i >= OwedWidth'(4)))
+  `JY_ASSERT(pending_bound_a, flit_valid_i |-> (waiting <= 3'(Pending)))
+  `JY_ASSERT(pending_order_a, pend_valid_i[1] |-> pend_valid_i[0])
+
+endmodule
