@@ -1,0 +1,581 @@
+Lane PHY and training
+=====================
+
+The logical PHY sits between the link layer and the lane SerDes. On transmit,
+``jy_lphy_tx`` takes 528-bit flits from ``jy_llctl``, cuts them into 512-bit
+words (256-bit at x8), scrambles each 32-bit lane word and places it on a
+physical lane. On receive, ``jy_lphy_rx`` finds the word boundary of every
+lane, removes the lane skew, maps physical lanes back to logical lanes,
+descrambles and reassembles the flits. ``jy_train`` brings the link up over the
+lanes and a one-wire-each-way sideband, chooses the lane map, repairs a failed
+lane with a spare, degrades to x8 and retrains on request.
+
+Both ends of a link run the same logic. Everything below is what you need to
+build the far end, for example in a reference model, from this page alone.
+
+Lane words and bit order
+------------------------
+
+Every lane carries one 32-bit word per ``clk_i`` cycle. Bit 0 of a lane word is
+sent first on the wire. The receiver accepts the word boundary anywhere in the
+bit stream, so the lane SerDes need not align words.
+
+A flit is a stream of 528 bits, flit bit 0 first. Flits follow each other in
+the stream with no gap. The stream is cut into words of 512 bits at x16 and 256
+bits at x8, word bit 0 being the earliest stream bit. Logical lane ``n`` carries
+word bits ``32n+31`` to ``32n``, so lane word bit ``i`` is word bit ``32n+i``.
+At x8 only logical lanes 0 to 7 are used.
+
+Gearbox
+~~~~~~~
+
+The transmitter holds the stream bits that did not fit into the last word (the
+residue). At the start of data the residue is empty. In each data cycle it
+takes a new flit only if the residue is shorter than a word, appends the flit
+behind the residue, and sends the first word of the result. This gives a fixed
+schedule that repeats every 33 cycles from the first data word (phase 0):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 35 50
+
+   * - Width
+     - Flits taken
+     - Phases that take a flit
+   * - x16
+     - 32 in 33 cycles
+     - every phase except 32
+   * - x8
+     - 16 in 33 cycles
+     - even phases 0 to 30
+
+The receiver runs the mirror image: it appends each data word to its residue
+and delivers a flit whenever the residue then holds 528 bits or more. At x16 no
+flit completes on phase 0, and every other word completes one.
+
+Scrambler
+~~~~~~~~~
+
+Data words are scrambled per logical lane with an additive scrambler. Training
+words are sent in the clear. Each logical lane has a 23-bit Galois LFSR with
+the polynomial x^23 + x^21 + x^16 + x^8 + x^5 + x^2 + 1. One step does the
+following, where ``s`` is the state:
+
+#. The output bit is ``s[22]``.
+#. ``s`` is shifted left by one, dropping bit 22 and filling bit 0 with 0.
+#. If the output bit was 1, ``s`` is XORed with ``0x210125``.
+
+Lane word bit ``i`` is XORed with the output of step ``i`` (bit 0 with the first
+step), so the state advances 32 steps per word. The state is loaded with the
+seed of the logical lane for the first data word after the start-of-data
+marker and advances on every data word, including the words in which the
+transmitter takes no flit. The seed of logical lane ``n`` is
+``0x1DBFBC ^ ((n * 0x0A1B3) mod 2^23)``. The scrambler follows the logical lane,
+so a changed lane map does not change the keystream.
+
+.. list-table:: Check values (keystream words, bit 0 is the first step)
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - Logical lane
+     - Seed
+     - First data word
+     - Second data word
+   * - 0
+     - ``0x1DBFBC``
+     - ``0x9894BD6C``
+     - ``0xCED8C653``
+   * - 1
+     - ``0x1D1E0F``
+     - ``0xDA203DEC``
+     - ``0xBCBEB14B``
+   * - 15
+     - ``0x14C6C1``
+     - ``0xDA4AE584``
+     - ``0x60779F16``
+
+Training words
+--------------
+
+Training words are unscrambled lane words. The marked words carry a lane
+number ``L`` in bits 4 to 0 and its complement in bits 9 to 5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Word
+     - Value
+     - Use
+   * - Lock
+     - ``{16'hB38F, 6'h2C, ~L, L}``
+     - Word alignment and lane identity. ``L`` is the physical transmit lane
+       number (0 to 17), so lane 0 sends ``0xB38FB3E0``.
+   * - Deskew marker
+     - ``{16'hC6A5, Q, ~L, L}``
+     - Sent every 16 cycles in the deskew pattern. ``Q`` is a 6-bit sequence
+       number that counts up by one per marker and wraps. ``L`` is the logical
+       lane number.
+   * - Start of data
+     - ``0x7E3C4DB2``
+     - Sent once on every used lane. The next word is the first data word.
+   * - Idle
+     - ``0x00000000``
+     - Unused lanes, and every lane while a transmitter is in reset or
+       failed.
+
+The lock word was chosen so that no rotation of it by 1 to 31 bits passes the
+lock check for any lane number, so a lane sending lock words aligns at exactly
+one offset.
+
+The transmit patterns are the following. ``jy_train`` selects one on
+``tx_pattern_o``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Pattern
+     - Used lanes
+     - Other lanes
+   * - ``TP_IDLE``
+     - Idle
+     - Idle
+   * - ``TP_LOCK``
+     - Lock word with the physical lane number, on every physical lane
+     - (all lanes are sent)
+   * - ``TP_DESKEW``
+     - A deskew marker in the first cycle of the pattern and every 16 cycles
+       after it (sequence number 0 first), the lock word in the other cycles
+     - Idle
+   * - ``TP_SOD``
+     - Start-of-data word, for exactly one cycle
+     - Idle
+   * - ``TP_DATA``
+     - Scrambled data words
+     - Idle
+
+A physical lane is used when its entry in the transmit lane select is below
+the width (16, or 8 at x8). The entry names the logical lane that the physical
+lane carries.
+
+Receive path
+------------
+
+Word alignment
+~~~~~~~~~~~~~~
+
+While ``align_enable_i`` is high, each physical lane searches the 63 bits made
+of the current word and bits 31 to 1 of the previous one for a lock word at
+each of the 32 possible offsets. A lane is aligned once four consecutive words
+show a lock word at the same offset with the same lane number, and
+``lane_id_o`` then gives that number. When ``align_enable_i`` falls, the offset
+is frozen. The aligned word always ends in the current input word, so a bit
+offset costs at most one cycle of extra delay on that lane. ``lane_aligned_o``
+drops with ``lane_lock_i``.
+
+Deskew
+~~~~~~
+
+Deskew works on logical lanes, after the lane map. When ``deskew_start_i``
+pulses, the receiver waits for a deskew marker on any used lane and reads its
+sequence number ``Q``. It then records, for each used lane, the cycle in which
+the marker with sequence number ``Q + 1`` arrives, within a window of 32 cycles.
+Each lane is delayed by the difference between the latest arrival and its own,
+so all lanes line up with the latest one. ``deskew_done_o`` rises when this is
+set, and stays high until the next start or alignment.
+
+``deskew_fail_o`` rises instead if no marker arrives within 64 cycles, if a lane
+misses its marker in the window, if a marker carries the wrong logical lane
+number, or if the arrivals are spread over more than 7 cycles. Seven cycles
+cover 6 cycles of lane skew plus a bit offset. Because every lane is measured
+on the same marker, a larger skew is reported as a failure and never
+mistaken for a smaller one.
+
+Start of data and data mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the deskew is done, the receiver watches the deskewed lanes for the
+start-of-data word on every used lane at once, pulses ``sod_o`` and treats the
+following words as data. It leaves data mode when ``align_enable_i`` or
+``deskew_start_i`` is raised, or when every used lane shows a lock or idle word
+in the same cycle, which is how it sees the far end stop for a retrain. A
+partial flit is then dropped. Only flits whose every bit arrived in data words
+are delivered.
+
+Transmit interface
+------------------
+
+``jy_lphy_tx`` registers the lane words, so a flit presented with
+``flit_valid_i`` in the cycle it is taken is in the lane output register at the
+end of that cycle. When the gearbox holds its last bits, they leave in the
+next word.
+
+``take_o[k]`` high means that a flit presented ``k`` cycles from now will be
+taken (k = 0, 1, 2). The transmitter runs ``tx_pattern_o`` through two
+registers before it reaches the lanes, which is what lets it predict the takes.
+``take_o[2]`` first rises in the same cycle as ``phy_up_o``, and the
+start-of-data word reaches the lanes 3 cycles after ``tx_pattern_o`` shows
+``TP_SOD``. The link layer must present a flit in every cycle in which
+``take_o[0]`` is high. If it presents none, the transmitter sends a Retry.Idle
+flit in its place, with the retry CRC mark, so the far end sees a valid flit
+and no CRC error.
+
+Sideband
+--------
+
+Each end sends on ``sb_tx_o`` and receives on ``sb_rx_i``, which passes through a
+two-flop synchronizer. The line idles high. One bit lasts 8 ``clk_i`` cycles
+(50 Mb/s at 400 MHz).
+
+A frame is 48 bits, sent in this order:
+
+#. A start bit (0).
+#. The four bytes of the message, byte 0 first. Each byte is sent bit 0 first
+   and is followed by a separator bit (0).
+#. A stop bit (1) and ten idle bits (1).
+
+The separators keep every run of ones inside a frame to at most 8 bits, so a
+run of 10 bits proves the line is between frames. The receiver accepts a start
+bit only after it has seen the line high for 10 bit times, checks it again in
+the middle of the bit, and samples every further bit in its middle. A frame
+with a separator of 1, a stop bit of 0 or a wrong CRC is dropped. The receiver
+resynchronizes on every frame, so the two ends may run on clocks that differ
+by a few hundred ppm.
+
+Each end sends frames back to back, all the time. A frame carries the state of
+the sender when the frame started.
+
+.. list-table:: Message (byte ``k`` holds bits ``8k+7`` to ``8k``)
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - state
+     - Training state of the sender, from the table below. The state is also
+       the message type.
+   * - 4
+     - fresh
+     - The sender's link layer is fresh (``ll_fresh_i``): it was reset or
+       LL_Reset and has not yet sent INIT.Param.
+   * - 5
+     - x8
+     - The width the sender chose. Valid in MAP and later states.
+   * - 23:6
+     - lanes good
+     - Bit ``6+t`` is 1 when the sender's receiver aligned a lane carrying lock
+       words with lane number ``t``, that is, when the far end's transmit lane
+       ``t`` works. Valid in REPORT and later states.
+   * - 31:24
+     - CRC
+     - CRC-8 of bits 23 to 0, taken bit 0 first, polynomial ``0x07``,
+       initial value ``0xFF``, shifted out of bit 7, no reflection and no final
+       XOR. For example, state LOCK with the fresh flag (``0x000012``) gives
+       ``0xFC``.
+
+.. list-table:: Training states
+   :header-rows: 1
+   :widths: 8 15 20 57
+
+   * - Value
+     - State
+     - Lanes send
+     - Meaning of a frame in this state
+   * - 0
+     - RESET
+     - ``TP_IDLE``
+     - The sender has just left reset.
+   * - 1
+     - HELLO
+     - ``TP_LOCK``
+     - The sender is alive and has not heard this end since it (re)started.
+   * - 2
+     - LOCK
+     - ``TP_LOCK``
+     - The sender has heard this end and is aligning its receive lanes.
+   * - 3
+     - REPORT
+     - ``TP_LOCK``
+     - The lanes good field holds the sender's report.
+   * - 4
+     - MAP
+     - ``TP_LOCK``
+     - The sender is building its lane maps.
+   * - 5
+     - DESKEW
+     - ``TP_DESKEW``
+     - The sender sends deskew markers on the mapped lanes and measures the
+       skew of this end's lanes.
+   * - 6
+     - DESKEWED
+     - ``TP_DESKEW``
+     - The sender's receiver is deskewed.
+   * - 7
+     - ACTIVE
+     - ``TP_SOD``, then ``TP_DATA``
+     - The sender has sent its start of data and sends flits.
+   * - 8
+     - FAILED
+     - ``TP_IDLE``
+     - Training failed at the sender. It counts as state 0 when the states
+       are compared.
+
+Training
+--------
+
+Sequence
+~~~~~~~~
+
+After reset ``jy_train`` passes through RESET into HELLO. It then moves
+forward one state at a time, as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Leaves for the next state when
+   * - HELLO
+     - any valid frame arrives.
+   * - LOCK
+     - the far end is in LOCK or later and this end has been in LOCK for 64
+       cycles. The receive lanes are then judged (see below) and the result is
+       frozen.
+   * - REPORT
+     - a frame from the far end in REPORT or later has brought its lanes good
+       field. If either report has fewer than 8 lanes, training goes to
+       FAILED. Otherwise the width is x8 when either report has fewer than 16
+       lanes, and x16 when both have 16 or more.
+   * - MAP
+     - the maps are built, in 18 cycles.
+   * - DESKEW
+     - the receiver reports ``deskew_done_o``. ``deskew_start_o`` is pulsed once
+       the far end is in DESKEW or later, so that its markers are on the wire.
+   * - DESKEWED
+     - the far end is DESKEWED or ACTIVE. This end then sends the start of data
+       and enters ACTIVE.
+   * - ACTIVE
+     - (stays until a retrain)
+
+``phy_up_o`` is high in ACTIVE from the cycle after the start of data, and the
+flit stream in each direction starts with its own start of data. The two
+directions come up within about one frame of each other.
+
+Three rules make the exchange safe whichever end starts first and however
+frames cross:
+
+- A state is left only after one whole frame has been sent in it, so the far
+  end always hears every state that carries information.
+- Each state has a prerequisite, the far state that allowed this end to enter
+  it (LOCK for REPORT, REPORT for MAP and DESKEW, DESKEW for DESKEWED,
+  DESKEWED for ACTIVE). A far state whose own prerequisite is ahead of this
+  end's state was sent before the far end heard of a restart here, and is
+  ignored.
+- A frame whose state is below the prerequisite of this end's state means the
+  far end has restarted. This end then restarts too, from HELLO.
+
+Lane judgment and lane maps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A receive lane is good when it is aligned, locked, and not disabled by
+``lane_disable_i`` (bit ``p`` for receive lane ``p``). The lanes good report is
+indexed by the lane number that the good lanes carry, which is the far end's
+physical transmit lane. If two receive lanes carry the same number, the lower
+receive lane is used.
+
+Both maps follow one rule, so that both ends agree without exchanging the map:
+the logical lanes, 0 first, are given to the good transmit lanes in ascending
+order of transmit lane number, until the width is filled. A failed lane is
+skipped and the lanes above it move down by one, so the spares take the top
+logical lanes.
+
+- The transmit lane select applies the rule to the far end's report. Entry
+  ``p`` is the logical lane of transmit lane ``p``, or 31 when the lane is
+  unused.
+- The receive lane map applies it to this end's own report. Entry ``n`` is the
+  receive lane that carries transmit lane ``T(n)``, where ``T(n)`` is the
+  transmit lane given logical lane ``n``. This one mux covers lane reversal,
+  any other wiring order and the spares.
+
+The width is changed only as the map completes, while the lanes carry lock
+words.
+
+Retrain, repair and degrade
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ACTIVE, a retrain starts from HELLO when one of these happens:
+
+- ``phy_reinit_req_i`` pulses (from the replay logic);
+- ``retrain_request_i`` pulses (from the registers);
+- a receive lane in the map loses ``lane_lock_i``;
+- a frame shows that the far end has restarted.
+
+A retrain pulses ``corr_events_o.retrain``, drops ``phy_up_o`` and runs the
+whole sequence again. The link layer keeps its state, and flits cut off in the
+gearboxes are recovered by its replay. The receiver stops delivering flits as
+soon as the far end's lock words reach it, so no garbled flit is delivered.
+
+A lane that failed shows up in the report of the next training, and the maps
+move around it. ``corr_events_o.repair`` pulses when training ends at x16 with
+a spare in use and the reports differ from those of the previous training.
+``corr_events_o.degrade`` pulses when training ends at x8 after x16, or at x8
+after reset. The next training after the lanes recover goes back to x16.
+
+Failures
+~~~~~~~~
+
+An attempt fails when LOCK, REPORT, DESKEW or DESKEWED lasts 16384 cycles,
+when the deskew fails, when the far end's width differs from this end's, or
+when ACTIVE sees no start of data from the far end within 4096 cycles. A failed
+attempt restarts from HELLO. The fourth failed attempt in a row, or fewer than
+8 good lanes in either report, ends in FAILED. FAILED pulses
+``uncorr_event_o`` with cause ``UE_TRAIN_FAIL`` and info ``{state, far lanes
+good count, own lanes good count}`` (4, 5 and 5 bits, low bits last), sends idle
+words, and waits for ``retrain_request_i`` or ``phy_reinit_req_i``. HELLO has no
+timeout, so an end waits there for a far end that is not running.
+
+Fresh link layer
+~~~~~~~~~~~~~~~~
+
+Every frame carries the fresh flag of the sender's link layer. ``far_fresh_o``
+pulses when the flag rises from 0 to 1 in the frames from the far end, which
+happens when the far end's link layer was reset while this end's was active.
+After reset, this end takes the flag as already set, so two ends that start
+together see no pulse.
+
+Ports
+-----
+
+``P`` is the number of physical lanes, 16 + ``SPARE_LANES``.
+
+.. list-table:: ``jy_lphy_tx``
+   :header-rows: 1
+   :widths: 25 8 67
+
+   * - Port
+     - Dir
+     - Description
+   * - ``flit_valid_i``, ``flit_i``
+     - in
+     - Flit offered by the link layer. Taken when ``take_o[0]`` is high.
+   * - ``take_o[2:0]``
+     - out
+     - Take lookahead, see above.
+   * - ``pattern_i``
+     - in
+     - Transmit pattern from ``jy_train``.
+   * - ``width_x8_i``
+     - in
+     - x8 width. Constant while the pattern is ``TP_DATA``.
+   * - ``lane_select_i[P]``
+     - in
+     - Logical lane carried by each physical lane, 31 for none.
+   * - ``lane_data_o[P]``
+     - out
+     - Registered lane words.
+
+.. list-table:: ``jy_lphy_rx``
+   :header-rows: 1
+   :widths: 25 8 67
+
+   * - Port
+     - Dir
+     - Description
+   * - ``lane_data_i[P]``, ``lane_lock_i[P]``
+     - in
+     - Receive lane words and SerDes lock.
+   * - ``align_enable_i``
+     - in
+     - Search for lock words. Also ends data mode.
+   * - ``lane_map_i[16]``
+     - in
+     - Receive lane of each logical lane, 31 for none. Constant in data mode.
+   * - ``width_x8_i``
+     - in
+     - x8 width. Constant in data mode.
+   * - ``deskew_start_i``
+     - in
+     - One-cycle pulse that starts a deskew measurement.
+   * - ``lane_aligned_o[P]``, ``lane_id_o[P]``
+     - out
+     - Alignment and the lane number found on each physical lane.
+   * - ``deskew_done_o``, ``deskew_fail_o``
+     - out
+     - Result of the last measurement (levels).
+   * - ``sod_o``
+     - out
+     - One-cycle pulse on the start of data.
+   * - ``flit_valid_o``, ``flit_o``
+     - out
+     - Registered received flit.
+
+``jy_train`` drives the controls above, with ``rx_lane_map_o``,
+``tx_lane_select_o``, ``width_x8_o`` (shared by both directions),
+``tx_pattern_o``, ``align_enable_o`` and ``deskew_start_o``. Its other ports
+are listed in the interface description. ``phy_status_o`` reports the training
+state, the width, the failed flag, the raw lane locks, the good receive lanes
+(by physical lane) and the receive lane map.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Cycles
+   * - Flit taken (``take_o[0]`` and ``flit_valid_i``) to the lane output
+       register
+     - 0 (loaded at the end of the same cycle), its last bits one cycle later
+       when the gearbox holds them
+   * - Last lane word of a flit at the receive pins, on the latest lane, to
+       ``flit_valid_o``
+     - 2 (input register, then the flit register)
+   * - Deskew added on an early lane
+     - 0 to 7
+   * - ``tx_pattern_o`` = ``TP_SOD`` to the start-of-data word on the lanes
+     - 3
+   * - ``phy_up_o`` rise to the first ``take_o[0]``
+     - 2
+   * - Sideband frame
+     - 384
+   * - Training from both ends in reset to ``phy_up_o`` (measured, 40-cycle
+       wire)
+     - about 3,100 to 3,700
+
+Verification
+------------
+
+Two unit testbenches check the PHY. Both run in the simulator and in
+Verilator, on fixed seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``lphy_rx``
+     - A reference transmitter in the testbench, written from this page,
+       drives ``jy_lphy_rx`` through a lane model with random skew of 0 to 6
+       cycles and a random bit offset per lane. Sessions cover x16 and x8,
+       straight, reversed and shuffled wiring, dead lanes bridged by the map,
+       a reset in mid-traffic and a skew of 9 cycles that must fail the
+       deskew. Every flit is checked in order, and the latency from the
+       latest lane word is checked at 2 cycles or less.
+   * - ``train``
+     - Two ends, each ``jy_lphy_tx``, ``jy_lphy_rx`` and ``jy_train`` with a
+       link-layer stand-in, run back to back through a 40-cycle lane model
+       with skew, bit offsets and random reversal, and a delayed sideband.
+       The steps are bring-up with the ends leaving reset apart, retrain on a
+       PHY reinitialization request and on the register request, repair of a
+       dead lane with a spare, degrade to x8 (dead and disabled lanes), the
+       return to x16, a reset of one end alone (one ``far_fresh_o`` pulse at
+       the other), failure with 11 dead lanes and recovery from FAILED. It
+       checks the take lookahead and rate, that flits arrive intact and in
+       order and are lost only across a retrain, the Retry.Idle filler, and
+       the events.

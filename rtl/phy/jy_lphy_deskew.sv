@@ -1,0 +1,188 @@
+// Lane deskew
+
+`include "jy_assert.svh"
+
+module jy_lphy_deskew
+  import jy_pkg::*;
+  import jy_phy_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            clear_i,
+    input  logic                            start_i,
+    input  logic [Lanes-1:0]                active_i,
+    input  logic [Lanes-1:0][LaneWidth-1:0] words_i,
+    output logic [Lanes-1:0][LaneWidth-1:0] words_o,
+    output logic                            done_o,
+    output logic                            fail_o
+);
+
+  localparam int unsigned DelayWidth = $clog2(DeskewDepth + 1);
+  localparam int unsigned ArriveWidth = $clog2(DeskewWindow);
+  localparam int unsigned CountWidth = $clog2(DeskewSeekLimit + 1);
+  localparam int unsigned SeqLsb = LaneWidth - 16 - MarkSeqWidth;
+
+  typedef enum logic [2:0] {
+    DS_IDLE    = 3'd0,
+    DS_SEEK    = 3'd1,
+    DS_MEASURE = 3'd2,
+    DS_SPREAD  = 3'd3,
+    DS_SET     = 3'd4,
+    DS_DONE    = 3'd5,
+    DS_FAIL    = 3'd6
+  } deskew_state_e;
+
+  deskew_state_e state_q;
+  deskew_state_e state_d;
+  logic [CountWidth-1:0] count_q;
+  logic [CountWidth-1:0] count_d;
+  logic [Lanes-1:0] marker;
+  logic [Lanes-1:0] on_target;
+  logic [Lanes-1:0] lane_ok;
+  logic [MarkSeqWidth-1:0] first_seq;
+  logic [MarkSeqWidth-1:0] target_q;
+  logic [Lanes-1:0] captured_q;
+  logic [Lanes-1:0] captured_d;
+  logic mismatch_q;
+  logic mismatch_d;
+  logic [Lanes-1:0][ArriveWidth-1:0] arrive_q;
+  logic [ArriveWidth-1:0] latest_q;
+  logic [ArriveWidth-1:0] earliest_q;
+  logic [ArriveWidth-1:0] latest;
+  logic [ArriveWidth-1:0] earliest;
+  logic [Lanes-1:0][DelayWidth-1:0] delay_q;
+  logic [Lanes-1:0][DeskewDepth-1:0][LaneWidth-1:0] history_q;
+
+  // Find markers before the delay lines
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_marker
+    assign marker[lane] = active_i[lane] && is_deskew(words_i[lane]);
+    assign on_target[lane] = marker[lane] && (words_i[lane][SeqLsb+:MarkSeqWidth] == target_q);
+    assign lane_ok[lane] = (words_i[lane][LaneIdWidth-1:0] == LaneIdWidth'(lane));
+  end
+
+  // Take the sequence number of the lowest lane that shows a marker
+  always_comb begin
+    first_seq = '0;
+    for (int lane = Lanes - 1; lane >= 0; lane--) begin
+      if (marker[lane]) first_seq = words_i[lane][SeqLsb+:MarkSeqWidth];
+    end
+  end
+
+  // Spread of the arrivals
+  always_comb begin
+    latest   = '0;
+    earliest = '1;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (active_i[lane] && arrive_q[lane] > latest) latest = arrive_q[lane];
+      if (active_i[lane] && arrive_q[lane] < earliest) earliest = arrive_q[lane];
+    end
+  end
+
+  // Sequence the measurement
+  always_comb begin
+    state_d = state_q;
+    count_d = count_q + 1'b1;
+    captured_d = captured_q;
+    mismatch_d = mismatch_q;
+    unique case (state_q)
+      DS_SEEK: begin
+        if (marker != '0) begin
+          state_d = DS_MEASURE;
+          count_d = '0;
+        end else if (count_q == CountWidth'(DeskewSeekLimit)) begin
+          state_d = DS_FAIL;
+        end
+      end
+      DS_MEASURE: begin
+        captured_d = captured_q | on_target;
+        if ((on_target & ~captured_q & ~lane_ok) != '0) mismatch_d = 1'b1;
+        if ((captured_d & active_i) == active_i) begin
+          state_d = DS_SPREAD;
+        end else if (count_q == CountWidth'(DeskewWindow - 1)) begin
+          state_d = DS_FAIL;
+        end
+      end
+      DS_SPREAD: state_d = DS_SET;
+      DS_SET: begin
+        if (mismatch_q || (int'(latest_q) - int'(earliest_q) > DeskewDepth)) begin
+          state_d = DS_FAIL;
+        end else begin
+          state_d = DS_DONE;
+        end
+      end
+      DS_IDLE, DS_DONE, DS_FAIL: count_d = '0;
+      default: state_d = DS_IDLE;
+    endcase
+    if (clear_i) begin
+      state_d = DS_IDLE;
+    end else if (start_i) begin
+      state_d = DS_SEEK;
+      count_d = '0;
+      captured_d = '0;
+      mismatch_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= DS_IDLE;
+      count_q <= '0;
+      captured_q <= '0;
+      mismatch_q <= 1'b0;
+      target_q <= '0;
+      latest_q <= '0;
+      earliest_q <= '0;
+    end else begin
+      state_q <= state_d;
+      count_q <= count_d;
+      captured_q <= captured_d;
+      mismatch_q <= mismatch_d;
+      if (state_q == DS_SEEK) target_q <= first_seq + 1'b1;
+      if (state_q == DS_SPREAD) begin
+        latest_q   <= latest;
+        earliest_q <= earliest;
+      end
+    end
+  end
+
+  // Record arrivals and set each lane's delay
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        arrive_q[lane] <= '0;
+        delay_q[lane]  <= '0;
+      end else begin
+        if (state_q == DS_MEASURE && on_target[lane] && !captured_q[lane]) begin
+          arrive_q[lane] <= count_q[ArriveWidth-1:0];
+        end
+        if (state_q == DS_SET && state_d == DS_DONE) begin
+          delay_q[lane] <= active_i[lane] ? DelayWidth'(latest_q - arrive_q[lane]) : '0;
+        end
+      end
+    end
+
+    // Delay line; tap 0 is the undelayed word
+    always_ff @(posedge clk_i) begin
+      history_q[lane][0] <= words_i[lane];
+      for (int stage = 1; stage < DeskewDepth; stage++) begin
+        history_q[lane][stage] <= history_q[lane][stage-1];
+      end
+    end
+
+    assign words_o[lane] = (delay_q[lane] == '0) ? words_i[lane] :
+        history_q[lane][delay_q[lane]-1'b1];
+  end
+
+  assign done_o = (state_q == DS_DONE);
+  assign fail_o = (state_q == DS_FAIL);
+
+  // Assertions
+  // Waive SYNCASYNCNET, because disable iff in the assertion macros reads rst_ni as a plain signal
+  /* verilator lint_off SYNCASYNCNET */
+  `JY_ASSERT_KNOWN(state_known_a, state_q)
+  `JY_ASSERT(spread_order_a, done_o |-> (latest_q >= earliest_q))
+  `JY_ASSERT(done_fail_excl_a, !(done_o && fail_o))
+  `JY_ASSERT(measure_bound_a, (state_q == DS_MEASURE) |-> (count_q < CountWidth'(DeskewWindow)))
+  `JY_ASSERT(delays_stable_a, (state_q != DS_SET) |=> $stable(delay_q))
+
+endmodule
