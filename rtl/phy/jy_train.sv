@@ -56,6 +56,8 @@ module jy_train
 
   // Far end as last heard
   train_state_e far_state_q;
+  localparam int unsigned PhyIndexWidth = $clog2(PhyLanes);
+
   logic [PhyLanes-1:0] far_good_q;
   logic far_x8_q;
   logic far_fresh_seen_q;
@@ -86,6 +88,7 @@ module jy_train
   logic [CountWidth-1:0] own_count;
   logic [CountWidth-1:0] far_count;
   logic [LaneIdWidth-1:0] map_index_q;
+  logic [PhyIndexWidth-1:0] map_slot;
   logic [LaneIdWidth-1:0] tx_next_q;
   logic [LaneIdWidth-1:0] rx_next_q;
   logic [LaneIdWidth-1:0] width_lanes;
@@ -189,6 +192,9 @@ module jy_train
       end
     end
   end
+
+  // Index the lane tables with as many bits as they have lanes
+  assign map_slot = map_index_q[PhyIndexWidth-1:0];
 
   assign own_count   = count_ones(rx_good_q);
   assign far_count   = count_ones(far_good_q);
@@ -339,14 +345,14 @@ module jy_train
       end
       if (state_q == TS_MAP) begin
         map_index_q <= map_index_q + 1'b1;
-        if (far_good_q[map_index_q] && tx_next_q < width_lanes) begin
-          tx_select_q[map_index_q] <= tx_next_q;
+        if (far_good_q[map_slot] && tx_next_q < width_lanes) begin
+          tx_select_q[map_slot] <= tx_next_q;
           tx_next_q <= tx_next_q + 1'b1;
         end else begin
-          tx_select_q[map_index_q] <= LaneNone;
+          tx_select_q[map_slot] <= LaneNone;
         end
-        if (rx_good_q[map_index_q] && rx_next_q < width_lanes) begin
-          rx_map_q[rx_next_q[LaneIdWidth-2:0]] <= rx_lane_of_q[map_index_q];
+        if (rx_good_q[map_slot] && rx_next_q < width_lanes) begin
+          rx_map_q[rx_next_q[LaneIdWidth-2:0]] <= rx_lane_of_q[map_slot];
           rx_next_q <= rx_next_q + 1'b1;
         end
       end
