@@ -1,19 +1,34 @@
 +incdir+${JY_ROOT}/rtl/common
 ${JY_ROOT}/rtl/pkg/jy_pkg.sv
 ${JY_ROOT}/rtl/pkg/jy_reg_pkg.sv
+${JY_ROOT}/rtl/common/jy_ram_pkg.sv
+-f ${JY_ROOT}/rtl/common/macros/macros.f
 ${JY_ROOT}/rtl/common/jy_sync2.sv
 ${JY_ROOT}/rtl/common/jy_fifo.sv
+${JY_ROOT}/rtl/common/jy_ram_1p_macro.sv
+${JY_ROOT}/rtl/common/jy_ram_1r1w_macro.sv
 ${JY_ROOT}/rtl/common/jy_ram_1p.sv
 ${JY_ROOT}/rtl/common/jy_ram_1r1w.sv
+${JY_ROOT}/rtl/phy/jy_phy_pkg.sv
+${JY_ROOT}/rtl/phy/jy_lphy_align.sv
+${JY_ROOT}/rtl/phy/jy_lphy_deskew.sv
 ${JY_ROOT}/rtl/phy/jy_lphy_rx.sv
 ${JY_ROOT}/rtl/phy/jy_lphy_tx.sv
+${JY_ROOT}/rtl/phy/jy_sideband.sv
 ${JY_ROOT}/rtl/phy/jy_train.sv
+${JY_ROOT}/rtl/link/jy_crc16.sv
+${JY_ROOT}/rtl/link/jy_llctl_rx.sv
 ${JY_ROOT}/rtl/link/jy_llctl.sv
 ${JY_ROOT}/rtl/link/jy_llr.sv
 ${JY_ROOT}/rtl/link/jy_credit.sv
+${JY_ROOT}/rtl/link/jy_pack_assign.sv
+${JY_ROOT}/rtl/link/jy_pack_build.sv
 ${JY_ROOT}/rtl/link/jy_pack.sv
+${JY_ROOT}/rtl/link/jy_rxq.sv
+${JY_ROOT}/rtl/link/jy_unpack_decode.sv
 ${JY_ROOT}/rtl/link/jy_unpack.sv
 ${JY_ROOT}/rtl/track/jy_memtrk.sv
+${JY_ROOT}/rtl/track/jy_snoop_table.sv
 ${JY_ROOT}/rtl/track/jy_cachetrk.sv
 ${JY_ROOT}/rtl/csr/jy_csr.sv
 ${JY_ROOT}/rtl/top/jy_rst_ctrl.sv

@@ -7,37 +7,502 @@ module jy_llr
 #(
   parameter int unsigned LlrbDepth = 256
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic                       ll_clear_i,
-  input  logic                       phy_up_i,
-  input  logic                       wr_valid_i,
-  input  logic [FlitWidth-1:0]       wr_flit_i,
-  output logic [SeqCountWidth-1:0]   free_o,
-  output logic                       replay_valid_o,
-  output logic [FlitWidth-1:0]       replay_flit_o,
-  input  logic                       replay_take_i,
-  output logic                       retry_send_o,
-  output logic [SlotWidth-1:0]       retry_slot_o,
-  input  logic                       retry_take_i,
-  input  logic                       rx_retryable_good_i,
-  input  logic                       rx_crc_error_i,
-  input  logic                       rx_retry_valid_i,
-  input  logic [SlotWidth-1:0]       rx_retry_slot_i,
-  output logic                       rx_discard_o,
-  input  logic                       rx_wrap_valid_i,
-  input  logic [SeqWidth-1:0]        rx_wrap_i,
-  input  logic                       ack_rcvd_valid_i,
-  input  logic [AckWidth-1:0]        ack_rcvd_count_i,
-  output logic                       normal_o,
-  output logic                       phy_reinit_req_o,
-  output logic [RetryCountWidth-1:0] num_retry_rcvd_o,
-  output logic [RetryCountWidth-1:0] num_phy_reinit_rcvd_o,
-  output logic [SeqWidth-1:0]        wr_ptr_rcvd_o,
-  output logic [SeqWidth-1:0]        echo_eseq_rcvd_o,
-  output logic [SeqWidth-1:0]        num_free_buf_rcvd_o,
-  output logic [SeqWidth-1:0]        consumed_o,
-  output corr_events_t               corr_events_o,
-  output uncorr_event_t              uncorr_event_o
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  logic                                ll_clear_i,
+  input  logic                                phy_up_i,
+  input  logic                                wr_valid_i,
+  input  logic          [      FlitWidth-1:0] wr_flit_i,
+  output logic          [  SeqCountWidth-1:0] free_o,
+  output logic                                replay_valid_o,
+  output logic          [      FlitWidth-1:0] replay_flit_o,
+  input  logic                                replay_take_i,
+  output logic                                retry_send_o,
+  output logic          [      SlotWidth-1:0] retry_slot_o,
+  input  logic                                retry_take_i,
+  input  logic                                rx_retryable_good_i,
+  input  logic                                rx_crc_error_i,
+  input  logic                                rx_retry_valid_i,
+  input  logic          [      SlotWidth-1:0] rx_retry_slot_i,
+  output logic                                rx_discard_o,
+  input  logic                                rx_wrap_valid_i,
+  input  logic          [       SeqWidth-1:0] rx_wrap_i,
+  input  logic                                ack_rcvd_valid_i,
+  input  logic          [       AckWidth-1:0] ack_rcvd_count_i,
+  output logic                                normal_o,
+  output logic                                phy_reinit_req_o,
+  output logic          [RetryCountWidth-1:0] num_retry_rcvd_o,
+  output logic          [RetryCountWidth-1:0] num_phy_reinit_rcvd_o,
+  output logic          [       SeqWidth-1:0] wr_ptr_rcvd_o,
+  output logic          [       SeqWidth-1:0] echo_eseq_rcvd_o,
+  output logic          [       SeqWidth-1:0] num_free_buf_rcvd_o,
+  output logic          [       SeqWidth-1:0] consumed_o,
+  output corr_events_t                        corr_events_o,
+  output uncorr_event_t                       uncorr_event_o
 );
+
+  localparam int unsigned AddrWidth = (LlrbDepth > 1) ? $clog2(LlrbDepth) : 1;
+  localparam logic [SeqWidth-1:0] LastSeq = SeqWidth'(LlrbDepth - 1);
+  localparam logic [SeqCountWidth-1:0] Entries = SeqCountWidth'(LlrbDepth);
+  localparam int unsigned FrameCountWidth = $clog2(RetryFrames + 1);
+  localparam logic [FrameCountWidth-1:0] LastFrame = FrameCountWidth'(RetryFrames);
+  localparam int unsigned TimerWidth = $clog2(RetryTimeout);
+  localparam logic [TimerWidth-1:0] TimerLast = TimerWidth'(RetryTimeout - 1);
+  localparam logic [RetryCountWidth-1:0] RetryMax = RetryCountWidth'(RetryLimit);
+  localparam logic [RetryCountWidth-1:0] ReinitMax = RetryCountWidth'(PhyReinitLimit);
+
+  typedef enum logic [1:0] {
+    LOCAL_NORMAL = 2'd0,
+    LOCAL_REQ    = 2'd1,
+    LOCAL_WAIT   = 2'd2
+  } local_state_e;
+
+  typedef enum logic [1:0] {
+    OWNER_NONE   = 2'd0,
+    OWNER_LOCAL  = 2'd1,
+    OWNER_REMOTE = 2'd2
+  } retry_owner_e;
+
+  // Step a sequence number with wrap
+  function automatic logic [SeqWidth-1:0] seq_next(logic [SeqWidth-1:0] seq,
+                                                   logic [SeqWidth-1:0] wrap);
+    return (seq == wrap) ? '0 : seq + 1'b1;
+  endfunction
+
+  // Distance from b forward to a, modulo wrap + 1
+  function automatic logic [SeqWidth-1:0] seq_dist(logic [SeqWidth-1:0] a, logic [SeqWidth-1:0] b,
+                                                   logic [SeqWidth-1:0] wrap);
+    logic [SeqCountWidth-1:0] diff;
+    diff = {1'b0, a} - {1'b0, b};
+    if (a < b) diff = diff + {1'b0, wrap} + 1'b1;
+    return diff[SeqWidth-1:0];
+  endfunction
+
+  // Transmit side state
+  logic            [       SeqWidth-1:0] wr_ptr_d;
+  logic            [       SeqWidth-1:0] wr_ptr_q;
+  logic            [  SeqCountWidth-1:0] unacked_d;
+  logic            [  SeqCountWidth-1:0] unacked_q;
+  logic            [  SeqCountWidth-1:0] free_q;
+  logic            [       SeqWidth-1:0] oldest;
+
+  // Remote retry state
+  logic                                  ack_due_d;
+  logic                                  ack_due_q;
+  logic            [       SeqWidth-1:0] echo_d;
+  logic            [       SeqWidth-1:0] echo_q;
+  logic            [RetryCountWidth-1:0] echo_retry_d;
+  logic            [RetryCountWidth-1:0] echo_retry_q;
+  logic                                  replaying_d;
+  logic                                  replaying_q;
+  logic            [       SeqWidth-1:0] rd_ptr_d;
+  logic            [       SeqWidth-1:0] rd_ptr_q;
+  logic                                  rdata_valid_d;
+  logic                                  rdata_valid_q;
+  logic                                  read_now;
+  logic            [      FlitWidth-1:0] ram_rdata;
+
+  // Local retry state
+  local_state_e                          local_d;
+  local_state_e                          local_q;
+  logic            [       SeqWidth-1:0] eseq_d;
+  logic            [       SeqWidth-1:0] eseq_q;
+  logic            [       SeqWidth-1:0] rx_wrap_d;
+  logic            [       SeqWidth-1:0] rx_wrap_q;
+  logic            [       SeqWidth-1:0] discard_d;
+  logic            [       SeqWidth-1:0] discard_q;
+  logic            [     TimerWidth-1:0] timer_d;
+  logic            [     TimerWidth-1:0] timer_q;
+  logic            [RetryCountWidth-1:0] num_retry_d;
+  logic            [RetryCountWidth-1:0] num_retry_q;
+  logic            [RetryCountWidth-1:0] num_reinit_d;
+  logic            [RetryCountWidth-1:0] num_reinit_q;
+  logic                                  after_frame_d;
+  logic                                  after_frame_q;
+  logic                                  reinit_req_d;
+  logic                                  reinit_req_q;
+  logic                                  phy_up_q;
+
+  // Retry flit sequencer
+  retry_owner_e                          owner_d;
+  retry_owner_e                          owner_q;
+  retry_owner_e                          owner;
+  logic            [FrameCountWidth-1:0] frame_count_d;
+  logic            [FrameCountWidth-1:0] frame_count_q;
+
+  // Received values for the registers
+  logic            [RetryCountWidth-1:0] num_retry_rcvd_d;
+  logic            [RetryCountWidth-1:0] num_retry_rcvd_q;
+  logic            [RetryCountWidth-1:0] num_reinit_rcvd_d;
+  logic            [RetryCountWidth-1:0] num_reinit_rcvd_q;
+  logic            [       SeqWidth-1:0] wr_ptr_rcvd_d;
+  logic            [       SeqWidth-1:0] wr_ptr_rcvd_q;
+  logic            [       SeqWidth-1:0] echo_rcvd_d;
+  logic            [       SeqWidth-1:0] echo_rcvd_q;
+  logic            [       SeqWidth-1:0] free_buf_rcvd_d;
+  logic            [       SeqWidth-1:0] free_buf_rcvd_q;
+
+  // Fixed bits of received retry flits were checked by the receive decode
+  /* verilator lint_off UNUSEDSIGNAL */
+  retry_req_slot_t                       rx_req;
+  retry_ack_slot_t                       rx_ack;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  req_valid;
+  logic                                  ack_valid;
+  logic                                  req_in_range;
+  logic                                  timeout;
+  logic                                  escalate;
+  logic                                  retrain_start;
+  logic                                  req_sent;
+  logic                                  ack_sent;
+  corr_events_t                          corr_d;
+  corr_events_t                          corr_q;
+  uncorr_event_t                         uncorr_d;
+  uncorr_event_t                         uncorr_q;
+
+  assign rx_req = retry_req_slot_t'(rx_retry_slot_i);
+  assign rx_ack = retry_ack_slot_t'(rx_retry_slot_i);
+  assign req_valid = rx_retry_valid_i && after_frame_q && (rx_req.subtype == RT_REQ);
+  assign ack_valid = rx_retry_valid_i && after_frame_q && (rx_ack.subtype == RT_ACK);
+  assign retrain_start = phy_up_q && !phy_up_i;
+
+  // Replay buffer
+  jy_ram_1p #(
+    .Depth(LlrbDepth),
+    .Width(FlitWidth)
+  ) u_buffer (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (wr_valid_i || read_now),
+    .we_i   (wr_valid_i),
+    .addr_i (wr_valid_i ? wr_ptr_q[AddrWidth-1:0] : rd_ptr_q[AddrWidth-1:0]),
+    .wdata_i(wr_flit_i),
+    .rdata_o(ram_rdata)
+  );
+
+  // Pick the sequence that owns the retry flits
+  always_comb begin
+    owner = owner_q;
+    if (owner_q == OWNER_NONE) begin
+      if (local_q == LOCAL_REQ) owner = OWNER_LOCAL;
+      else if (ack_due_q) owner = OWNER_REMOTE;
+    end
+  end
+
+  // Build the retry flit slot
+  always_comb begin
+    retry_req_slot_t req_slot;
+    retry_ack_slot_t ack_slot;
+    req_slot = '0;
+    req_slot.marker = CtlMarker;
+    req_slot.ctype = CT_RETRY;
+    req_slot.ftype = 1'b1;
+    req_slot.subtype = RT_FRAME;
+    ack_slot = retry_ack_slot_t'(req_slot);
+    if (frame_count_q == LastFrame && owner == OWNER_LOCAL) begin
+      req_slot.subtype = RT_REQ;
+      req_slot.eseq = eseq_q;
+      req_slot.num_retry = num_retry_q;
+      req_slot.num_phy_reinit = num_reinit_q;
+    end
+    if (frame_count_q == LastFrame && owner == OWNER_REMOTE) begin
+      ack_slot.subtype = RT_ACK;
+      ack_slot.wr_ptr = wr_ptr_q;
+      ack_slot.echo_eseq = echo_q;
+      ack_slot.num_free_buf = LastSeq - unacked_q[SeqWidth-1:0];
+      ack_slot.num_retry = echo_retry_q;
+    end
+    retry_slot_o = (owner == OWNER_REMOTE) ? SlotWidth'(ack_slot) : SlotWidth'(req_slot);
+  end
+
+  assign retry_send_o = (owner != OWNER_NONE);
+  assign req_sent = retry_take_i && (owner == OWNER_LOCAL) && (frame_count_q == LastFrame);
+  assign ack_sent = retry_take_i && (owner == OWNER_REMOTE) && (frame_count_q == LastFrame);
+
+  // Check a Retry.Req against the unacknowledged range
+  assign oldest = seq_dist(wr_ptr_q, unacked_q[SeqWidth-1:0], LastSeq);
+  assign req_in_range = ({1'b0, seq_dist(
+    rx_req.eseq, oldest, LastSeq
+  )} <= unacked_q) && (SeqCountWidth'(rx_req.eseq) < Entries);
+
+  // Read ahead for the replay, never beside a write
+  assign read_now = (ack_due_q || replaying_q) && !req_valid && !wr_valid_i &&
+                    (rd_ptr_q != wr_ptr_q) && (!rdata_valid_q || replay_take_i);
+
+  assign timeout = (local_q == LOCAL_WAIT) && phy_up_i && (timer_q == TimerLast) && !ack_valid;
+  assign escalate = timeout && (num_retry_q == RetryMax);
+
+  always_comb begin
+    wr_ptr_d = wr_ptr_q;
+    unacked_d = unacked_q;
+    ack_due_d = ack_due_q;
+    echo_d = echo_q;
+    echo_retry_d = echo_retry_q;
+    replaying_d = replaying_q;
+    rd_ptr_d = rd_ptr_q;
+    rdata_valid_d = rdata_valid_q;
+    local_d = local_q;
+    eseq_d = eseq_q;
+    rx_wrap_d = rx_wrap_q;
+    discard_d = discard_q;
+    timer_d = timer_q;
+    num_retry_d = num_retry_q;
+    num_reinit_d = num_reinit_q;
+    after_frame_d = after_frame_q;
+    reinit_req_d = reinit_req_q && phy_up_i;
+    owner_d = owner;
+    frame_count_d = frame_count_q;
+    num_retry_rcvd_d = num_retry_rcvd_q;
+    num_reinit_rcvd_d = num_reinit_rcvd_q;
+    wr_ptr_rcvd_d = wr_ptr_rcvd_q;
+    echo_rcvd_d = echo_rcvd_q;
+    free_buf_rcvd_d = free_buf_rcvd_q;
+    corr_d = '0;
+    uncorr_d = '0;
+
+    // Write and free entries
+    if (wr_valid_i) wr_ptr_d = seq_next(wr_ptr_q, LastSeq);
+    unacked_d = unacked_q + SeqCountWidth'(wr_valid_i) -
+                (ack_rcvd_valid_i ? SeqCountWidth'(ack_rcvd_count_i) : '0);
+
+    // Step the retry flit sequence
+    if (retry_take_i) begin
+      if (frame_count_q == LastFrame) begin
+        owner_d = OWNER_NONE;
+        frame_count_d = '0;
+      end else begin
+        frame_count_d = frame_count_q + 1'b1;
+      end
+    end
+
+    // Start the replay after Retry.Ack
+    if (ack_sent) begin
+      ack_due_d   = 1'b0;
+      replaying_d = rdata_valid_q || read_now || (rd_ptr_q != wr_ptr_q);
+    end
+    if (read_now) begin
+      rd_ptr_d = seq_next(rd_ptr_q, LastSeq);
+      rdata_valid_d = 1'b1;
+    end else if (replay_take_i) begin
+      rdata_valid_d = 1'b0;
+      replaying_d   = 1'b0;
+    end
+
+    // Answer a Retry.Req
+    if (req_valid) begin
+      corr_d.retry_req_rcvd = 1'b1;
+      num_retry_rcvd_d = rx_req.num_retry;
+      num_reinit_rcvd_d = rx_req.num_phy_reinit;
+      if (req_in_range) begin
+        ack_due_d = 1'b1;
+        echo_d = rx_req.eseq;
+        echo_retry_d = rx_req.num_retry;
+        replaying_d = 1'b0;
+        rd_ptr_d = rx_req.eseq;
+        rdata_valid_d = 1'b0;
+      end else begin
+        uncorr_d.valid = 1'b1;
+        uncorr_d.cause = UE_REQ_RANGE;
+        uncorr_d.info  = {8'd0, rx_req.eseq, wr_ptr_q, unacked_q[SeqWidth-1:0]};
+      end
+    end
+
+    // Accept or discard retryable flits
+    if (rx_retryable_good_i && !rx_discard_o) eseq_d = seq_next(eseq_q, rx_wrap_q);
+    if (rx_retryable_good_i && local_q == LOCAL_NORMAL && discard_q != '0) begin
+      discard_d = discard_q - 1'b1;
+    end
+    if (rx_wrap_valid_i) rx_wrap_d = rx_wrap_i;
+
+    // Track the flit before a Retry.Req or Retry.Ack
+    if (rx_retry_valid_i || rx_crc_error_i || rx_retryable_good_i) begin
+      after_frame_d = rx_retry_valid_i && (rx_req.subtype == RT_FRAME);
+    end
+
+    // Leave the normal state on a CRC error
+    if (rx_crc_error_i && local_q == LOCAL_NORMAL) local_d = LOCAL_REQ;
+
+    // Wait for Retry.Ack once Retry.Req is out
+    if (req_sent) begin
+      local_d = LOCAL_WAIT;
+      timer_d = '0;
+      corr_d.retry_req_sent = 1'b1;
+    end
+    if (local_q == LOCAL_WAIT && phy_up_i) timer_d = timer_q + 1'b1;
+
+    // Resend on timeout, then ask for PHY reinitialization
+    if (timeout) begin
+      corr_d.retry_timeout = 1'b1;
+      local_d = LOCAL_REQ;
+      num_retry_d = num_retry_q + 1'b1;
+      if (escalate) begin
+        num_retry_d = '0;
+        if (num_reinit_q == ReinitMax) begin
+          uncorr_d.valid = 1'b1;
+          uncorr_d.cause = UE_REINIT_LIMIT;
+          uncorr_d.info  = 32'(num_reinit_q);
+        end else begin
+          num_reinit_d = num_reinit_q + 1'b1;
+          reinit_req_d = 1'b1;
+          corr_d.phy_reinit = 1'b1;
+          // Wait for the retrain, which moves to REQ, and keep the timer in case it never comes
+          local_d = LOCAL_WAIT;
+          timer_d = '0;
+        end
+      end
+    end
+
+    // Return to normal on Retry.Ack and skip what was already taken
+    if (ack_valid) begin
+      wr_ptr_rcvd_d = rx_ack.wr_ptr;
+      echo_rcvd_d = rx_ack.echo_eseq;
+      free_buf_rcvd_d = rx_ack.num_free_buf;
+      discard_d = seq_dist(eseq_q, rx_ack.echo_eseq, rx_wrap_q);
+      if (local_q != LOCAL_NORMAL) begin
+        local_d = LOCAL_NORMAL;
+        num_retry_d = '0;
+        num_reinit_d = '0;
+        if (owner_q == OWNER_LOCAL && !req_sent) begin
+          owner_d = OWNER_NONE;
+          frame_count_d = '0;
+        end
+      end
+    end
+
+    // Request again after a retrain, since flits in flight are lost
+    if (retrain_start) begin
+      local_d = LOCAL_REQ;
+      after_frame_d = 1'b0;
+      if (owner_q != OWNER_NONE) begin
+        owner_d = OWNER_NONE;
+        frame_count_d = '0;
+      end
+    end
+  end
+
+  assign rx_discard_o = (local_q != LOCAL_NORMAL) || (discard_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      unacked_q <= '0;
+      free_q <= Entries;
+      ack_due_q <= 1'b0;
+      echo_q <= '0;
+      echo_retry_q <= '0;
+      replaying_q <= 1'b0;
+      rd_ptr_q <= '0;
+      rdata_valid_q <= 1'b0;
+      local_q <= LOCAL_NORMAL;
+      eseq_q <= '0;
+      rx_wrap_q <= SeqWidth'(DefaultWrap);
+      discard_q <= '0;
+      timer_q <= '0;
+      num_retry_q <= '0;
+      num_reinit_q <= '0;
+      after_frame_q <= 1'b0;
+      reinit_req_q <= 1'b0;
+      phy_up_q <= 1'b0;
+      owner_q <= OWNER_NONE;
+      frame_count_q <= '0;
+      num_retry_rcvd_q <= '0;
+      num_reinit_rcvd_q <= '0;
+      wr_ptr_rcvd_q <= '0;
+      echo_rcvd_q <= '0;
+      free_buf_rcvd_q <= '0;
+      corr_q <= '0;
+      uncorr_q <= '0;
+    end else if (ll_clear_i) begin
+      wr_ptr_q <= '0;
+      unacked_q <= '0;
+      free_q <= Entries;
+      ack_due_q <= 1'b0;
+      echo_q <= '0;
+      echo_retry_q <= '0;
+      replaying_q <= 1'b0;
+      rd_ptr_q <= '0;
+      rdata_valid_q <= 1'b0;
+      local_q <= LOCAL_NORMAL;
+      eseq_q <= '0;
+      rx_wrap_q <= SeqWidth'(DefaultWrap);
+      discard_q <= '0;
+      timer_q <= '0;
+      num_retry_q <= '0;
+      num_reinit_q <= '0;
+      after_frame_q <= 1'b0;
+      reinit_req_q <= 1'b0;
+      phy_up_q <= phy_up_i;
+      owner_q <= OWNER_NONE;
+      frame_count_q <= '0;
+      corr_q <= '0;
+      uncorr_q <= '0;
+    end else begin
+      wr_ptr_q <= wr_ptr_d;
+      unacked_q <= unacked_d;
+      free_q <= Entries - unacked_d;
+      ack_due_q <= ack_due_d;
+      echo_q <= echo_d;
+      echo_retry_q <= echo_retry_d;
+      replaying_q <= replaying_d;
+      rd_ptr_q <= rd_ptr_d;
+      rdata_valid_q <= rdata_valid_d;
+      local_q <= local_d;
+      eseq_q <= eseq_d;
+      rx_wrap_q <= rx_wrap_d;
+      discard_q <= discard_d;
+      timer_q <= timer_d;
+      num_retry_q <= num_retry_d;
+      num_reinit_q <= num_reinit_d;
+      after_frame_q <= after_frame_d;
+      reinit_req_q <= reinit_req_d;
+      phy_up_q <= phy_up_i;
+      owner_q <= owner_d;
+      frame_count_q <= frame_count_d;
+      num_retry_rcvd_q <= num_retry_rcvd_d;
+      num_reinit_rcvd_q <= num_reinit_rcvd_d;
+      wr_ptr_rcvd_q <= wr_ptr_rcvd_d;
+      echo_rcvd_q <= echo_rcvd_d;
+      free_buf_rcvd_q <= free_buf_rcvd_d;
+      corr_q <= corr_d;
+      uncorr_q <= uncorr_d;
+    end
+  end
+
+  assign free_o = free_q;
+  assign replay_valid_o = replaying_q && rdata_valid_q;
+  assign replay_flit_o = ram_rdata;
+  assign normal_o = (local_q == LOCAL_NORMAL);
+  assign phy_reinit_req_o = reinit_req_q;
+  assign num_retry_rcvd_o = num_retry_rcvd_q;
+  assign num_phy_reinit_rcvd_o = num_reinit_rcvd_q;
+  assign wr_ptr_rcvd_o = wr_ptr_rcvd_q;
+  assign echo_eseq_rcvd_o = echo_rcvd_q;
+  assign num_free_buf_rcvd_o = free_buf_rcvd_q;
+  assign consumed_o = unacked_q[SeqWidth-1:0];
+  assign corr_events_o = corr_q;
+  assign uncorr_event_o = uncorr_q;
+
+  // Buffer bounds
+  `JY_ASSERT(one_entry_empty_a, unacked_q <= SeqCountWidth'(LastSeq))
+  `JY_ASSERT(no_overwrite_a, wr_valid_i |-> (unacked_q < SeqCountWidth'(LastSeq)))
+  `JY_ASSERT(free_matches_a, free_q == Entries - unacked_q)
+  `JY_ASSERT(ack_in_range_a, ack_rcvd_valid_i |-> (SeqCountWidth'(ack_rcvd_count_i) <= unacked_q))
+  `JY_ASSERT(ram_one_port_a, !(wr_valid_i && read_now))
+  `JY_ASSERT(no_write_in_replay_a, wr_valid_i |-> !replaying_q)
+  `JY_ASSERT(replay_before_write_a, replaying_q |-> (rd_ptr_q != wr_ptr_q) || rdata_valid_q)
+
+  // Handshakes with the transmit mux
+  `JY_ASSERT(retry_take_valid_a, retry_take_i |-> retry_send_o)
+  `JY_ASSERT(replay_take_valid_a, replay_take_i |-> replay_valid_o)
+  `JY_ASSERT(take_one_source_a, !(retry_take_i && replay_take_i))
+  `JY_ASSERT(write_not_beside_take_a, !(wr_valid_i && (retry_take_i || replay_take_i)))
+
+  // Receive events are exclusive
+  `JY_ASSERT(rx_one_event_a, $onehot0({rx_retryable_good_i, rx_crc_error_i, rx_retry_valid_i}))
+  `JY_ASSERT(local_state_legal_a, local_q inside {LOCAL_NORMAL, LOCAL_REQ, LOCAL_WAIT})
+  `JY_ASSERT(discard_in_range_a, discard_q <= rx_wrap_q)
+  `JY_ASSERT_KNOWN(free_known_a, free_o)
+  `JY_ASSERT_KNOWN(retry_send_known_a, retry_send_o)
+  `JY_ASSERT_KNOWN(replay_valid_known_a, replay_valid_o)
+
 endmodule

@@ -73,6 +73,7 @@ module jy_c2c_link
 
   // Link layer
   logic                                   ll_clear;
+  logic                                   llr_clear;
   logic                                   pack_go;
   logic                                   prot_valid;
   logic [PayloadWidth-1:0]                prot_payload;
@@ -198,6 +199,7 @@ module jy_c2c_link
     .far_fresh_i            (far_fresh),
     .ll_fresh_o             (ll_fresh),
     .ll_clear_o             (ll_clear),
+    .llr_clear_o            (llr_clear),
     .link_down_o            (link_down_o),
     .drained_i              (drained_i),
     .rx_flit_valid_i        (rx_flit_valid),
@@ -260,7 +262,7 @@ module jy_c2c_link
   ) u_llr (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
-    .ll_clear_i          (ll_clear),
+    .ll_clear_i          (llr_clear),
     .phy_up_i            (phy_up),
     .wr_valid_i          (llr_wr_valid),
     .wr_flit_i           (llr_wr_flit),

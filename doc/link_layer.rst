@@ -1,0 +1,440 @@
+Link layer
+==========
+
+The link layer sits between the packer and unpacker above it and the lane PHY
+below it. It makes a lossy flit stream into a reliable one. Every flit carries
+a CRC, every flit that holds messages or link state is kept in a replay buffer
+until the far end acknowledges it, and a corrupted flit is recovered by the
+Retry handshake of the CXL.cache/CXL.mem link layer notes. Three units share
+the work:
+
+* ``jy_llctl`` owns the link layer state, initialization, the CRC on both
+  paths, the receive decode and its checks, acknowledgment counting, LLCRD and
+  INIT.Param, and the final transmit source mux. Its receive decode is placed
+  in ``jy_llctl_rx`` and both CRC trees are ``jy_crc16``.
+* ``jy_llr`` owns the replay buffer, the sequence numbers of both directions
+  and the two retry state machines.
+* ``jy_credit`` owns the transmit credit counters and the receive credit
+  returns.
+
+flit.rst defines the flit formats, the control slot fields and the CRC
+polynomial. This document gives the behaviour that uses them.
+
+Transmit path
+-------------
+
+One flit leaves the link layer in every cycle in which the PHY takes one. The
+PHY tells the link layer two cycles ahead (``take_o[2]``), so ``jy_llctl``
+lets the packer build in cycle 1 only when the flit will be taken in cycle 2,
+and then loads its flit register for the PHY in cycle 2. In cycle 2 the source
+mux picks the flit, the acknowledgment and credit fields are merged into a
+protocol flit header, the CRC is computed and the flit is written to the
+replay buffer beside the flit register. The sources are taken in this order:
+
+#. A protocol or all-data flit that the packer built in the previous cycle.
+   The packer is only allowed to build when nothing of higher priority is
+   pending, so such a flit is never refused.
+#. A Retry flit (Frame, Req or Ack) from ``jy_llr``.
+#. A replayed flit from ``jy_llr``, sent with the CRC it was stored with.
+#. INIT.Param or LLCRD.
+#. Retry.Idle.
+
+The packer is held off (``pack_go`` low) while a Retry flit or a replay is
+pending, before the link is active, and while the PHY is down. A protocol flit
+from the packer is still taken in the cycle after ``pack_go`` even if the PHY
+went down in between. It is in the replay buffer, so the Retry.Req sent after
+the retrain recovers it if the PHY dropped it.
+
+Protocol, all-data, LLCRD and INIT.Param flits are retryable and are written to
+the replay buffer in the cycle they are loaded. Retry flits are never stored.
+While the PHY is down, or the link layer is down or in error, the link layer
+offers no flit and the PHY sends its own filler.
+
+Receive path
+------------
+
+The receiver computes the CRC of every flit and compares it with both the
+plain and the marked form. In the cycle the flit arrives from the PHY it sorts
+the flit into one of three outcomes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Outcome
+     - Condition
+   * - Retryable flit
+     - The plain CRC matches.
+   * - Retry flit
+     - The marked CRC matches and the slot is a Retry control slot whose fixed
+       bits and unused payload bits are all correct.
+   * - CRC error
+     - Neither form matches, or the marked CRC matches a slot that fails the
+       Retry checks.
+
+A retryable flit is then accepted or discarded by ``jy_llr``. Only accepted
+flits advance the expected sequence number, count toward acknowledgments,
+update the chunks owed and reach the unpacker. The flit kind comes from the
+count of chunks owed at the start of the flit, which is registered from the
+previous accepted flit, so an all-data flit is known on arrival. The receiver
+then checks every rule of flit.rst that a flit can break:
+
+* fixed and reserved bits of control slots, and zero slots 1 to 3;
+* the control type and subtype;
+* the slot formats, the data-owed rules including the position of the
+  byte-enable chunk, empty halves and empty slots being zero, and at most
+  four headers of one class;
+* LLCRD and INIT.Param only where no chunks are owed.
+
+An accepted flit that fails a check is uncorrectable (``UE_MALFORMED``, or
+``UE_UNKNOWN_CTL`` for a control type or subtype that does not exist). The
+unpacker receives the payload, the all-data flag and the chunks owed at the
+start of the flit one cycle after the flit arrives. Acknowledgments and
+credits taken from the flit reach ``jy_llr`` and ``jy_credit`` in the same
+cycle. A cache-class message in a build without the cache classes raises
+``class_absent_o`` for the error log, and the unpacker drops it.
+
+Initialization
+--------------
+
+The link layer has four states. After reset it is down.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Behaviour
+   * - DOWN
+     - The packer, unpacker, credits and replay buffer are held clear. The
+       receiver runs but accepts only INIT.Param and drops other retryable
+       flits unseen. Nothing is sent. The state ends when the PHY is up, the
+       trackers have drained and LL_Reset is clear.
+   * - INIT
+     - Retry.Idle is sent until one CRC-good flit has been received, then one
+       INIT.Param with sequence number 0, unless LL_Init_Stall holds it.
+       Retry flits are sent as needed. The state ends when INIT.Param has been
+       both sent and received.
+   * - ACTIVE
+     - Normal operation. The receive credits are granted on entry, or when
+       LL_Crd_Stall is cleared.
+   * - ERROR
+     - Entered on any uncorrectable event. Everything is held clear and nothing
+       is sent until you write LL_Reset or reset the block.
+
+The receiver already runs in DOWN because the far end may send its INIT.Param
+as soon as it sees the PHY's filler flits, which can happen while this end is
+still draining. The receive side is cleared once, on entry to DOWN.
+
+INIT.Param carries the sender's wrap value W, which is ``LLRB_DEPTH - 1``. Until
+an INIT.Param has been accepted, the receiver tracks sequence numbers with the
+default wrap value 9. The received value takes effect one cycle after the
+INIT.Param is accepted, well within the 8 flits that the CXL.cache/CXL.mem
+link layer notes allow (section Link Layer Initialization). A retryable flit
+other than INIT.Param accepted before INIT.Param is ``UE_EARLY_PROTO``, and a
+second INIT.Param is ``UE_SECOND_INIT``. A corrupted INIT.Param is recovered by
+replay like any other flit.
+
+The INIT_State field of the control and status register reports the steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - INIT_State
+     - Meaning
+   * - 0 NOT_RDY_FOR_INIT
+     - INIT.Param has not been sent, stalled or not.
+   * - 1 PARAM_EX
+     - INIT.Param has been sent and the far end's has not been received.
+   * - 2 CRD_RETURN_STALL
+     - Both were exchanged and LL_Crd_Stall holds the credit grant.
+   * - 3 INIT_DONE
+     - Both were exchanged and the credits are granted or about to be.
+
+Sequence numbers
+----------------
+
+Sequence numbers are implicit. The transmitter numbers its retryable flits 0
+to W and wraps to 0, and the receiver counts the flits it accepts the same way
+with the far end's W. Every modulo step is a compare and a select. The
+distance from ``b`` forward to ``a`` is ``a - b`` when ``a >= b`` and
+``a - b + W + 1`` otherwise.
+
+Acknowledgments and LLCRD
+-------------------------
+
+The receiver counts accepted retryable flits, and the transmitter returns the
+count to the far end in two ways. A protocol flit that has a header sets Ak
+when eight or more are pending, which returns eight. An LLCRD returns every
+pending acknowledgment as Full_Ack, together with every pending credit. Note
+that all-data flits have no header and return nothing.
+
+.. list-table:: LLCRD triggers
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Trigger
+     - Condition
+   * - Ack Force Threshold
+     - The pending count is at least the threshold (register 0x28, default
+       0x10) and the packer has no flit in this slot.
+   * - Flush timer
+     - More than one acknowledgment or any credit has been pending, with no
+       protocol flit header or LLCRD sent, for the flush time (register 0x28,
+       default 0x20 cycles), and the packer has no flit in this slot.
+
+An LLCRD is sent only in the ACTIVE state, where no chunks are owed, and only
+when the replay buffer has room for it (see below). A received Ak frees eight
+replay buffer entries and a received Full_Ack frees that many, oldest first.
+The far end never has more than W flits outstanding, so Full_Ack fits its 8
+bits.
+
+Replay buffer and its reserve
+-----------------------------
+
+The replay buffer has ``LLRB_DEPTH`` entries of 528 bits in one single-port
+RAM. A flit is written in the cycle it is sent. A replay reads the RAM only in
+cycles in which no flit is written, which always holds because a replayed flit
+takes the place of a new one in the source mux. The read is started during
+the Retry.Frame flits, so the first replayed flit follows the Retry.Ack with no
+gap.
+
+At most W flits are unacknowledged, so one entry is always empty and a full
+buffer never looks like an empty one. Two more entries are kept for LLCRDs that
+carry acknowledgments, so acknowledgments keep flowing when both buffers are
+nearly full. The free count seen by the packer counts every flit written before
+the current cycle, and the packer adds one for a flit that may be written in the
+current cycle.
+
+.. list-table:: Free entries needed to send
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Flit
+     - Free entries before it is written
+   * - LLCRD with Full_Ack above 0
+     - 2 (the empty entry and itself)
+   * - LLCRD with credits only, INIT.Param
+     - 4 (empty entry, reserve of 2, itself)
+   * - Protocol flit with new headers
+     - 4 plus one for every further flit its owed chunks will take, a final
+       partial flit counting whole
+   * - All-data flit, or protocol flit that only finishes owed chunks
+     - None beyond the above, because the earlier header reserved them
+
+Retry handshake
+---------------
+
+Each end runs two state machines. The local one recovers flits that this end
+failed to receive, and the remote one replays flits that the far end failed to
+receive. Both send their requests as a sequence of F = 4 Retry.Frame flits
+followed by one Retry.Req or Retry.Ack, and the two sequences never
+interleave. A received Retry.Req or Retry.Ack is acted on only when the flit
+received just before it was a CRC-good Retry.Frame. Any other flit in between,
+a CRC error included, makes the receiver ignore it.
+
+Local retry
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Behaviour
+   * - NORMAL
+     - Retryable flits are accepted, except that after a Retry.Ack the first
+       (Eseq - Echo_Eseq) mod (W + 1) of them are discarded. A CRC error moves
+       to REQ.
+   * - REQ
+     - Every retryable flit is discarded. Frames and a Retry.Req with Eseq,
+       Num_Retry and Num_Phy_Reinit are sent, then the state moves to WAIT.
+   * - WAIT
+     - Every retryable flit is discarded and CRC errors are ignored. A
+       Retry.Ack returns to NORMAL and clears Num_Retry and Num_Phy_Reinit. If
+       no Retry.Ack arrives within 512 cycles of sending the Retry.Req, the
+       state returns to REQ and Num_Retry increments.
+
+A Retry.Ack is acted on in every state, a late one in NORMAL included. It
+always sets the discard count to (Eseq - Echo_Eseq) mod (W + 1), because the far
+end replays from Echo_Eseq and this end has already accepted the flits up to
+Eseq. When a timeout finds Num_Retry already at 8, no Retry.Req is sent.
+Instead Num_Retry returns to 0, Num_Phy_Reinit increments and ``jy_llr`` asks
+the PHY to retrain (``phy_reinit_req_o``, held until the PHY goes down). The
+state stays in WAIT with the timer restarted, so a PHY that does not retrain
+leads to another timeout. When a
+timeout finds Num_Retry at 8 and Num_Phy_Reinit at 4, the event is
+``UE_REINIT_LIMIT`` and the link goes down. The timer counts only while the PHY
+is up.
+
+Flits in flight are lost in any retrain, whether ``jy_llr`` or a lane asked for
+it. The local state machine therefore moves to REQ whenever the PHY goes down,
+and sends a Retry.Req once the PHY is up again. The replay buffer and every
+sequence number are kept across the retrain.
+
+Remote retry
+~~~~~~~~~~~~
+
+An accepted Retry.Req is checked against the unacknowledged range. Its Eseq must
+lie between the oldest unacknowledged flit and the write pointer, both ends
+included, or the event is ``UE_REQ_RANGE``. The transmitter then sends Frames
+and a Retry.Ack, and replays from Eseq up to the write pointer. A later
+Retry.Req cancels a replay in progress and starts again.
+
+.. list-table:: Retry.Ack fields
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - Wr_Ptr
+     - Sequence number of the next new flit.
+   * - Echo_Eseq
+     - Eseq of the Retry.Req being answered, where the replay starts.
+   * - Num_Free_Buf
+     - W minus the unacknowledged count when the Retry.Ack is sent.
+   * - Num_Retry
+     - Num_Retry of the Retry.Req being answered.
+
+No new flit is written from the first Retry.Frame to the end of the replay.
+A protocol flit that the packer built before the Retry.Req arrived can still be
+written in the cycle after it, and the replay includes it. Flits that
+are acknowledged during the replay are still replayed, and the far end
+discards them through its discard count. The last values received in a
+Retry.Req and a Retry.Ack are shown in the capability register.
+
+Constants
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Constant
+     - Value
+   * - Retry.Frame flits before Retry.Req and Retry.Ack (F)
+     - 4
+   * - Retry timeout
+     - 512 cycles from sending Retry.Req
+   * - Num_Retry at which the PHY is reinitialized
+     - 8
+   * - Num_Phy_Reinit at which the link goes down
+     - 4
+   * - Default wrap value before INIT.Param
+     - 9
+
+CRC example
+-----------
+
+Both paths compute the CRC of flit.rst with one parallel XOR tree per CRC bit,
+built from the serial definition at elaboration. For an all-zero payload the
+RTL gives these values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Flit
+     - CRC field
+   * - Retryable flit, payload all zero
+     - ``16'hD482``
+   * - Retry flit, payload all zero (not a legal Retry slot)
+     - ``16'h8E41`` (``16'hD482 ^ 16'h5AC3``)
+
+Credits
+-------
+
+``jy_credit`` keeps a 10-bit transmit counter per class, which saturates at
+1023. A credit is taken in the cycle the packer assigns a message to a flit,
+and the packer sees the result in the next cycle through flags that tell
+whether at least 1, 2, 3 or 4 credits are left. Credits received from the far
+end are added one cycle after the flit that carried them was accepted, so the
+flags show them two cycles after that flit arrived.
+
+The receive side keeps a return count per class. It starts at the Rx Credit
+Control values when the credits are granted, at most once per link-layer
+session, and grows by one for every receive queue entry freed. A protocol flit
+header returns up to 15 per class and an LLCRD up to 1023 per class. The count
+is reduced by exactly what was sent, in the cycle it was sent.
+
+In a build without the cache classes, 0 credits are advertised for them, and
+credits that the far end returns for them are dropped.
+
+Link down and restart
+---------------------
+
+The link goes down on any uncorrectable event from the link layer, the PHY or
+the unpacker (a message without a credit is ``UE_NO_CREDIT``). The link layer
+then enters ERROR, clears the packer, unpacker, credits and replay buffer, and
+stays there until you write LL_Reset or reset the block. errors_resets.rst gives
+the list of causes.
+
+LL_Reset and a far end that announces a fresh link layer both take the link
+layer to DOWN, which clears it and restarts initialization by itself once the
+trackers have drained. A fresh far end seen while this end was initializing or
+active is logged as ``UE_FAR_RESET``. LL_RESET_BUSY in the link status register
+rises when LL_Reset is seen and falls once the link layer has been cleared.
+The link layer announces itself as fresh from a reset or restart until it has
+sent its INIT.Param.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/llctl`` connects two ends, each made of
+``jy_llctl``, ``jy_llr`` and ``jy_credit`` with a behavioural packer and
+unpacker, through a channel of 44 cycles with the 32-of-33 gearbox take
+pattern. The packer sends random mixes of header-only and data messages with
+random ``sz`` and ``be``, and keeps the replay reserve. The unpacker checks
+every message and chunk, once and in order per class, and the chunks owed at
+each flit. Every test also checks that both ends are active at the end and
+that at most one flit per direction is left unacknowledged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Case
+   * - ``llctl_basic``
+     - Traffic both ways without errors, with 256 and 32 entries.
+   * - ``llctl_corrupt_proto``
+     - One corrupted retryable flit. No timeout may occur.
+   * - ``llctl_init_corrupt``
+     - The first INIT.Param is corrupted and replayed.
+   * - ``llctl_frame_wait``
+     - A Retry.Frame before the Retry.Ack is corrupted while the requester
+       waits. The error is ignored and no timeout may occur.
+   * - ``llctl_frame_last``
+     - The Retry.Frame just before the Retry.Ack is corrupted, so the Retry.Ack
+       is ignored, the requester times out and retries.
+   * - ``llctl_crc_on_ack``
+     - The Retry.Ack is corrupted.
+   * - ``llctl_late_ack``
+     - The Retry.Ack arrives after the timeout, and the second Retry.Ack reaches
+       a receiver that is already normal.
+   * - ``llctl_wrap_ack``
+     - One-way traffic with 32 entries, so LLCRDs at the Ack Force Threshold
+       acknowledge flits across the sequence wrap. The flit after a wrap and
+       one LLCRD are corrupted.
+   * - ``llctl_late_drain``
+     - One end drains for 300 cycles after the PHY is up while the other has
+       already sent INIT.Param.
+   * - ``llctl_retrain``
+     - The PHY goes down in the middle of a replay, losing the flits in flight.
+   * - ``llctl_reinit``
+     - Every flit one way is corrupted until the retry limit asks for PHY
+       reinitialization.
+   * - ``llctl_ll_reset``
+     - LL_Reset in mid-traffic, with the far end told of the fresh link layer
+       during the retrain.
+
+In ``llctl_corrupt_proto`` the replayed copy reaches the receiver 103 cycles
+after the corrupted flit, with 88 cycles of wire in the loop and no PHY
+pipeline. The top-level tests measure the replay target with the PHY.
+
+The units carry concurrent assertions for the contract with the packer and
+the PHY, the replay buffer bound (never more than W unacknowledged, never a
+write over an unacknowledged entry, never a write beside a replay read), the
+LLCRD reserve, no LLCRD or INIT.Param while chunks are owed, and no transmit
+credit take beyond the count.

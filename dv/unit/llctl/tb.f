@@ -1,0 +1,15 @@
++incdir+${JY_ROOT}/rtl/common
+${JY_ROOT}/rtl/pkg/jy_pkg.sv
+${JY_ROOT}/rtl/pkg/jy_reg_pkg.sv
+${JY_ROOT}/rtl/common/jy_ram_pkg.sv
+-f ${JY_ROOT}/rtl/common/macros/macros.f
+${JY_ROOT}/rtl/common/jy_ram_1p_macro.sv
+${JY_ROOT}/rtl/common/jy_ram_1p.sv
+${JY_ROOT}/rtl/link/jy_crc16.sv
+${JY_ROOT}/rtl/link/jy_llctl_rx.sv
+${JY_ROOT}/rtl/link/jy_llctl.sv
+${JY_ROOT}/rtl/link/jy_llr.sv
+${JY_ROOT}/rtl/link/jy_credit.sv
+${JY_ROOT}/dv/unit/llctl/llctl_end.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl_small.sv

@@ -1,0 +1,371 @@
+// Link layer unit test, two ends back to back at the flit level
+
+`timescale 1ns / 1ps
+
+module tb_llctl
+  import jy_pkg::*;
+  import jy_reg_pkg::*;
+#(
+  parameter int unsigned LlrbDepth = 256
+);
+
+  localparam int unsigned WireCycles = 44;
+  localparam int unsigned GearboxPeriod = 33;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned SettleCycles = 3000;
+  localparam int unsigned LateAckCycles = 700;
+
+  logic                             clk;
+  logic                             rst_n;
+  logic                             phy_up;
+  logic        [1:0]                drained;
+  logic        [1:0]                far_fresh;
+  csr_ctrl_t                        csr_b;
+  bit                               noisy;
+  csr_ctrl_t                        csr;
+
+  logic        [1:0][          2:0] take;
+  logic        [1:0]                tx_valid;
+  logic        [1:0][FlitWidth-1:0] tx_flit;
+  logic        [1:0]                rx_valid;
+  logic        [1:0][FlitWidth-1:0] rx_flit;
+
+  string                            scenario;
+  int unsigned                      cycle = 0;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  llctl_end #(
+    .LlrbDepth(LlrbDepth),
+    .EndId    (0)
+  ) end_a (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .phy_up_i   (phy_up),
+    .drained_i  (drained[0]),
+    .far_fresh_i(far_fresh[0]),
+    .take_i     (take[0]),
+    .tx_valid_o (tx_valid[0]),
+    .tx_flit_o  (tx_flit[0]),
+    .rx_valid_i (rx_valid[0]),
+    .rx_flit_i  (rx_flit[0]),
+    .csr_ctrl_i (csr)
+  );
+
+  llctl_end #(
+    .LlrbDepth(LlrbDepth),
+    .EndId    (1)
+  ) end_b (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .phy_up_i   (phy_up),
+    .drained_i  (drained[1]),
+    .far_fresh_i(far_fresh[1]),
+    .take_i     (take[1]),
+    .tx_valid_o (tx_valid[1]),
+    .tx_flit_o  (tx_flit[1]),
+    .rx_valid_i (rx_valid[1]),
+    .rx_flit_i  (rx_flit[1]),
+    .csr_ctrl_i (csr_b)
+  );
+
+  // Gearbox take pattern, 32 flits in 33 cycles, with lookahead
+  int unsigned phase[2];
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int e = 0; e < 2; e++) begin
+      phase[e] = (phase[e] + 1) % GearboxPeriod;
+      for (int k = 0; k < 3; k++)
+      take[e][k] <= ((phase[e] + k) % GearboxPeriod) != GearboxPeriod - 1;
+    end
+  end
+
+  // Channels with wire delay and error injection
+  typedef struct {
+    int unsigned          due;
+    logic [FlitWidth-1:0] flit;
+  } wire_flit_t;
+
+  wire_flit_t channel[2][$];
+  int unsigned last_due[2];
+  int unsigned retryable_count[2];
+  int unsigned ack_count[2];
+  int unsigned req_count[2];
+  int unsigned llcrd_count[2];
+  int unsigned corrupted = 0;
+  int unsigned extra_delay[2];
+  int unsigned replay_start = 0;
+  int unsigned replay_latency = 0;
+  logic [PayloadWidth-1:0] corrupted_payload;
+
+  function automatic logic [FlitWidth-1:0] corrupt(logic [FlitWidth-1:0] flit);
+    corrupted++;
+    return flit ^ (FlitWidth'(1) << 100);
+  endfunction
+
+  // Apply the scenario's error to a flit entering direction e
+  task automatic inject(int e, ref wire_flit_t w);
+    logic [PayloadWidth-1:0] payload;
+    logic [    CrcWidth-1:0] crc;
+    logic                    is_retry;
+    logic [             3:0] subtype;
+    payload = w.flit[PayloadWidth-1:0];
+    crc = crc16(payload);
+    is_retry = (w.flit[FlitWidth-1:PayloadWidth] == (crc ^ RetryCrcMark));
+    subtype = payload[11:8];
+    if (e == 0 && noisy) w.flit = corrupt(w.flit);
+    if (!is_retry) begin
+      retryable_count[e]++;
+      if (e == 0 && scenario == "reinit" && retryable_count[e] == 30) noisy = 1'b1;
+      if (payload[0] && payload[7:4] == CT_LLCRD && payload[11:8] == 4'd0) llcrd_count[e]++;
+      if (e == 0 && scenario == "init_corrupt" && retryable_count[e] == 1) w.flit = corrupt(w.flit);
+      if (e == 0 && scenario inside {"corrupt_proto", "frame_wait", "frame_last", "crc_on_ack",
+                                     "late_ack", "retrain"} && retryable_count[e] == 30) begin
+        corrupted_payload = payload;
+        w.flit = corrupt(w.flit);
+      end
+      if (e == 0 && scenario == "wrap_ack" && retryable_count[e] == LlrbDepth + 1) begin
+        w.flit = corrupt(w.flit);
+      end
+      if (e == 1 && scenario == "wrap_ack" && llcrd_count[e] == 3 && payload[0] &&
+          payload[7:4] == CT_LLCRD) begin
+        w.flit = corrupt(w.flit);
+      end
+    end else if (subtype == RT_REQ) begin
+      req_count[e]++;
+    end else if (subtype == RT_ACK) begin
+      ack_count[e]++;
+      if (e == 0 && ack_count[e] == 1) begin
+        if (scenario == "frame_wait")
+          channel[e][channel[e].size()-2].flit = corrupt(channel[e][channel[e].size()-2].flit);
+        if (scenario == "frame_last")
+          channel[e][channel[e].size()-1].flit = corrupt(channel[e][channel[e].size()-1].flit);
+        if (scenario == "crc_on_ack") w.flit = corrupt(w.flit);
+        if (scenario == "late_ack") extra_delay[e] = LateAckCycles;
+      end
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (!phy_up) begin
+      channel[0].delete();
+      channel[1].delete();
+    end
+    for (int e = 0; e < 2; e++) begin
+      wire_flit_t w;
+      rx_valid[1-e] = 1'b0;
+      if (channel[e].size() != 0 && channel[e][0].due <= cycle) begin
+        w = channel[e].pop_front();
+        rx_valid[1-e] = 1'b1;
+        rx_flit[1-e] = w.flit;
+        if (e == 0 && replay_start != 0 && replay_latency == 0 &&
+            w.flit[PayloadWidth-1:0] == corrupted_payload) begin
+          replay_latency = cycle - replay_start;
+        end
+      end
+      if (tx_valid[e] && phy_up) begin
+        w.flit = tx_flit[e];
+        inject(e, w);
+        w.due = cycle + WireCycles + extra_delay[e];
+        if (w.due <= last_due[e]) w.due = last_due[e] + 1;
+        last_due[e] = w.due;
+        channel[e].push_back(w);
+      end
+    end
+  end
+
+  // Retrain on request, and once in the middle of a replay
+  bit retrained = 1'b0;
+  always @(negedge clk) begin
+    if (rst_n && phy_up && !retrained &&
+        (end_a.phy_reinit_req || end_b.phy_reinit_req ||
+         (scenario == "retrain" && end_a.replay_take && end_a.u_llr.rd_ptr_q == end_a.u_llr.echo_q + 8'd4))) begin
+      retrained = 1'b1;
+      noisy = 1'b0;
+      $display("tb_llctl: retrain at cycle %0d", cycle);
+      @(posedge clk) phy_up <= 1'b0;
+      repeat (200) @(posedge clk);
+      phy_up <= 1'b1;
+    end
+  end
+
+  // Reset the link layer of end a in mid-traffic. The PHY retrains and tells end b that a
+  // fresh link layer is coming, as the sideband hello does.
+  initial begin
+    wait (rst_n && end_a.u_llctl.ll_active_o && end_a.sessions != 0);
+    if (scenario == "ll_reset") begin
+      repeat (400) @(posedge clk);
+      $display("tb_llctl: LL_Reset on end a at cycle %0d", cycle);
+      csr.ll_reset <= 1'b1;
+      wait (end_a.u_llctl.ll_reset_busy_o);
+      wait (!end_a.u_llctl.ll_reset_busy_o);
+      @(posedge clk) csr.ll_reset <= 1'b0;
+      phy_up <= 1'b0;
+      repeat (100) @(posedge clk);
+      far_fresh[1] <= 1'b1;
+      repeat (100) @(posedge clk);
+      phy_up <= 1'b1;
+      far_fresh[1] <= 1'b0;
+    end
+  end
+
+  // Note when the corrupted flit reaches the far receiver
+  always @(posedge clk) begin
+    if (replay_start == 0 && end_b.u_llctl.rx_crc_error_o) replay_start = cycle;
+  end
+
+  // Run
+  initial begin
+    int unsigned msgs;
+    int unsigned wait_cycles;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
+    if (!$value$plusargs("msgs=%d", msgs)) msgs = 300;
+    $display("tb_llctl: scenario %s, %0d messages per class, replay buffer %0d", scenario, msgs,
+             LlrbDepth);
+
+    csr = '0;
+    csr.ack_force_threshold = AckForceDefault;
+    csr.flush_timer = FlushTimerDefault;
+    csr.rx_credits[CiCacheReq] = CrdCacheReqDefault;
+    csr.rx_credits[CiCacheRsp] = CrdCacheRspDefault;
+    csr.rx_credits[CiCacheData] = CrdCacheDataDefault;
+    csr.rx_credits[CiMemReqRsp] = CrdMemReqRspDefault;
+    csr.rx_credits[CiMemData] = CrdMemDataDefault;
+    csr_b = csr;
+    phase[0] = 0;
+    phase[1] = 17;
+    take = '0;
+    rx_valid = '0;
+    rx_flit = '0;
+    for (int e = 0; e < 2; e++) begin
+      last_due[e] = 0;
+      retryable_count[e] = 0;
+      ack_count[e] = 0;
+      req_count[e] = 0;
+      llcrd_count[e] = 0;
+      extra_delay[e] = 0;
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      end_a.send_limit[c] = index_is_cache(c) && c == CiCacheRsp ? 0 : msgs;
+      end_b.send_limit[c] = (scenario == "wrap_ack") ? 0 : end_a.send_limit[c];
+      end_a.sent[c] = 0;
+      end_b.sent[c] = 0;
+      end_a.received[c] = 0;
+      end_b.received[c] = 0;
+      end_a.held[c] = 0;
+      end_b.held[c] = 0;
+    end
+
+    rst_n = 1'b0;
+    phy_up = 1'b0;
+    noisy = 1'b0;
+    drained = 2'b11;
+    far_fresh = 2'b00;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+    if (scenario == "late_drain") drained[1] = 1'b0;
+    @(posedge clk) phy_up <= 1'b1;
+    $display("tb_llctl: link up at cycle %0d", cycle);
+    if (scenario == "late_drain") begin
+      repeat (300) @(negedge clk);
+      drained[1] = 1'b1;
+      $display("tb_llctl: b drained at cycle %0d", cycle);
+    end
+
+    wait (end_a.u_llctl.ll_active_o && end_b.u_llctl.ll_active_o);
+    $display("tb_llctl: both ends active at cycle %0d", cycle);
+
+    wait_cycles = 0;
+    while (!(end_a.done() && end_b.done() && all_received()) && wait_cycles < WatchdogCycles) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles % 5000 == 0) begin
+        $display("tb_llctl: cycle %0d, a sent %0d received %0d, b sent %0d received %0d", cycle,
+                 total(end_a.sent), total(end_a.received), total(end_b.sent), total(end_b.received
+                 ));
+      end
+    end
+    if (wait_cycles >= WatchdogCycles)
+      $fatal(1, "tb_llctl: watchdog after %0d cycles", WatchdogCycles);
+    $display("tb_llctl: traffic complete at cycle %0d, settling", cycle);
+    repeat (SettleCycles) @(negedge clk);
+    check_results();
+    $finish;
+  end
+
+  function automatic int unsigned total(int unsigned counts[NumClasses]);
+    int unsigned sum = 0;
+    for (int c = 0; c < NumClasses; c++) sum += counts[c];
+    return sum;
+  endfunction
+
+  function automatic bit all_received();
+    for (int c = 0; c < NumClasses; c++) begin
+      if (end_b.received[c] != end_a.send_limit[c] || end_a.received[c] != end_b.send_limit[c])
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_results();
+    int unsigned failures = 0;
+    $display(
+      "tb_llctl: a: %0d protocol and %0d all-data flits received, %0d LLCRD sent, %0d Retry.Req, %0d timeouts",
+      end_a.protocol_flits, end_a.all_data_flits, end_a.llcrd_sent, end_a.retry_reqs,
+      end_a.retry_timeouts);
+    $display(
+      "tb_llctl: b: %0d protocol and %0d all-data flits received, %0d LLCRD sent, %0d Retry.Req, %0d timeouts",
+      end_b.protocol_flits, end_b.all_data_flits, end_b.llcrd_sent, end_b.retry_reqs,
+      end_b.retry_timeouts);
+    $display("tb_llctl: %0d flits corrupted, a wrapped %0d times, replay latency %0d cycles",
+             corrupted, end_a.wraps, replay_latency);
+    failures += end_a.errors + end_b.errors + end_a.uncorr_seen + end_b.uncorr_seen;
+    if (!end_a.u_llctl.ll_active_o || !end_b.u_llctl.ll_active_o) begin
+      failures++;
+      $error("tb_llctl: link not active at the end");
+    end
+    if (end_a.u_llr.unacked_q > 1 || end_b.u_llr.unacked_q > 1) begin
+      failures++;
+      $error("tb_llctl: acknowledgments not flushed (%0d, %0d)", end_a.u_llr.unacked_q,
+             end_b.u_llr.unacked_q);
+    end
+    if (!(scenario inside {"basic", "late_drain", "ll_reset"}) && (end_b.retry_reqs == 0 || corrupted == 0)) begin
+      failures++;
+      $error("tb_llctl: no retry seen");
+    end
+    if ((scenario inside {"frame_last", "crc_on_ack", "late_ack", "reinit"}) &&
+        end_b.retry_timeouts == 0) begin
+      failures++;
+      $error("tb_llctl: expected a retry timeout");
+    end
+    if ((scenario == "frame_wait" || scenario == "corrupt_proto") && end_b.retry_timeouts != 0) begin
+      failures++;
+      $error("tb_llctl: unexpected retry timeout");
+    end
+    if (scenario == "ll_reset" && (end_b.far_resets != 1 || end_a.sessions != 2 || end_b.sessions != 2)) begin
+      failures++;
+      $error("tb_llctl: expected one far reset and a second session on both ends");
+    end
+    if (scenario == "reinit" && end_b.reinits != 1) begin
+      failures++;
+      $error("tb_llctl: expected one PHY reinitialization");
+    end
+    if (scenario == "retrain" && !retrained) begin
+      failures++;
+      $error("tb_llctl: no retrain happened");
+    end
+    if (scenario == "wrap_ack" && (end_b.llcrd_sent < 4 || end_a.wraps < 2 || end_b.wrap_acks == 0)) begin
+      failures++;
+      $error("tb_llctl: expected LLCRDs and sequence wraps");
+    end
+    if (scenario == "late_ack" && ack_count[0] < 2) begin
+      failures++;
+      $error("tb_llctl: expected two Retry.Acks");
+    end
+    if (failures == 0) $display("TEST PASSED");
+    else $error("tb_llctl: %0d failures", failures);
+  endtask
+
+endmodule

@@ -1,0 +1,390 @@
+// Link layer receive decode
+
+`include "jy_assert.svh"
+
+module jy_llctl_rx
+  import jy_pkg::*;
+#(
+  parameter bit CacheEn = 1'b1
+) (
+  input  logic                                              clk_i,
+  input  logic                                              rst_ni,
+  input  logic                                              clear_i,
+  input  logic                                              enable_i,
+  input  logic                                              init_only_i,
+  input  logic                                              flit_valid_i,
+  input  logic          [   FlitWidth-1:0]                  flit_i,
+  input  logic                                              discard_i,
+  output logic                                              good_o,
+  output logic                                              retryable_good_o,
+  output logic                                              accept_o,
+  output logic                                              crc_error_o,
+  output logic                                              retry_valid_o,
+  output logic          [   SlotWidth-1:0]                  retry_slot_o,
+  output logic                                              init_rcvd_o,
+  output logic                                              wrap_valid_o,
+  output logic          [    SeqWidth-1:0]                  wrap_o,
+  output logic          [             3:0]                  version_o,
+  output logic                                              ack_valid_o,
+  output logic          [    AckWidth-1:0]                  ack_count_o,
+  output logic                                              credit_valid_o,
+  output logic          [  NumClasses-1:0][CreditWidth-1:0] credit_o,
+  output logic                                              up_valid_o,
+  output logic          [PayloadWidth-1:0]                  up_payload_o,
+  output logic                                              up_all_data_o,
+  output logic          [   OwedWidth-1:0]                  up_owed_o,
+  output logic                                              class_absent_o,
+  output logic                                              crc_event_o,
+  output uncorr_event_t                                     uncorr_event_o
+);
+
+  localparam int unsigned ClassCountWidth = 3;
+  localparam int unsigned MsgPosWidth = 3;
+  localparam logic [OwedWidth-1:0] ChunksPerAllData = OwedWidth'(SlotsPerFlit);
+
+  logic [PayloadWidth-1:0] payload;
+  logic [    CrcWidth-1:0] crc_rx;
+  logic [    CrcWidth-1:0] crc_calc;
+  logic [   SlotWidth-1:0] slot0;
+  logic                    upper_zero;
+  logic                    crc_good;
+  logic                    retry_crc_good;
+
+  // Receive state
+  logic                    init_rcvd_q;
+  logic [   OwedWidth-1:0] owed_q;
+  logic                    owed_be_q;
+
+  assign payload = flit_i[PayloadWidth-1:0];
+  assign crc_rx = flit_i[FlitWidth-1:PayloadWidth];
+  assign slot0 = payload[SlotWidth-1:0];
+  assign upper_zero = (payload[PayloadWidth-1:SlotWidth] == '0);
+
+  jy_crc16 u_crc (
+    .payload_i(payload),
+    .crc_o    (crc_calc)
+  );
+
+  assign crc_good = (crc_rx == crc_calc);
+  assign retry_crc_good = (crc_rx == (crc_calc ^ RetryCrcMark));
+
+  // Check the fixed bits of a retry flit
+  logic retry_fixed_ok;
+  always_comb begin
+    // Each view checks only the reserved bits of its own subtype
+    /* verilator lint_off UNUSEDSIGNAL */
+    retry_req_slot_t req;
+    retry_ack_slot_t ack;
+    /* verilator lint_on UNUSEDSIGNAL */
+    req = retry_req_slot_t'(slot0);
+    ack = retry_ack_slot_t'(slot0);
+    retry_fixed_ok = upper_zero && req.ftype && !req.ak && (req.rsvd_lo == '0) &&
+                     (req.ctype == CT_RETRY) && (req.rsvd_hi == '0) && (req.marker == CtlMarker);
+    unique case (req.subtype)
+      RT_IDLE, RT_FRAME: retry_fixed_ok = retry_fixed_ok && (slot0[111:16] == '0);
+      RT_REQ: retry_fixed_ok = retry_fixed_ok && (req.rsvd == '0);
+      RT_ACK: retry_fixed_ok = retry_fixed_ok && (ack.rsvd == '0);
+      default: retry_fixed_ok = 1'b0;
+    endcase
+  end
+
+  // Decode a retryable flit
+  logic                                          is_all_data;
+  logic                                          is_control;
+  logic                                          is_init;
+  logic                                          is_llcrd;
+  logic                                          ctl_unknown;
+  logic                                          malformed;
+  logic                                          proto_malformed;
+  logic                                          absent_seen;
+  logic        [ OwedWidth-1:0]                  owed_next;
+  logic                                          owed_be_next;
+  logic        [  AckWidth-1:0]                  ack_count;
+  logic        [NumClasses-1:0][CreditWidth-1:0] credits;
+  flit_hdr_t                                     hdr;
+  llcrd_slot_t                                   llcrd;
+  // The common control fields are checked through the LLCRD view
+  /* verilator lint_off UNUSEDSIGNAL */
+  init_slot_t                                    init;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign hdr = flit_hdr_t'(slot0[FlitHdrWidth-1:0]);
+  assign llcrd = llcrd_slot_t'(slot0);
+  assign init = init_slot_t'(slot0);
+  assign is_all_data = (owed_q >= ChunksPerAllData);
+  assign is_control = !is_all_data && hdr.ftype;
+
+  // Check control flit fields
+  always_comb begin
+    logic common_ok;
+    common_ok = upper_zero && (llcrd.rsvd_lo == '0) && (llcrd.rsvd_hi == '0) &&
+                (llcrd.marker == CtlMarker);
+    is_init = 1'b0;
+    is_llcrd = 1'b0;
+    ctl_unknown = 1'b0;
+    unique case (llcrd.ctype)
+      CT_LLCRD: begin
+        is_llcrd = 1'b1;
+        ctl_unknown = (llcrd.subtype != LlcrdSubAck);
+        common_ok = common_ok && (llcrd.rsvd == '0) && !llcrd.ack[3];
+      end
+      CT_INIT: begin
+        is_init = 1'b1;
+        ctl_unknown = (init.subtype != InitSubParam);
+        common_ok = common_ok && (init.rsvd == '0) && !init.ak;
+      end
+      default: ctl_unknown = 1'b1;
+    endcase
+    malformed = !common_ok || (owed_q != '0) || (llcrd.ctype == CT_RETRY);
+    if (!is_control) malformed = proto_malformed;
+    if (!is_control) ctl_unknown = 1'b0;
+    if (is_all_data) malformed = 1'b0;
+  end
+
+  // Walk the slots of a protocol flit in message order
+  always_comb begin
+    logic      [ NumClasses-1:0][ClassCountWidth-1:0] class_count;
+    logic      [  OwedWidth-1:0]                      old_left;
+    logic      [  OwedWidth-1:0]                      new_left;
+    logic      [MsgPosWidth-1:0]                      msg_pos;
+    logic      [MsgPosWidth-1:0]                      msg_last;
+    logic      [  OwedWidth-1:0]                      msg_chunks;
+    logic      [  SlotWidth-1:0]                      slot;
+    logic                                             any_half;
+    msg_t                                             msg;
+    slot_fmt_e                                        expect_fmt;
+
+    proto_malformed = (hdr.rsvd != '0);
+    absent_seen = 1'b0;
+    expect_fmt = SF_DATA;
+    any_half = 1'b0;
+    slot = '0;
+    class_count = '0;
+    old_left = owed_q;
+    new_left = '0;
+    msg_pos = '0;
+    msg_chunks = OwedWidth'(hdr.sz ? 4 : 2) + OwedWidth'(hdr.be);
+    msg_last = MsgPosWidth'(msg_chunks - 1'b1);
+
+    // Slot 0 header
+    msg = msg_t'(slot0[SlotWidth-1:FlitHdrWidth]);
+    if (hdr.fmt[0] == SF_EMPTY) begin
+      if (msg != '0) proto_malformed = 1'b1;
+    end else if (hdr.fmt[0] == SF_MSG) begin
+      if (msg.cls == MC_NONE || int'(msg.cls) > NumClasses) begin
+        proto_malformed = 1'b1;
+      end else begin
+        for (int c = 0; c < NumClasses; c++) begin
+          if (msg.cls == msg_class_e'(c + 1)) class_count[c] = class_count[c] + 1'b1;
+        end
+        if (class_has_data(msg.cls)) new_left = new_left + msg_chunks;
+        if (!CacheEn && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
+      end
+    end else begin
+      proto_malformed = 1'b1;
+    end
+
+    // Generic slots
+    for (int i = 1; i < SlotsPerFlit; i++) begin
+      slot = payload[i*SlotWidth+:SlotWidth];
+      if (old_left != '0) begin
+        expect_fmt = (owed_be_q && old_left == OwedWidth'(1)) ? SF_BE : SF_DATA;
+        old_left   = old_left - 1'b1;
+        if (hdr.fmt[i] != expect_fmt) proto_malformed = 1'b1;
+        if (expect_fmt == SF_BE && slot[SlotWidth-1:MsgWidth] != '0) proto_malformed = 1'b1;
+      end else if (new_left != '0) begin
+        expect_fmt = (hdr.be && msg_pos == msg_last) ? SF_BE : SF_DATA;
+        new_left = new_left - 1'b1;
+        msg_pos = (msg_pos == msg_last) ? '0 : msg_pos + 1'b1;
+        if (hdr.fmt[i] != expect_fmt) proto_malformed = 1'b1;
+        if (expect_fmt == SF_BE && slot[SlotWidth-1:MsgWidth] != '0) proto_malformed = 1'b1;
+      end else if (hdr.fmt[i] == SF_EMPTY) begin
+        if (slot != '0) proto_malformed = 1'b1;
+      end else if (hdr.fmt[i] == SF_MSG) begin
+        any_half = 1'b0;
+        for (int h = 0; h < MsgsPerSlot; h++) begin
+          msg = msg_t'(slot[h*MsgWidth+:MsgWidth]);
+          if (msg.cls == MC_NONE) begin
+            if (msg != '0) proto_malformed = 1'b1;
+          end else if (int'(msg.cls) > NumClasses) begin
+            proto_malformed = 1'b1;
+          end else begin
+            any_half = 1'b1;
+            for (int c = 0; c < NumClasses; c++) begin
+              if (msg.cls == msg_class_e'(c + 1)) class_count[c] = class_count[c] + 1'b1;
+            end
+            if (class_has_data(msg.cls)) new_left = new_left + msg_chunks;
+            if (!CacheEn && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
+          end
+        end
+        if (!any_half) proto_malformed = 1'b1;
+      end else begin
+        proto_malformed = 1'b1;
+      end
+    end
+
+    // Headers per class
+    for (int c = 0; c < NumClasses; c++) begin
+      if (class_count[c] > ClassCountWidth'(MaxHdrPerClass)) proto_malformed = 1'b1;
+    end
+
+    owed_next = new_left;
+    owed_be_next = hdr.be;
+    if (is_all_data) begin
+      owed_next = owed_q - ChunksPerAllData;
+      owed_be_next = owed_be_q;
+      absent_seen = 1'b0;
+    end
+  end
+
+  // Gather acknowledgments and credits
+  always_comb begin
+    ack_count = '0;
+    credits   = '0;
+    if (is_control) begin
+      ack_count = full_ack(llcrd);
+      credits   = llcrd.crd;
+    end else if (!is_all_data) begin
+      ack_count = hdr.ak ? AckWidth'(AckPerAk) : '0;
+      for (int c = 0; c < NumClasses; c++) credits[c] = CreditWidth'(hdr.crd[c]);
+    end
+  end
+
+  // Classify the flit for the retry logic
+  assign good_o = enable_i && flit_valid_i && (crc_good || (retry_crc_good && retry_fixed_ok));
+  // Before initialization starts, take INIT.Param and drop other retryable flits unseen
+  logic init_flit;
+  assign init_flit = is_control && is_init && !malformed && !ctl_unknown;
+  assign retryable_good_o = enable_i && flit_valid_i && crc_good && (!init_only_i || init_flit);
+  assign retry_valid_o = enable_i && flit_valid_i && retry_crc_good && retry_fixed_ok;
+  assign crc_error_o = enable_i && flit_valid_i && !crc_good && !(retry_crc_good && retry_fixed_ok);
+  assign retry_slot_o = slot0;
+  assign accept_o = retryable_good_o && !discard_i;
+
+  // Register the outcome of an accepted flit
+  logic          take_data;
+  logic          take_control;
+  uncorr_event_t uncorr_d;
+  always_comb begin
+    uncorr_d = '0;
+    uncorr_d.info = slot0[31:0];
+    if (accept_o) begin
+      if (!init_rcvd_q && !init_flit) begin
+        uncorr_d.valid = 1'b1;
+        uncorr_d.cause = UE_EARLY_PROTO;
+      end else if (init_rcvd_q && is_control && is_init) begin
+        uncorr_d.valid = 1'b1;
+        uncorr_d.cause = UE_SECOND_INIT;
+      end else if (ctl_unknown) begin
+        uncorr_d.valid = 1'b1;
+        uncorr_d.cause = UE_UNKNOWN_CTL;
+      end else if (malformed) begin
+        uncorr_d.valid = 1'b1;
+        uncorr_d.cause = UE_MALFORMED;
+      end
+    end
+  end
+  assign take_data = accept_o && !is_control && init_rcvd_q;
+  assign take_control = accept_o && is_control && is_llcrd && init_rcvd_q;
+
+  logic                                              wrap_valid_q;
+  logic          [    SeqWidth-1:0]                  wrap_q;
+  logic          [             3:0]                  version_q;
+  logic                                              ack_valid_q;
+  logic          [    AckWidth-1:0]                  ack_count_q;
+  logic                                              credit_valid_q;
+  logic          [  NumClasses-1:0][CreditWidth-1:0] credit_q;
+  logic                                              up_valid_q;
+  logic          [PayloadWidth-1:0]                  up_payload_q;
+  logic                                              up_all_data_q;
+  logic          [   OwedWidth-1:0]                  up_owed_q;
+  logic                                              class_absent_q;
+  logic                                              crc_event_q;
+  uncorr_event_t                                     uncorr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_rcvd_q <= 1'b0;
+      owed_q <= '0;
+      owed_be_q <= 1'b0;
+      wrap_valid_q <= 1'b0;
+      wrap_q <= SeqWidth'(DefaultWrap);
+      version_q <= '0;
+      ack_valid_q <= 1'b0;
+      ack_count_q <= '0;
+      credit_valid_q <= 1'b0;
+      credit_q <= '0;
+      up_valid_q <= 1'b0;
+      up_all_data_q <= 1'b0;
+      up_owed_q <= '0;
+      class_absent_q <= 1'b0;
+      crc_event_q <= 1'b0;
+      uncorr_q <= '0;
+    end else begin
+      wrap_valid_q <= 1'b0;
+      ack_valid_q <= 1'b0;
+      credit_valid_q <= 1'b0;
+      up_valid_q <= 1'b0;
+      class_absent_q <= 1'b0;
+      crc_event_q <= crc_error_o;
+      uncorr_q <= uncorr_d;
+      if (clear_i) begin
+        init_rcvd_q <= 1'b0;
+        owed_q <= '0;
+        owed_be_q <= 1'b0;
+      end else if (accept_o && !uncorr_d.valid) begin
+        if (is_control && is_init) begin
+          init_rcvd_q <= 1'b1;
+          wrap_valid_q <= 1'b1;
+          wrap_q <= init.wrap;
+          version_q <= init.version;
+        end
+        if (!is_control) begin
+          owed_q <= owed_next;
+          owed_be_q <= owed_be_next;
+        end
+        if (take_data || take_control) begin
+          ack_valid_q <= (ack_count != '0);
+          ack_count_q <= ack_count;
+          credit_valid_q <= 1'b1;
+          credit_q <= credits;
+        end
+        up_valid_q <= take_data;
+        up_all_data_q <= is_all_data;
+        up_owed_q <= owed_q;
+        class_absent_q <= take_data && absent_seen;
+      end
+    end
+  end
+
+  // Payload register without reset
+  always_ff @(posedge clk_i) begin
+    if (accept_o) up_payload_q <= payload;
+  end
+
+  assign init_rcvd_o = init_rcvd_q;
+  assign wrap_valid_o = wrap_valid_q;
+  assign wrap_o = wrap_q;
+  assign version_o = version_q;
+  assign ack_valid_o = ack_valid_q;
+  assign ack_count_o = ack_count_q;
+  assign credit_valid_o = credit_valid_q;
+  assign credit_o = credit_q;
+  assign up_valid_o = up_valid_q;
+  assign up_payload_o = up_payload_q;
+  assign up_all_data_o = up_all_data_q;
+  assign up_owed_o = up_owed_q;
+  assign class_absent_o = class_absent_q;
+  assign crc_event_o = crc_event_q;
+  assign uncorr_event_o = uncorr_q;
+
+  // Receive invariants
+  `JY_ASSERT(one_kind_a, !(crc_good && retry_crc_good))
+  `JY_ASSERT(protocol_owed_small_a,
+             (up_valid_o && !up_all_data_o) |-> (up_owed_o < ChunksPerAllData))
+  `JY_ASSERT(control_no_owed_a, (accept_o && is_control && !malformed) |-> (owed_q == '0))
+  `JY_ASSERT(accept_after_init_a, up_valid_o |-> init_rcvd_q)
+  `JY_ASSERT_KNOWN(up_valid_known_a, up_valid_o)
+  `JY_ASSERT_KNOWN(rx_events_known_a, {retryable_good_o, crc_error_o, retry_valid_o})
+
+endmodule
