@@ -10,75 +10,78 @@ module jy_llctl
   import jy_pkg::*;
   import jy_reg_pkg::*;
 #(
-  parameter role_e       Role      = ROLE_DEVICE,
-  parameter bit          CacheEn   = 1'b1,
-  parameter int unsigned LlrbDepth = 256
+    parameter role_e       Role      = ROLE_DEVICE,
+    parameter bit          CacheEn   = 1'b1,
+    parameter int unsigned LlrbDepth = 256
 ) (
-  input  logic                                                  clk_i,
-  input  logic                                                  rst_ni,
-  input  logic                                                  phy_up_i,
-  input  logic                                                  far_fresh_i,
-  output logic                                                  ll_fresh_o,
-  output logic                                                  ll_clear_o,
-  output logic                                                  llr_clear_o,
-  output logic                                                  link_down_o,
-  input  logic                                                  drained_i,
-  input  logic                                                  rx_flit_valid_i,
-  input  logic          [    FlitWidth-1:0]                     rx_flit_i,
-  output logic                                                  tx_flit_valid_o,
-  output logic          [    FlitWidth-1:0]                     tx_flit_o,
-  input  logic          [              2:0]                     tx_take_i,
-  output logic                                                  pack_go_o,
-  input  logic                                                  prot_valid_i,
-  input  logic          [ PayloadWidth-1:0]                     prot_payload_i,
-  input  logic                                                  prot_all_data_i,
-  input  logic                                                  tx_owed_zero_i,
-  output logic                                                  up_valid_o,
-  output logic          [ PayloadWidth-1:0]                     up_payload_o,
-  output logic                                                  up_all_data_o,
-  output logic          [    OwedWidth-1:0]                     up_owed_o,
-  output logic                                                  credit_rx_valid_o,
-  output logic          [   NumClasses-1:0][   CreditWidth-1:0] credit_rx_o,
-  input  logic          [   NumClasses-1:0][HdrCreditWidth-1:0] credit_ret_hdr_i,
-  input  logic          [   NumClasses-1:0][   CreditWidth-1:0] credit_ret_llcrd_i,
-  input  logic                                                  credit_ret_pending_i,
-  output logic                                                  credit_ret_hdr_take_o,
-  output logic                                                  credit_ret_llcrd_take_o,
-  output logic                                                  credit_grant_o,
-  output logic                                                  llr_wr_valid_o,
-  output logic          [    FlitWidth-1:0]                     llr_wr_flit_o,
-  input  logic          [SeqCountWidth-1:0]                     llr_free_i,
-  input  logic                                                  replay_valid_i,
-  input  logic          [    FlitWidth-1:0]                     replay_flit_i,
-  output logic                                                  replay_take_o,
-  input  logic                                                  retry_send_i,
-  input  logic          [    SlotWidth-1:0]                     retry_slot_i,
-  output logic                                                  retry_take_o,
-  output logic                                                  rx_retryable_good_o,
-  output logic                                                  rx_crc_error_o,
-  output logic                                                  rx_retry_valid_o,
-  output logic          [    SlotWidth-1:0]                     rx_retry_slot_o,
-  input  logic                                                  rx_discard_i,
-  output logic                                                  rx_wrap_valid_o,
-  output logic          [     SeqWidth-1:0]                     rx_wrap_o,
-  output logic                                                  ack_rcvd_valid_o,
-  output logic          [     AckWidth-1:0]                     ack_rcvd_count_o,
-  input  logic                                                  llr_normal_i,
-  input  logic                                                  rx_overflow_i,
-  input  logic                                                  uncorr_other_i,
-  input  csr_ctrl_t                                             csr_ctrl_i,
-  output init_state_e                                           init_state_o,
-  output logic          [              3:0]                     version_rcvd_o,
-  output logic          [     SeqWidth-1:0]                     wrap_rcvd_o,
-  output logic                                                  ll_reset_busy_o,
-  output logic                                                  ll_active_o,
-  output logic                                                  drain_busy_o,
-  output logic                                                  class_absent_o,
-  output corr_events_t                                          corr_events_o,
-  output uncorr_event_t                                         uncorr_event_o
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  logic                                                  phy_up_i,
+    input  logic                                                  far_fresh_i,
+    output logic                                                  ll_fresh_o,
+    output logic                                                  ll_clear_o,
+    output logic                                                  llr_clear_o,
+    output logic                                                  link_down_o,
+    input  logic                                                  drained_i,
+    input  logic                                                  rx_flit_valid_i,
+    input  logic          [    FlitWidth-1:0]                     rx_flit_i,
+    output logic                                                  tx_flit_valid_o,
+    output logic          [    FlitWidth-1:0]                     tx_flit_o,
+    input  logic          [              2:0]                     tx_take_i,
+    output logic                                                  pack_go_o,
+    input  logic                                                  prot_valid_i,
+    input  logic          [ PayloadWidth-1:0]                     prot_payload_i,
+    input  logic                                                  prot_all_data_i,
+    input  logic                                                  tx_owed_zero_i,
+    output logic                                                  up_valid_o,
+    output logic          [ PayloadWidth-1:0]                     up_payload_o,
+    output logic                                                  up_all_data_o,
+    output logic          [    OwedWidth-1:0]                     up_owed_o,
+    output logic                                                  credit_rx_valid_o,
+    output logic          [   NumClasses-1:0][   CreditWidth-1:0] credit_rx_o,
+    input  logic          [   NumClasses-1:0][HdrCreditWidth-1:0] credit_ret_hdr_i,
+    input  logic          [   NumClasses-1:0][   CreditWidth-1:0] credit_ret_llcrd_i,
+    input  logic                                                  credit_ret_pending_i,
+    output logic                                                  credit_ret_hdr_take_o,
+    output logic                                                  credit_ret_llcrd_take_o,
+    output logic                                                  credit_grant_o,
+    output logic                                                  llr_wr_valid_o,
+    output logic          [    FlitWidth-1:0]                     llr_wr_flit_o,
+    input  logic          [SeqCountWidth-1:0]                     llr_free_i,
+    input  logic                                                  replay_valid_i,
+    input  logic          [    FlitWidth-1:0]                     replay_flit_i,
+    output logic                                                  replay_take_o,
+    input  logic                                                  retry_send_i,
+    input  logic          [    SlotWidth-1:0]                     retry_slot_i,
+    output logic                                                  retry_take_o,
+    output logic                                                  rx_retryable_good_o,
+    output logic                                                  rx_crc_error_o,
+    output logic                                                  rx_retry_valid_o,
+    output logic          [    SlotWidth-1:0]                     rx_retry_slot_o,
+    input  logic                                                  rx_discard_i,
+    output logic                                                  rx_wrap_valid_o,
+    output logic          [     SeqWidth-1:0]                     rx_wrap_o,
+    output logic                                                  ack_rcvd_valid_o,
+    output logic          [     AckWidth-1:0]                     ack_rcvd_count_o,
+    input  logic                                                  llr_normal_i,
+    input  logic                                                  rx_overflow_i,
+    input  logic                                                  uncorr_other_i,
+    input  csr_ctrl_t                                             csr_ctrl_i,
+    output init_state_e                                           init_state_o,
+    output logic          [              3:0]                     version_rcvd_o,
+    output logic          [     SeqWidth-1:0]                     wrap_rcvd_o,
+    output logic                                                  ll_reset_busy_o,
+    output logic                                                  ll_active_o,
+    output logic                                                  drain_busy_o,
+    output logic                                                  class_absent_o,
+    output corr_events_t                                          corr_events_o,
+    output uncorr_event_t                                         uncorr_event_o
 );
+
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
+
+  logic [SeqWidth-1:0] wrap_rcvd_q;
 
   localparam logic [SeqWidth-1:0] OwnWrap = SeqWidth'(LlrbDepth - 1);
   localparam logic [SeqCountWidth-1:0] AckPerAkCount = SeqCountWidth'(AckPerAk);
@@ -133,40 +136,49 @@ module jy_llctl
   uncorr_event_t                     rx_uncorr;
 
   jy_llctl_rx #(
-    .CacheEn(CacheEn)
+      .CacheEn(CacheEn)
   ) u_rx (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .clear_i         (llr_clear_o),
-    .enable_i        (state_q != LL_ERROR && !down_entry_q),
-    .init_only_i     (state_q == LL_DOWN),
-    .flit_valid_i    (rx_flit_valid_i),
-    .flit_i          (rx_flit_i),
-    .discard_i       (rx_discard_i),
-    .good_o          (rx_good),
-    .retryable_good_o(rx_retryable_good_o),
-    .accept_o        (rx_accept),
-    .crc_error_o     (rx_crc_error_o),
-    .retry_valid_o   (rx_retry_valid_o),
-    .retry_slot_o    (rx_retry_slot_o),
-    .init_rcvd_o     (rx_init_rcvd),
-    .wrap_valid_o    (rx_wrap_valid_o),
-    .wrap_o          (rx_wrap_o),
-    .version_o       (version_rcvd_o),
-    .ack_valid_o     (rx_ack_valid),
-    .ack_count_o     (rx_ack_count),
-    .credit_valid_o  (credit_rx_valid_o),
-    .credit_o        (credit_rx_o),
-    .up_valid_o      (rx_up_valid),
-    .up_payload_o    (up_payload_o),
-    .up_all_data_o   (up_all_data_o),
-    .up_owed_o       (up_owed_o),
-    .class_absent_o  (class_absent_o),
-    .crc_event_o     (rx_crc_event),
-    .uncorr_event_o  (rx_uncorr)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (llr_clear_o),
+      .enable_i        (state_q != LL_ERROR && !down_entry_q),
+      .init_only_i     (state_q == LL_DOWN),
+      .flit_valid_i    (rx_flit_valid_i),
+      .flit_i          (rx_flit_i),
+      .discard_i       (rx_discard_i),
+      .good_o          (rx_good),
+      .retryable_good_o(rx_retryable_good_o),
+      .accept_o        (rx_accept),
+      .crc_error_o     (rx_crc_error_o),
+      .retry_valid_o   (rx_retry_valid_o),
+      .retry_slot_o    (rx_retry_slot_o),
+      .init_rcvd_o     (rx_init_rcvd),
+      .wrap_valid_o    (rx_wrap_valid_o),
+      .wrap_o          (rx_wrap_o),
+      .version_o       (version_rcvd_o),
+      .ack_valid_o     (rx_ack_valid),
+      .ack_count_o     (rx_ack_count),
+      .credit_valid_o  (credit_rx_valid_o),
+      .credit_o        (credit_rx_o),
+      .up_valid_o      (rx_up_valid),
+      .up_payload_o    (up_payload_o),
+      .up_all_data_o   (up_all_data_o),
+      .up_owed_o       (up_owed_o),
+      .class_absent_o  (class_absent_o),
+      .crc_event_o     (rx_crc_event),
+      .uncorr_event_o  (rx_uncorr)
   );
 
-  assign wrap_rcvd_o = rx_wrap_o;
+  // Show the received wrap value, zero until an INIT.Param arrives
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrap_rcvd_q <= '0;
+    end else if (rx_wrap_valid_o) begin
+      wrap_rcvd_q <= rx_wrap_o;
+    end
+  end
+
+  assign wrap_rcvd_o = wrap_rcvd_q;
 
   // Drop a flit accepted just before the link went down
   assign up_valid_o = rx_up_valid && !ll_clear_o;
@@ -268,8 +280,8 @@ module jy_llctl
   end
 
   jy_crc16 u_tx_crc (
-    .payload_i(tx_payload),
-    .crc_o    (tx_crc_plain)
+      .payload_i(tx_payload),
+      .crc_o    (tx_crc_plain)
   );
 
   // Replayed flits keep the CRC they were stored with

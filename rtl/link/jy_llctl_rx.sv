@@ -379,7 +379,7 @@ module jy_llctl_rx
   assign uncorr_event_o = uncorr_q;
 
   // Receive invariants
-  `JY_ASSERT(one_kind_a, !(crc_good && retry_crc_good))
+  `JY_ASSERT(one_kind_a, flit_valid_i |-> !(crc_good && retry_crc_good))
   `JY_ASSERT(protocol_owed_small_a,
              (up_valid_o && !up_all_data_o) |-> (up_owed_o < ChunksPerAllData))
   `JY_ASSERT(control_no_owed_a, (accept_o && is_control && !malformed) |-> (owed_q == '0))

@@ -26,7 +26,15 @@ module jy_macro_1p_model #(
 
   assign rdata_o = rdata_q;
 
-  `JY_ASSERT_CLK(enable_known_a, !$isunknown(ce_i), clk_i, 1'b1)
-  `JY_ASSERT_CLK(access_known_a, ce_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
+  // Arm the checks once the enable was first known.
+  // A macro has no reset pin, and its enable is unknown until the logic driving it is reset.
+  logic armed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!$isunknown(ce_i)) armed_q <= 1'b1;
+  end
+
+  `JY_ASSERT_CLK(enable_known_a, !$isunknown(ce_i), clk_i, armed_q === 1'b1)
+  `JY_ASSERT_CLK(access_known_a, ce_i |-> !$isunknown({we_i, addr_i}), clk_i, armed_q === 1'b1)
 
 endmodule

@@ -33,9 +33,22 @@ module jy_macro_1r1w_model #(
 
   assign rdata_o = rdata_q;
 
-  `JY_ASSERT_CLK(write_enable_known_a, !$isunknown(we_i), wclk_i, 1'b1)
-  `JY_ASSERT_CLK(write_addr_known_a, we_i |-> !$isunknown(waddr_i), wclk_i, 1'b1)
-  `JY_ASSERT_CLK(read_enable_known_a, !$isunknown(re_i), rclk_i, 1'b1)
-  `JY_ASSERT_CLK(read_addr_known_a, re_i |-> !$isunknown(raddr_i), rclk_i, 1'b1)
+  // Arm the checks once the enables were first known.
+  // A macro has no reset pin, and its enables are unknown until the logic driving them is reset.
+  logic write_armed_q;
+  logic read_armed_q;
+
+  always_ff @(posedge wclk_i) begin
+    if (!$isunknown(we_i)) write_armed_q <= 1'b1;
+  end
+
+  always_ff @(posedge rclk_i) begin
+    if (!$isunknown(re_i)) read_armed_q <= 1'b1;
+  end
+
+  `JY_ASSERT_CLK(write_enable_known_a, !$isunknown(we_i), wclk_i, write_armed_q === 1'b1)
+  `JY_ASSERT_CLK(write_addr_known_a, we_i |-> !$isunknown(waddr_i), wclk_i, write_armed_q === 1'b1)
+  `JY_ASSERT_CLK(read_enable_known_a, !$isunknown(re_i), rclk_i, read_armed_q === 1'b1)
+  `JY_ASSERT_CLK(read_addr_known_a, re_i |-> !$isunknown(raddr_i), rclk_i, read_armed_q === 1'b1)
 
 endmodule
