@@ -1,0 +1,175 @@
+/* Jerycho-C2C reference model, latency and bandwidth figures */
+
+#pragma GCC optimize("O2")
+
+#include <stdlib.h>
+#include "jy_model.h"
+
+#define MAX_SAMPLES 65536
+
+static struct {
+  int64_t read_sent[MAX_TAGS];
+  int64_t rx_arrival[MAX_TAGS];
+  int64_t r_cycle[MAX_TAGS];
+  int64_t *arrivals;
+  size_t arrival_count;
+  int64_t tx_worst;
+  int64_t tx_samples;
+  int64_t tx_last_word_worst;
+  int64_t rx_worst;
+  int64_t rx_samples;
+  int64_t rx_bound;
+  int64_t rx_bound_max;
+  int64_t rx_allowed[MAX_TAGS];
+  int64_t rx_excess;
+  int64_t replay_worst;
+  int64_t replay_samples;
+} measure;
+
+/* A corrupted flit's replay reached the lanes this many cycles after the first copy */
+void measure_replay(int side, int64_t first_last, int first_lane, int64_t replay_last, int replay_lane) {
+  char first_name[32], replay_name[32];
+  int64_t cycles;
+
+  /* Both last words are timed where they reach the receiver, each on its own lane */
+  snprintf(first_name, sizeof first_name, "skew_to_%s_%d", side ? "dev" : "far", first_lane);
+  snprintf(replay_name, sizeof replay_name, "skew_to_%s_%d", side ? "dev" : "far", replay_lane);
+  cycles = replay_last + model_setting(replay_name, 0) - first_last - model_setting(first_name, 0);
+  model_note("measure: replay toward side %d's receiver after %lld cycles", !side, (long long)cycles);
+  if (cycles > measure.replay_worst) measure.replay_worst = cycles;
+  measure.replay_samples++;
+}
+
+void measure_read_sent(unsigned tag, int64_t cycle) { measure.read_sent[tag & 255] = cycle; }
+
+/* Receive latency runs from the flit's arrival at the device to its AR */
+void measure_axi_ar(unsigned id, int64_t cycle) {
+  int64_t arrival = measure.rx_arrival[id & 255];
+  if (arrival <= 0) return;
+  if (cycle - arrival > measure.rx_worst) measure.rx_worst = cycle - arrival;
+  if (cycle - arrival - measure.rx_allowed[id & 255] > measure.rx_excess) {
+    measure.rx_excess = cycle - arrival - measure.rx_allowed[id & 255];
+  }
+  measure.rx_samples++;
+  measure.rx_arrival[id & 255] = 0;
+}
+
+void measure_axi_r(unsigned id, int64_t cycle) { measure.r_cycle[id & 255] = cycle; }
+
+void measure_read_data(unsigned tag, int64_t cycle) {
+  (void)tag;
+  if (!measure.arrivals) measure.arrivals = (int64_t *)calloc(MAX_SAMPLES, sizeof(int64_t));
+  if (measure.arrival_count < MAX_SAMPLES) measure.arrivals[measure.arrival_count++] = cycle;
+}
+
+static int64_t lane_skew(int lane) {
+  char name[32];
+  snprintf(name, sizeof name, "skew_to_dev_%d", lane);
+  return model_setting(name, 0);
+}
+
+/* A flit monitor found a message on a transmitter's lanes */
+void measure_flit_message(int side, uint64_t hdr, int64_t first_cycle, int64_t last_cycle, int last_lane) {
+  unsigned tag = msg_tag(hdr);
+  if (side == 0 && msg_cls(hdr) == CI_MEM_DATA + 1 && msg_op(hdr) == OP_RD_DATA) {
+    int64_t latency = first_cycle - measure.r_cycle[tag];
+    if (latency > measure.tx_worst) measure.tx_worst = latency;
+    if (last_cycle - measure.r_cycle[tag] > measure.tx_last_word_worst) {
+      measure.tx_last_word_worst = last_cycle - measure.r_cycle[tag];
+    }
+    measure.tx_samples++;
+  } else if (side == 1 && msg_cls(hdr) == CI_MEM_REQ_RSP + 1 && msg_op(hdr) == OP_MEM_RD) {
+    /* The flit's last word reaches the device on its own lane, and the deskew then holds that lane back to the
+       latest one */
+    int64_t skew_max = 0;
+    for (int lane = 0; lane < 16; lane++) {
+      if (lane_skew(lane) > skew_max) skew_max = lane_skew(lane);
+    }
+    measure.rx_arrival[tag] = last_cycle + model_setting("wire_cycles", 40) + lane_skew(last_lane);
+    measure.rx_bound = 6 + skew_max - lane_skew(last_lane);
+    if (measure.rx_bound > measure.rx_bound_max) measure.rx_bound_max = measure.rx_bound;
+    measure.rx_allowed[tag] = measure.rx_bound;
+  }
+}
+
+int measure_final(void) {
+  int mode = (int)model_setting("measure", 0);
+  int failed = 0;
+
+  /* Read bandwidth over the middle of the stream */
+  if (measure.arrival_count > 100) {
+    size_t first = measure.arrival_count / 10;
+    size_t last = measure.arrival_count - 1 - measure.arrival_count / 10;
+    double lines_per_cycle = (double)(last - first) / (double)(measure.arrivals[last] - measure.arrivals[first]);
+    double gigabytes = lines_per_cycle * 64.0 * 0.4;
+    int pass = lines_per_cycle >= 0.684;
+    if (mode == 1) {
+      model_note("measure: read data %.3f lines per cycle (%.1f GB/s) over %zu lines, target 0.684 (17.5 GB/s): %s",
+                 lines_per_cycle, gigabytes, last - first, pass ? "PASS" : "FAIL");
+    } else {
+      model_note("measure: read data %.3f lines per cycle (%.1f GB/s) over %zu lines in mixed traffic",
+                 lines_per_cycle, gigabytes, last - first);
+    }
+    if (mode == 1 && !pass) {
+      model_error("measure: read bandwidth %.3f lines per cycle is below 0.684", lines_per_cycle);
+      failed = 1;
+    }
+  } else if (mode == 1) {
+    model_error("measure: too few reads completed (%zu) to measure bandwidth", measure.arrival_count);
+    failed = 1;
+  }
+
+  /* Idle latencies, from the flit monitors */
+  if (mode == 2) {
+    if (measure.tx_samples == 0) {
+      model_error("measure: no read data flit decoded on the device lanes, transmit latency not measured");
+      failed = 1;
+    } else {
+      int pass = measure.tx_worst <= 5;
+      model_note("measure: transmit latency %lld cycles to the first lane word (%lld to the last) over %lld reads, "
+                 "target 5: %s",
+                 (long long)measure.tx_worst, (long long)measure.tx_last_word_worst, (long long)measure.tx_samples,
+                 pass ? "PASS" : "FAIL");
+      if (!pass) model_error("measure: transmit latency %lld cycles exceeds 5", (long long)measure.tx_worst), failed = 1;
+    }
+    if (measure.rx_samples == 0) {
+      model_error("measure: no memory read flit decoded on the host lanes, receive latency not measured");
+      failed = 1;
+    } else {
+      int pass = measure.rx_excess <= 0;
+      model_note("measure: receive latency %lld cycles at most over %lld reads, each within 6 plus the deskew of "
+                 "the lane carrying the flit's last word (at most %lld): %s",
+                 (long long)measure.rx_worst, (long long)measure.rx_samples, (long long)measure.rx_bound_max,
+                 pass ? "PASS" : "FAIL");
+      if (!pass) {
+        model_error("measure: receive latency exceeds 6 plus the deskew by %lld cycles", (long long)measure.rx_excess);
+        failed = 1;
+      }
+    }
+  }
+  /* Replay after one corrupted flit, against the round trip plus 20 cycles */
+  if (mode == 3) {
+    int64_t skew_max = 0;
+    int64_t bound;
+    for (int lane = 0; lane < 16; lane++) {
+      if (lane_skew(lane) > skew_max) skew_max = lane_skew(lane);
+    }
+    bound = 2 * (model_setting("wire_cycles", 40) + 5 + 6 + skew_max) + 20;
+    if (measure.replay_samples == 0) {
+      model_error("measure: no corrupted flit was replayed, replay latency not measured");
+      failed = 1;
+    } else {
+      int pass = measure.replay_worst <= bound;
+      model_note("measure: replay latency %lld cycles at most over %lld corrupted flits, target %lld (round trip "
+                 "plus 20): %s",
+                 (long long)measure.replay_worst, (long long)measure.replay_samples, (long long)bound,
+                 pass ? "PASS" : "FAIL");
+      if (!pass) {
+        model_error("measure: replay latency %lld cycles exceeds %lld", (long long)measure.replay_worst,
+                    (long long)bound);
+        failed = 1;
+      }
+    }
+  }
+  return failed;
+}

@@ -1,0 +1,7 @@
+-f ${JY_ROOT}/rtl/jy_c2c.f
+${JY_ROOT}/dv/tb/tb_model_pkg.sv
+${JY_ROOT}/dv/tb/tb_lane_channel.sv
+${JY_ROOT}/dv/tb/tb_axi_mem.sv
+${JY_ROOT}/dv/tb/tb_cache.sv
+${JY_ROOT}/dv/tb/tb_host_agent.sv
+${JY_ROOT}/dv/tb/tb_c2c.sv

@@ -1,0 +1,760 @@
+// Jerycho-C2C top-level testbench
+
+`timescale 1ns / 1ps
+
+`ifndef JY_CACHE_EN
+`define JY_CACHE_EN 1
+`endif
+`ifndef JY_SPARE_LANES
+`define JY_SPARE_LANES 2
+`endif
+
+module tb;
+  import jy_pkg::*;
+  import jy_reg_pkg::*;
+  import tb_model_pkg::*;
+
+  localparam bit          CacheEn = `JY_CACHE_EN;
+  localparam int unsigned SpareLanes = `JY_SPARE_LANES;
+  localparam int unsigned PhyLanes = Lanes + SpareLanes;
+  localparam int unsigned WireCycles = 40;
+  localparam longint      LinkUpBound = 200_000;
+
+  // Clock, cycle count and resets
+  logic   clk = 1'b0;
+  longint cycle = 0;
+  logic   por_rst_n = 1'b0;
+  logic   rst_n = 1'b0;
+  logic   far_rst_n = 1'b0;
+
+  always #1.25 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Lanes and sideband
+  logic [PhyLanes-1:0][LaneWidth-1:0] dev_lane_tx;
+  logic [PhyLanes-1:0][LaneWidth-1:0] dev_lane_rx;
+  logic [PhyLanes-1:0]                dev_lane_lock;
+  logic [PhyLanes-1:0][LaneWidth-1:0] far_lane_tx;
+  logic [PhyLanes-1:0][LaneWidth-1:0] far_lane_rx;
+  logic [PhyLanes-1:0]                far_lane_lock;
+  logic                               dev_sb_tx;
+  logic                               far_sb_tx;
+  logic [WireCycles-1:0]              sb_to_far = '0;
+  logic [WireCycles-1:0]              sb_to_dev = '0;
+
+  // AXI
+  logic                    awvalid;
+  logic                    awready;
+  logic [AxiIdWidth-1:0]   awid;
+  logic [AxiAddrWidth-1:0] awaddr;
+  logic [7:0]              awlen;
+  logic [2:0]              awsize;
+  logic [1:0]              awburst;
+  logic                    awuser;
+  logic                    wvalid;
+  logic                    wready;
+  logic [AxiDataWidth-1:0] wdata;
+  logic [AxiStrbWidth-1:0] wstrb;
+  logic                    wlast;
+  logic                    wuser;
+  logic                    bvalid;
+  logic                    bready;
+  logic [AxiIdWidth-1:0]   bid;
+  logic [1:0]              bresp;
+  logic                    arvalid;
+  logic                    arready;
+  logic [AxiIdWidth-1:0]   arid;
+  logic [AxiAddrWidth-1:0] araddr;
+  logic [7:0]              arlen;
+  logic [2:0]              arsize;
+  logic [1:0]              arburst;
+  logic                    rvalid;
+  logic                    rready;
+  logic [AxiIdWidth-1:0]   rid;
+  logic [AxiDataWidth-1:0] rdata;
+  logic [1:0]              rresp;
+  logic                    rlast;
+
+  // Cache port
+  logic        cache_req_valid;
+  logic        cache_req_ready;
+  cache_req_t  cache_req;
+  logic        cache_snp_valid;
+  logic        cache_snp_ready;
+  cache_snp_t  cache_snp;
+  logic        cache_cmp_valid;
+  logic        cache_cmp_ready;
+  cache_cmp_t  cache_cmp;
+  logic        cache_srsp_valid;
+  logic        cache_srsp_ready;
+  cache_srsp_t cache_srsp;
+  logic        cache_dat_valid;
+  logic        cache_dat_ready;
+  cache_dat_t  cache_dat;
+  logic        cache_flush_req;
+  logic        cache_flush_ack;
+
+  // APB
+  logic                      psel = 1'b0;
+  logic                      penable = 1'b0;
+  logic                      pwrite = 1'b0;
+  logic [ApbAddrWidth-1:0]   paddr = '0;
+  logic [ApbDataWidth-1:0]   pwdata = '0;
+  logic [ApbDataWidth/8-1:0] pstrb = '0;
+  logic                      pready;
+  logic [ApbDataWidth-1:0]   prdata;
+  logic                      pslverr;
+  logic                      irq;
+
+  // Plusargs
+  string  model_plusargs[] = '{"requests", "cache_requests", "mem_lines", "host_lines", "snoop_percent",
+                               "read_percent", "write32_percent", "partial_percent", "inv_percent",
+                               "poison_percent", "slverr_permille", "gap_percent", "rx_stall_percent",
+                               "burst", "measure", "depth"};
+  string  test_name;
+  string  case_name;
+  int     value;
+  longint link_up_cycle;
+  string  event_name;
+  int     event_at;
+  int     event_lane;
+  logic [ApbDataWidth-1:0] expect_corr;
+  logic [ApbDataWidth-1:0] expect_err;
+  logic [ApbDataWidth-1:0] proto_allowed;
+  bit     check_first_access = 1'b0;
+  int     flips = 0;
+  int     flips_done = 0;
+  int     flip_at = 2000;
+  longint last_progress = 0;
+  logic [ApbDataWidth-1:0] register_value;
+
+  // Far end
+  logic      [NumClasses-1:0] far_tx_valid;
+  logic      [NumClasses-1:0] far_tx_ready;
+  link_msg_t [NumClasses-1:0] far_tx_msg;
+  logic      [NumClasses-1:0] far_rx_valid;
+  logic      [NumClasses-1:0] far_rx_ready;
+  link_msg_t [NumClasses-1:0] far_rx_msg;
+  logic                       far_link_down;
+  csr_ctrl_t                  far_ctrl;
+  ll_status_t                 far_ll_status;
+  phy_status_t                far_phy_status;
+  corr_events_t               far_corr_events;
+  uncorr_event_t              far_uncorr_event;
+  logic                       far_class_absent;
+
+  // Device under test
+  jy_c2c #(
+    .CACHE_EN   (CacheEn),
+    .SPARE_LANES(SpareLanes)
+  ) dut (
+    .clk_i             (clk),
+    .por_rst_ni        (por_rst_n),
+    .rst_ni            (rst_n),
+    .lane_rx_data_i    (dev_lane_rx),
+    .lane_rx_lock_i    (dev_lane_lock),
+    .lane_tx_data_o    (dev_lane_tx),
+    .sb_rx_i           (sb_to_dev[WireCycles-1]),
+    .sb_tx_o           (dev_sb_tx),
+    .m_axi_awvalid_o   (awvalid),
+    .m_axi_awready_i   (awready),
+    .m_axi_awid_o      (awid),
+    .m_axi_awaddr_o    (awaddr),
+    .m_axi_awlen_o     (awlen),
+    .m_axi_awsize_o    (awsize),
+    .m_axi_awburst_o   (awburst),
+    .m_axi_awuser_o    (awuser),
+    .m_axi_wvalid_o    (wvalid),
+    .m_axi_wready_i    (wready),
+    .m_axi_wdata_o     (wdata),
+    .m_axi_wstrb_o     (wstrb),
+    .m_axi_wlast_o     (wlast),
+    .m_axi_wuser_o     (wuser),
+    .m_axi_bvalid_i    (bvalid),
+    .m_axi_bready_o    (bready),
+    .m_axi_bid_i       (bid),
+    .m_axi_bresp_i     (bresp),
+    .m_axi_arvalid_o   (arvalid),
+    .m_axi_arready_i   (arready),
+    .m_axi_arid_o      (arid),
+    .m_axi_araddr_o    (araddr),
+    .m_axi_arlen_o     (arlen),
+    .m_axi_arsize_o    (arsize),
+    .m_axi_arburst_o   (arburst),
+    .m_axi_rvalid_i    (rvalid),
+    .m_axi_rready_o    (rready),
+    .m_axi_rid_i       (rid),
+    .m_axi_rdata_i     (rdata),
+    .m_axi_rresp_i     (rresp),
+    .m_axi_rlast_i     (rlast),
+    .cache_req_valid_i (cache_req_valid),
+    .cache_req_ready_o (cache_req_ready),
+    .cache_req_i       (cache_req),
+    .cache_snp_valid_o (cache_snp_valid),
+    .cache_snp_ready_i (cache_snp_ready),
+    .cache_snp_o       (cache_snp),
+    .cache_cmp_valid_o (cache_cmp_valid),
+    .cache_cmp_ready_i (cache_cmp_ready),
+    .cache_cmp_o       (cache_cmp),
+    .cache_srsp_valid_i(cache_srsp_valid),
+    .cache_srsp_ready_o(cache_srsp_ready),
+    .cache_srsp_i      (cache_srsp),
+    .cache_dat_valid_i (cache_dat_valid),
+    .cache_dat_ready_o (cache_dat_ready),
+    .cache_dat_i       (cache_dat),
+    .cache_flush_req_o (cache_flush_req),
+    .cache_flush_ack_i (cache_flush_ack),
+    .psel_i            (psel),
+    .penable_i         (penable),
+    .pwrite_i          (pwrite),
+    .paddr_i           (paddr),
+    .pwdata_i          (pwdata),
+    .pstrb_i           (pstrb),
+    .pprot_i           (3'b000),
+    .pready_o          (pready),
+    .prdata_o          (prdata),
+    .pslverr_o         (pslverr),
+    .irq_o             (irq)
+  );
+
+  // Host end of the link
+  jy_c2c_link #(
+    .Role      (ROLE_HOST),
+    .CacheEn   (CacheEn),
+    .SpareLanes(SpareLanes)
+  ) far_end (
+    .clk_i         (clk),
+    .rst_ni        (far_rst_n),
+    .lane_data_i   (far_lane_rx),
+    .lane_lock_i   (far_lane_lock),
+    .lane_data_o   (far_lane_tx),
+    .sb_rx_i       (sb_to_far[WireCycles-1]),
+    .sb_tx_o       (far_sb_tx),
+    .tx_valid_i    (far_tx_valid),
+    .tx_ready_o    (far_tx_ready),
+    .tx_msg_i      (far_tx_msg),
+    .rx_valid_o    (far_rx_valid),
+    .rx_ready_i    (far_rx_ready),
+    .rx_msg_o      (far_rx_msg),
+    .link_down_o   (far_link_down),
+    .drained_i     (1'b1),
+    .csr_ctrl_i    (far_ctrl),
+    .ll_status_o   (far_ll_status),
+    .phy_status_o  (far_phy_status),
+    .corr_events_o (far_corr_events),
+    .uncorr_event_o(far_uncorr_event),
+    .class_absent_o(far_class_absent)
+  );
+
+  // Wires each way
+  tb_lane_channel #(
+    .PhyLanes  (PhyLanes),
+    .WireCycles(WireCycles)
+  ) to_far (
+    .clk_i    (clk),
+    .cycle_i  (cycle),
+    .side_i   (0),
+    .tx_data_i(dev_lane_tx),
+    .rx_data_o(far_lane_rx),
+    .rx_lock_o(far_lane_lock)
+  );
+
+  tb_lane_channel #(
+    .PhyLanes  (PhyLanes),
+    .WireCycles(WireCycles)
+  ) to_dev (
+    .clk_i    (clk),
+    .cycle_i  (cycle),
+    .side_i   (1),
+    .tx_data_i(far_lane_tx),
+    .rx_data_o(dev_lane_rx),
+    .rx_lock_o(dev_lane_lock)
+  );
+
+  always @(posedge clk) begin
+    sb_to_far <= {sb_to_far[WireCycles-2:0], dev_sb_tx};
+    sb_to_dev <= {sb_to_dev[WireCycles-2:0], far_sb_tx};
+  end
+
+  // Memory and cache models
+  tb_axi_mem memory (
+    .clk_i    (clk),
+    .rst_ni   (por_rst_n && rst_n),
+    .cycle_i  (cycle),
+    .awvalid_i(awvalid),
+    .awready_o(awready),
+    .awid_i   (awid),
+    .awaddr_i (awaddr),
+    .awlen_i  (awlen),
+    .awsize_i (awsize),
+    .awburst_i(awburst),
+    .awuser_i (awuser),
+    .wvalid_i (wvalid),
+    .wready_o (wready),
+    .wdata_i  (wdata),
+    .wstrb_i  (wstrb),
+    .wlast_i  (wlast),
+    .wuser_i  (wuser),
+    .bvalid_o (bvalid),
+    .bready_i (bready),
+    .bid_o    (bid),
+    .bresp_o  (bresp),
+    .arvalid_i(arvalid),
+    .arready_o(arready),
+    .arid_i   (arid),
+    .araddr_i (araddr),
+    .arlen_i  (arlen),
+    .arsize_i (arsize),
+    .arburst_i(arburst),
+    .rvalid_o (rvalid),
+    .rready_i (rready),
+    .rid_o    (rid),
+    .rdata_o  (rdata),
+    .rresp_o  (rresp),
+    .rlast_o  (rlast)
+  );
+
+  if (CacheEn) begin : g_cache
+    tb_cache cache (
+      .clk_i       (clk),
+      .rst_ni      (por_rst_n && rst_n),
+      .cycle_i     (cycle),
+      .req_valid_o (cache_req_valid),
+      .req_ready_i (cache_req_ready),
+      .req_o       (cache_req),
+      .snp_valid_i (cache_snp_valid),
+      .snp_ready_o (cache_snp_ready),
+      .snp_i       (cache_snp),
+      .cmp_valid_i (cache_cmp_valid),
+      .cmp_ready_o (cache_cmp_ready),
+      .cmp_i       (cache_cmp),
+      .srsp_valid_o(cache_srsp_valid),
+      .srsp_ready_i(cache_srsp_ready),
+      .srsp_o      (cache_srsp),
+      .dat_valid_o (cache_dat_valid),
+      .dat_ready_i (cache_dat_ready),
+      .dat_o       (cache_dat),
+      .flush_req_i (cache_flush_req),
+      .flush_ack_o (cache_flush_ack)
+    );
+  end else begin : g_no_cache
+    assign cache_req_valid = 1'b0;
+    assign cache_req = '0;
+    assign cache_snp_ready = 1'b1;
+    assign cache_cmp_ready = 1'b1;
+    assign cache_srsp_valid = 1'b0;
+    assign cache_srsp = '0;
+    assign cache_dat_valid = 1'b0;
+    assign cache_dat = '0;
+    assign cache_flush_ack = cache_flush_req;
+
+    // The cache port stays quiet without the cache channels
+    assert property (@(posedge clk) disable iff (!por_rst_n || !rst_n) !cache_snp_valid && !cache_cmp_valid)
+      else $error("cache port active in a build without the cache channels");
+  end
+
+  tb_host_agent host (
+    .clk_i      (clk),
+    .rst_ni     (far_rst_n),
+    .cycle_i    (cycle),
+    .link_down_i(far_link_down),
+    .tx_valid_o (far_tx_valid),
+    .tx_ready_i (far_tx_ready),
+    .tx_msg_o   (far_tx_msg),
+    .rx_valid_i (far_rx_valid),
+    .rx_ready_o (far_rx_ready),
+    .rx_msg_i   (far_rx_msg)
+  );
+
+  // Register defaults at the far end
+  function automatic logic [CreditWidth-1:0] advertised(int unsigned index);
+    case (index)
+      CiCacheReq: return CacheEn ? CrdCacheReqDefault : '0;
+      CiCacheRsp: return CacheEn ? CrdCacheRspDefault : '0;
+      CiCacheData: return CacheEn ? CrdCacheDataDefault : '0;
+      CiMemReqRsp: return CrdMemReqRspDefault;
+      default: return CrdMemDataDefault;
+    endcase
+  endfunction
+
+  always_comb begin
+    far_ctrl = '0;
+    for (int c = 0; c < NumClasses; c++) far_ctrl.rx_credits[c] = advertised(c);
+    far_ctrl.ack_force_threshold = AckForceDefault;
+    far_ctrl.flush_timer = FlushTimerDefault;
+  end
+
+  // Lane taps for the flit monitors
+  always @(posedge clk) begin
+    jy_lane_tap(0, cycle, 576'(dev_lane_tx), int'(PhyLanes));
+    jy_lane_tap(1, cycle, 576'(far_lane_tx), int'(PhyLanes));
+  end
+
+  // Credit bound at the far end: the device advertises its register defaults
+  always @(posedge clk) begin
+    if (far_rst_n && !far_link_down) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (far_ll_status.tx_credit[c] > advertised(c)) begin
+          $error("credit: host transmit counter of class %0d is %0d, above the %0d advertised", c,
+                 far_ll_status.tx_credit[c], advertised(c));
+        end
+      end
+    end
+  end
+
+  // Uncorrectable events at the far end
+  bit expect_link_error = 1'b0;
+  bit event_fired = 1'b0;
+  bit event_resets_device = 1'b0;
+
+  always @(posedge clk) begin
+    if (far_rst_n && far_uncorr_event.valid && !expect_link_error
+        && !(far_uncorr_event.cause == UE_FAR_RESET && event_fired && event_resets_device)) begin
+      $error("far end: uncorrectable event, cause %0d, info %h", far_uncorr_event.cause, far_uncorr_event.info);
+    end
+  end
+
+  // Outputs hold their reset values during power-on reset
+  always @(posedge clk) begin
+    if (!por_rst_n && cycle > 1) begin
+      if (awvalid !== 1'b0 || wvalid !== 1'b0 || arvalid !== 1'b0 || rready !== 1'b0 || bready !== 1'b0
+          || awlen !== 8'd0 || awsize !== AxiSizeLine || awburst !== AxiBurstIncr || wlast !== 1'b1
+          || arlen !== 8'd0 || arsize !== AxiSizeLine || arburst !== AxiBurstIncr) begin
+        $error("reset: AXI outputs differ from their reset values");
+      end
+      if (cache_req_ready !== 1'b0 || cache_snp_valid !== 1'b0 || cache_cmp_valid !== 1'b0
+          || cache_srsp_ready !== 1'b0 || cache_dat_ready !== 1'b0 || cache_flush_req !== 1'b0) begin
+        $error("reset: cache port outputs differ from their reset values");
+      end
+      if (pready !== 1'b1 || prdata !== '0 || pslverr !== 1'b0 || irq !== 1'b0 || dev_lane_tx !== '0) begin
+        $error("reset: APB, interrupt or lane outputs differ from their reset values");
+      end
+    end
+  end
+
+  // Register access
+  task automatic apb_wait_ready(input logic [ApbAddrWidth-1:0] addr);
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (pready !== 1'b1 && waited < 16);
+    if (pready !== 1'b1) $error("apb: access to %h got no ready in 16 cycles", addr);
+  endtask
+
+  task automatic apb_write(input logic [ApbAddrWidth-1:0] addr, input logic [ApbDataWidth-1:0] data);
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= addr;
+    pwdata <= data;
+    pstrb <= '1;
+    @(posedge clk);
+    penable <= 1'b1;
+    apb_wait_ready(addr);
+    if (pslverr) $error("apb: write to %h returned an error", addr);
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic apb_read(input logic [ApbAddrWidth-1:0] addr, output logic [ApbDataWidth-1:0] data);
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= addr;
+    pstrb <= '0;
+    @(posedge clk);
+    penable <= 1'b1;
+    apb_wait_ready(addr);
+    data = prdata;
+    if (pslverr) $error("apb: read of %h returned an error", addr);
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  // Compare one register with its expected value
+  task automatic expect_register(input logic [ApbAddrWidth-1:0] addr, input logic [ApbDataWidth-1:0] expected,
+                                 input logic [ApbDataWidth-1:0] mask, input string name);
+    logic [ApbDataWidth-1:0] data;
+    apb_read(addr, data);
+    if ((data & mask) !== (expected & mask)) begin
+      $error("registers: %s reads %h, expected %h under mask %h", name, data, expected, mask);
+    end
+  endtask
+
+  // Check the reset values that do not depend on the link
+  task automatic check_reset_registers();
+    logic [ApbDataWidth-1:0] build;
+    logic [ApbDataWidth-1:0] data;
+    build = 32'h0007_8800 | (32'(SpareLanes) << 4) | 32'(CacheEn);
+    expect_register(RegBuildConfig, build, '1, "BUILD_CONFIG");
+    expect_register(RegLlCapLo, 32'h0000_ff01, '1, "LL_CAP low");
+    expect_register(RegRxCrdCtrlLo, CacheEn ? 32'h0401_0020 : 32'h0, '1, "RX_CRD_CTRL low");
+    expect_register(RegRxCrdCtrlHi, 32'h0000_8020, '1, "RX_CRD_CTRL high");
+    expect_register(RegAckTimerLo, 32'h0000_2010, '1, "ACK_TIMER low");
+    expect_register(RegDefeatureLo, 32'h0, '1, "DEFEATURE low");
+    expect_register(RegErrStatus, 32'h0, '1, "ERR_STATUS");
+
+    // An offset with no register is refused
+    apb_read_refused(12'h038);
+    apb_read_refused(12'hffc);
+  endtask
+
+  task automatic apb_read_refused(input logic [ApbAddrWidth-1:0] addr);
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= addr;
+    @(posedge clk);
+    penable <= 1'b1;
+    apb_wait_ready(addr);
+    if (!pslverr || prdata !== '0) $error("apb: read of %h with no register was not refused", addr);
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  // The device may hold no more transmit credits than the host end advertises
+  task automatic check_device_credits();
+    logic [ApbDataWidth-1:0] low;
+    logic [ApbDataWidth-1:0] high;
+    logic [2*ApbDataWidth-1:0] both;
+    apb_read(RegTxCrdLo, low);
+    apb_read(RegTxCrdHi, high);
+    both = {high, low};
+    for (int c = 0; c < NumClasses; c++) begin
+      logic [CreditWidth-1:0] count;
+      count = both[CreditWidth*c+:CreditWidth];
+
+      // Mem Req_Rsp spans both words, which are read at different times, so only its high word is compared
+      if (c == CiMemReqRsp) count[1:0] = 2'b00;
+      if (count > advertised(c)) begin
+        $error("credit: device transmit counter of class %0d is %0d, above the %0d advertised", c, count,
+               advertised(c));
+      end
+    end
+  endtask
+
+  // Wait for the host end's link to go down after a reset, then to come back
+  task automatic wait_link_up();
+    longint start;
+    start = cycle;
+    if (event_resets_device || event_name == "far") begin
+      while (far_link_down !== 1'b1 && cycle - start < 5000) @(posedge clk);
+      if (far_link_down !== 1'b1) $error("tb: the host end did not see %s", event_name);
+    end
+    while (far_link_down !== 1'b0) begin
+      @(posedge clk);
+      if (cycle - start > LinkUpBound) $fatal(1, "tb: link not back %0d cycles after %s", LinkUpBound, event_name);
+    end
+    $display("tb: link up again at cycle %0d", cycle);
+  endtask
+
+  // The device's link layer comes up within a round trip of the host end's, and the cache waits for it
+  task automatic wait_device_up();
+    logic [ApbDataWidth-1:0] status;
+    status = '0;
+    for (int poll = 0; poll < 200 && status[1:0] != 2'b11; poll++) begin
+      apb_read(RegLinkStatus, status);
+      if (status[1:0] != 2'b11) repeat (100) @(posedge clk);
+    end
+    if (status[1:0] != 2'b11) $error("registers: LINK_STATUS is %h after link up at the host end", status);
+    jy_model_set("device_up", 1);
+  endtask
+
+  // Reset, link-layer reset or lane event in mid-traffic
+  task automatic run_event();
+    logic [ApbDataWidth-1:0] data;
+    $display("tb: %s at cycle %0d", event_name, cycle);
+    event_fired = 1'b1;
+    jy_model_set("device_up", 0);
+    if (event_resets_device) jy_model_event("device_down");
+    case (event_name)
+      "rst": begin
+        rst_n <= 1'b0;
+        repeat (4) @(posedge clk);
+        rst_n <= 1'b1;
+        apb_read(RegLlCapLo, data);
+        if (data !== 32'h0000_ff01) $error("registers: LL_CAP low read in the first cycle after rst_ni is %h", data);
+      end
+      "por": begin
+        #0.3 por_rst_n = 1'b0;
+        repeat (4) @(posedge clk);
+        por_rst_n <= 1'b1;
+        apb_read(RegLlCapLo, data);
+        if (data !== 32'h0000_ff01) $error("registers: LL_CAP low read in the first cycle after por_rst_ni is %h", data);
+      end
+      "far": begin
+        far_rst_n <= 1'b0;
+        repeat (4) @(posedge clk);
+        far_rst_n <= 1'b1;
+      end
+      "ll_reset": apb_write(RegLlCtrlLo, 32'h1);
+      "retrain": apb_write(RegTrainCtrl, 32'h1);
+      "kill_lane": begin
+        to_far.dead[event_lane] = 1'b1;
+        to_dev.dead[event_lane] = 1'b1;
+      end
+      "lock_drop": begin
+        to_dev.lock_lost[event_lane] = 1'b1;
+        repeat (20) @(posedge clk);
+        to_dev.lock_lost[event_lane] = 1'b0;
+      end
+      default: $fatal(1, "tb: unknown event %s", event_name);
+    endcase
+    repeat (200) @(posedge clk);
+    wait_link_up();
+    wait_device_up();
+  endtask
+
+  // Model errors become simulator errors
+  always @(posedge clk) begin
+    int count;
+    count = jy_model_errors();
+    if (count != 0) $error("model: %0d check(s) failed at cycle %0d", count, cycle);
+  end
+
+  // Watchdog
+  longint max_cycles = 400_000;
+
+  always @(posedge clk) begin
+    if (cycle > max_cycles) $fatal(1, "watchdog: no end after %0d cycles", max_cycles);
+  end
+
+  task automatic configure();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "mem_random";
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
+    if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
+    if ($value$plusargs("latency=%d", value)) memory.latency = value;
+    if ($value$plusargs("axi_stall=%d", value)) memory.ready_stall_percent = value;
+    if ($value$plusargs("axi_gap=%d", value)) memory.valid_stall_percent = value;
+    if ($value$plusargs("in_order=%d", value)) memory.out_of_order = (value == 0);
+    if ($value$plusargs("expect_link_error=%d", value)) expect_link_error = value != 0;
+    if (!$value$plusargs("event=%s", event_name)) event_name = "";
+    void'($value$plusargs("flips=%d", flips));
+    check_first_access = $test$plusargs("first_access");
+    void'($value$plusargs("flip_at=%d", flip_at));
+    if (!$value$plusargs("event_at=%d", event_at)) event_at = 3000;
+    if (!$value$plusargs("event_lane=%d", event_lane)) event_lane = 5;
+    if (!$value$plusargs("expect_corr=%h", expect_corr)) expect_corr = '0;
+    if (!$value$plusargs("expect_err=%h", expect_err)) expect_err = '0;
+    if (!$value$plusargs("proto_allowed=%h", proto_allowed)) proto_allowed = '0;
+    event_resets_device = event_name == "rst" || event_name == "por" || event_name == "ll_reset";
+    if (event_name != "") jy_model_set("link_events", 1);
+    if ($value$plusargs("dead_lanes=%h", value)) begin
+      for (int lane = 0; lane < PhyLanes; lane++) begin
+        to_far.dead[lane] = value[lane];
+        to_dev.dead[lane] = value[lane];
+      end
+    end
+
+    // Lane skew, bit offsets and reversal
+    if ($value$plusargs("skew=%d", value)) begin
+      for (int lane = 0; lane < PhyLanes; lane++) begin
+        to_far.skew[lane] = $urandom_range(value);
+        to_dev.skew[lane] = $urandom_range(value);
+      end
+      to_far.skew[0] = 0;
+      to_dev.skew[0] = 0;
+      to_far.skew[Lanes-1] = value;
+      to_dev.skew[Lanes-1] = value;
+    end
+    if ($value$plusargs("bit_offset=%d", value) && value != 0) begin
+      for (int lane = 0; lane < PhyLanes; lane++) begin
+        to_far.bit_offset[lane] = $urandom_range(LaneWidth - 1);
+        to_dev.bit_offset[lane] = $urandom_range(LaneWidth - 1);
+      end
+    end
+    if ($value$plusargs("reverse=%d", value)) begin
+      to_far.reversed = value != 0;
+      to_dev.reversed = value != 0;
+    end
+    if ($value$plusargs("error_ppm=%d", value)) begin
+      to_far.error_rate_ppm = value;
+      to_dev.error_rate_ppm = value;
+    end
+
+    // Model settings
+    jy_model_set("cache_en", longint'(CacheEn));
+    jy_model_set("spare_lanes", longint'(SpareLanes));
+    jy_model_set("seed", longint'($urandom()));
+    jy_model_set("wire_cycles", longint'(WireCycles));
+    for (int lane = 0; lane < PhyLanes; lane++) begin
+      jy_model_set($sformatf("skew_to_dev_%0d", lane), longint'(to_dev.skew[lane]));
+      jy_model_set($sformatf("skew_to_far_%0d", lane), longint'(to_far.skew[lane]));
+    end
+    foreach (model_plusargs[i]) begin
+      if ($value$plusargs({model_plusargs[i], "=%d"}, value)) jy_model_set(model_plusargs[i], longint'(value));
+    end
+  endtask
+
+  // Test sequence
+  initial begin
+    configure();
+    $display("tb: test %s, CACHE_EN %0d, SPARE_LANES %0d", test_name, CacheEn, SpareLanes);
+    if (jy_model_start(test_name, case_name) != 0) $fatal(1, "model: cannot start test %s", test_name);
+
+    // Release resets
+    repeat (10) @(posedge clk);
+    por_rst_n <= 1'b1;
+    far_rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    $display("tb: resets released at cycle %0d", cycle);
+
+    // Access a register in the first cycle after the functional reset ends
+    apb_read(RegLlCapLo, register_value);
+    $display("tb: first register read after reset returned %h", register_value);
+    if (check_first_access && register_value !== 32'h0000_ff01) begin
+      $error("registers: LL_CAP low read in the first cycle after reset is %h, expected 0000ff01", register_value);
+    end
+
+    $display("tb: checking register reset values");
+    check_reset_registers();
+
+    // Wait for the link
+    while (far_link_down === 1'b1 || far_link_down === 1'bx) begin
+      @(posedge clk);
+      if (cycle > LinkUpBound) $fatal(1, "tb: link not up after %0d cycles", LinkUpBound);
+    end
+    link_up_cycle = cycle;
+    $display("tb: link up at the host end at cycle %0d", cycle);
+
+    // Run until the model has seen every transaction complete
+    wait_device_up();
+    while (jy_model_done() == 0) begin
+      if (event_name != "" && !event_fired && cycle >= link_up_cycle + event_at) run_event();
+      if (flips_done < flips && cycle >= link_up_cycle + flip_at + flips_done * 1537) begin
+        @(negedge clk);
+        if (flips_done % 2 == 0) to_dev.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
+        else to_far.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
+        flips_done++;
+      end
+      if (far_link_down === 1'b0) check_device_credits();
+      repeat (100) @(posedge clk);
+      if (cycle - last_progress >= 10_000) begin
+        last_progress = cycle;
+        $display("tb: cycle %0d", cycle);
+      end
+    end
+    $display("tb: traffic complete at cycle %0d, %0d bit errors injected toward the host end, %0d toward the device",
+             cycle, to_far.errors_injected, to_dev.errors_injected);
+
+    // Errors and events logged at the device
+    expect_register(RegErrStatus, expect_err, '1, "ERR_STATUS");
+    expect_register(RegProtoStatus, 32'h0, ~proto_allowed, "PROTO_STATUS");
+    expect_register(RegCorrStatus, expect_corr, expect_corr, "CORR_STATUS");
+    expect_register(RegLlCtrlLo, 32'h18, 32'h18, "LL_CTRL INIT_State");
+
+    // Let stray messages arrive, then check that nothing is left
+    repeat (500) @(posedge clk);
+    if (jy_model_final() != 0) $error("model: final checks failed");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

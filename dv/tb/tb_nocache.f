@@ -1,0 +1,2 @@
++define+JY_CACHE_EN=0
+-f ${JY_ROOT}/dv/tb/tb.f
