@@ -232,8 +232,11 @@ edge reaches their data inputs.
    * - Rising edge
      - After ``rst_ni`` falls
      - After ``rst_ni`` rises
+   * - None (as ``rst_ni`` falls)
+     - The AXI4 and cache ports close.
+     - Nothing changes.
    * - First
-     - Sticky fields stop taking writes. The AXI4 and cache ports close.
+     - Sticky fields stop taking writes.
      - Nothing changes.
    * - Second
      - The functional reset asserts.
@@ -243,3 +246,8 @@ edge reaches their data inputs.
 ``por_rst_ni`` stays fully asynchronous. It resets both flops, the sticky
 fields and everything else at once, and its release is synchronized by two
 flops of its own.
+
+The ports close on ``rst_ni`` itself, without waiting for a clock edge, because
+the AXI subordinate and the cache are reset by the same signal and drop their
+valid outputs at once. Only the port enables use the raw input. No register
+samples it except the first flop.

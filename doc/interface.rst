@@ -713,8 +713,9 @@ Reset at the ports
 ------------------
 
 While ``por_rst_ni`` is low, the outputs hold their reset values, which they
-take asynchronously. When ``rst_ni`` falls, the AXI4 and cache ports close one
-cycle before the functional reset asserts, and they reopen when it ends.
+take asynchronously. When ``rst_ni`` falls, the AXI4 and cache ports close at
+once, two rising edges before the functional reset asserts, and they reopen
+when it ends.
 errors_resets.rst gives the edges. While the ports are closed, the valid and
 ready outputs of the AXI4 and cache ports are low, and while the functional
 reset is asserted all outputs hold their reset values. APB accesses are refused

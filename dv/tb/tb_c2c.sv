@@ -237,6 +237,7 @@ module tb;
     .rx_valid_o    (far_rx_valid),
     .rx_ready_i    (far_rx_ready),
     .rx_msg_o      (far_rx_msg),
+    .port_en_i     (1'b1),
     .link_down_o   (far_link_down),
     .drained_i     (1'b1),
     .csr_ctrl_i    (far_ctrl),

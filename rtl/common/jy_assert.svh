@@ -26,6 +26,15 @@
   name``_stable : assert property (@(posedge clk_i) disable iff (!rst_ni) \
     ((valid) && !(ready)) |=> $stable(payload)) else $error("assertion %m failed");
 
+// Valid held with stable payload until ready, while enabled.
+// Ports that face a neighbour reset by rst_ni directly use this form, since the neighbour may
+// drop valid before the block's own reset asserts.
+`define JY_ASSERT_HANDSHAKE_EN(name, valid, ready, payload, enable) \
+  name``_hold : assert property (@(posedge clk_i) disable iff (!rst_ni || !(enable)) \
+    ((valid) && !(ready)) |=> ((valid) || !(enable))) else $error("assertion %m failed"); \
+  name``_stable : assert property (@(posedge clk_i) disable iff (!rst_ni || !(enable)) \
+    ((valid) && !(ready)) |=> ($stable(payload) || !(enable))) else $error("assertion %m failed");
+
 // Signal never unknown out of reset
 `define JY_ASSERT_KNOWN(name, sig) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(sig)) \
@@ -39,6 +48,7 @@
 `define JY_ASSERT(name, prop)
 `define JY_ASSERT_CLK(name, prop, clk, rst_n)
 `define JY_ASSERT_HANDSHAKE(name, valid, ready, payload)
+`define JY_ASSERT_HANDSHAKE_EN(name, valid, ready, payload, enable)
 `define JY_ASSERT_KNOWN(name, sig)
 `define JY_COVER(name, prop)
 

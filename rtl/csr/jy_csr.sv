@@ -99,14 +99,12 @@ module jy_csr
 
   // APB decode
   logic                                         access;
-  logic                                         setup;
   logic                                         mapped;
   logic                                         refused;
   logic                                         write_en;
   word_t                                        write_value;
   word_t                                        clear_value;
   word_t                                        read_value;
-  word_t                                        rdata_q;
 
   // Sticky state
   logic                                         init_stall_q;
@@ -166,11 +164,10 @@ module jy_csr
   // Refuse every access while the registers are in reset or about to enter it
   assign refused   = !rst_ni || !sticky_we_i || !mapped;
   assign access    = psel_i && penable_i;
-  assign setup     = psel_i && !penable_i;
   assign write_en  = access && pwrite_i && !refused;
   assign pready_o  = 1'b1;
   assign pslverr_o = access && refused;
-  assign prdata_o  = rdata_q;
+  assign prdata_o  = (access && !refused && !pwrite_i) ? read_value : '0;
 
   // Assemble 64-bit registers
   always_comb begin
@@ -278,15 +275,6 @@ module jy_csr
       RegTrainCtrl: read_value[8+:MaxPhyLanes] = lane_disable_q;
       default: read_value = '0;
     endcase
-  end
-
-  // Capture read data in the setup phase
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q <= '0;
-    end else if (setup) begin
-      rdata_q <= (sticky_we_i && mapped && !pwrite_i) ? read_value : '0;
-    end
   end
 
   assign write_value = write_bytes(read_value, pwdata_i, pstrb_i);

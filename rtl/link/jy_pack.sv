@@ -12,6 +12,7 @@ module jy_pack
     input  logic                               rst_ni,
     input  logic                               ll_clear_i,
     input  logic                               mdh_disable_i,
+    input  logic                               port_en_i,
     input  logic      [   NumClasses-1:0]      tx_valid_i,
     output logic      [   NumClasses-1:0]      tx_ready_o,
     input  link_msg_t [   NumClasses-1:0]      tx_msg_i,
@@ -392,7 +393,7 @@ module jy_pack
   endfunction
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_class_checks
-    `JY_ASSERT_HANDSHAKE(tx_hs_a, tx_valid_i[c], tx_ready_o[c], tx_msg_i[c])
+    `JY_ASSERT_HANDSHAKE_EN(tx_hs_a, tx_valid_i[c], tx_ready_o[c], tx_msg_i[c], port_en_i)
     `JY_ASSERT(tx_class_a, push[c] |-> (tx_msg_i[c].hdr.cls == msg_class_e'(c + 1)))
     `JY_ASSERT(tx_opcode_a, push[c] |-> (tx_msg_i[c].hdr.opcode <= max_opcode(c)))
     `JY_ASSERT(absent_idle_a, !present[c] |-> !tx_ready_o[c])

@@ -157,6 +157,7 @@ module jy_c2c
     .rx_valid_o    (rx_valid),
     .rx_ready_i    (rx_ready),
     .rx_msg_o      (rx_msg),
+    .port_en_i     (port_en),
     .link_down_o   (link_down),
     .drained_i     (mem_drained && cache_drained),
     .csr_ctrl_i    (csr_ctrl),

@@ -35,6 +35,7 @@ module jy_c2c_link
   output link_msg_t [NumClasses-1:0]             rx_msg_o,
 
   // Link state
+  input  logic                                   port_en_i,
   output logic                                   link_down_o,
   input  logic                                   drained_i,
 
@@ -324,6 +325,7 @@ module jy_c2c_link
     .rst_ni         (rst_ni),
     .ll_clear_i     (ll_clear),
     .mdh_disable_i  (csr_ctrl_i.mdh_disable),
+    .port_en_i      (port_en_i),
     .tx_valid_i     (tx_valid_i),
     .tx_ready_o     (tx_ready_o),
     .tx_msg_i       (tx_msg_i),

@@ -46,6 +46,10 @@ module jy_rst_ctrl (
 
   // Sticky writes stop one edge before the functional reset asserts
   assign sticky_we_o = por_sync_q && warm_first_q && warm_second_q;
-  assign port_en_o = por_sync_q && warm_first_q && warm_second_q;
+
+  // Close the ports as soon as rst_ni falls.
+  // Neighbours reset by rst_ni drop their valids at once, and nothing may be taken from them
+  // while the block runs on for two more edges. Only the enables use the raw input.
+  assign port_en_o = rst_ni && por_sync_q && warm_first_q && warm_second_q;
 
 endmodule

@@ -743,9 +743,9 @@ module jy_cachetrk
   assign proto_events_o = proto_events_q;
 
   // Handshakes on the cache side
-  `JY_ASSERT_HANDSHAKE(cache_req_in_a, cache_req_valid_i, cache_req_ready_o, cache_req_i)
-  `JY_ASSERT_HANDSHAKE(cache_srsp_in_a, cache_srsp_valid_i, cache_srsp_ready_o, cache_srsp_i)
-  `JY_ASSERT_HANDSHAKE(cache_dat_in_a, cache_dat_valid_i, cache_dat_ready_o, cache_dat_i)
+  `JY_ASSERT_HANDSHAKE_EN(cache_req_in_a, cache_req_valid_i, cache_req_ready_o, cache_req_i, port_en_i)
+  `JY_ASSERT_HANDSHAKE_EN(cache_srsp_in_a, cache_srsp_valid_i, cache_srsp_ready_o, cache_srsp_i, port_en_i)
+  `JY_ASSERT_HANDSHAKE_EN(cache_dat_in_a, cache_dat_valid_i, cache_dat_ready_o, cache_dat_i, port_en_i)
   `JY_ASSERT(cache_snp_hold_a,
              (cache_snp_valid_o && !cache_snp_ready_i) |=> (cache_snp_valid_o || !port_en_i))
   `JY_ASSERT(cache_snp_stable_a, (cache_snp_valid_o && !cache_snp_ready_i) |=> ($stable

@@ -412,9 +412,10 @@ module jy_memtrk
                              || !port_en_i || link_down_i))
 
   // Subordinate keeps R and B until taken
-  `JY_ASSERT_HANDSHAKE(r_in_a, m_axi_rvalid_i, m_axi_rready_o, {m_axi_rid_i, m_axi_rdata_i,
-                                                                m_axi_rresp_i})
-  `JY_ASSERT_HANDSHAKE(b_in_a, m_axi_bvalid_i, m_axi_bready_o, {m_axi_bid_i, m_axi_bresp_i})
+  `JY_ASSERT_HANDSHAKE_EN(r_in_a, m_axi_rvalid_i, m_axi_rready_o,
+                          {m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i}, port_en_i)
+  `JY_ASSERT_HANDSHAKE_EN(b_in_a, m_axi_bvalid_i, m_axi_bready_o, {m_axi_bid_i, m_axi_bresp_i},
+                          port_en_i)
 
   // Responses only for tags in flight
   `JY_ASSERT(r_known_a, m_axi_rvalid_i |-> (tag_in_range(m_axi_rid_i) && inflight_q[tag_index(

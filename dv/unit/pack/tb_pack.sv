@@ -72,6 +72,7 @@ module tb_pack;
       .rst_ni         (rst_n),
       .ll_clear_i     (ll_clear),
       .mdh_disable_i  (mdh_disable),
+      .port_en_i      (1'b1),
       .tx_valid_i     (tx_valid),
       .tx_ready_o     (tx_ready),
       .tx_msg_i       (tx_msg),

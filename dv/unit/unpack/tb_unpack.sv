@@ -56,6 +56,7 @@ module tb_unpack;
       .rst_ni         (rst_n),
       .ll_clear_i     (ll_clear),
       .mdh_disable_i  (1'b0),
+      .port_en_i      (1'b1),
       .tx_valid_i     (tx_valid),
       .tx_ready_o     (tx_ready),
       .tx_msg_i       (tx_msg),
