@@ -19,6 +19,7 @@ module jy_llctl
     input  logic                                                  phy_up_i,
     input  logic                                                  far_fresh_i,
     output logic                                                  ll_fresh_o,
+    output logic                                                  phy_retrain_o,
     output logic                                                  ll_clear_o,
     output logic                                                  llr_clear_o,
     output logic                                                  link_down_o,
@@ -82,6 +83,11 @@ module jy_llctl
   /* verilator lint_on UNUSEDPARAM */
 
   logic [SeqWidth-1:0] wrap_rcvd_q;
+  logic                retrain_q;
+  logic                await_phy_q;
+  logic                uncorr_any;
+  logic                far_restart;
+  logic                reset_start;
 
   localparam logic [SeqWidth-1:0] OwnWrap = SeqWidth'(LlrbDepth - 1);
   localparam logic [SeqCountWidth-1:0] AckPerAkCount = SeqCountWidth'(AckPerAk);
@@ -179,6 +185,25 @@ module jy_llctl
   end
 
   assign wrap_rcvd_o = wrap_rcvd_q;
+
+  // Retrain the PHY after LL_Reset and restart only once it went down.
+  // The far end learns of the fresh link layer from the training hello, so no flit of the new
+  // session may reach it over the old PHY session.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retrain_q   <= 1'b0;
+      await_phy_q <= 1'b0;
+    end else begin
+      retrain_q <= reset_start || (retrain_q && phy_up_i);
+      if (reset_start) begin
+        await_phy_q <= 1'b1;
+      end else if (!phy_up_i) begin
+        await_phy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign phy_retrain_o = retrain_q;
 
   // Drop a flit accepted just before the link went down
   assign up_valid_o = rx_up_valid && !ll_clear_o;
@@ -325,9 +350,6 @@ module jy_llctl
   end
 
   // Step the link layer state
-  logic uncorr_any;
-  logic far_restart;
-  logic reset_start;
   assign reset_start = csr_ctrl_i.ll_reset && !reset_seen_q;
   assign far_restart = far_fresh_i && !far_fresh_q && (state_q != LL_ERROR);
   assign uncorr_any  = rx_uncorr.valid || rx_overflow_i || uncorr_other_i;
@@ -355,7 +377,7 @@ module jy_llctl
 
     unique case (state_q)
       LL_DOWN: begin
-        if (phy_up_i && drained_i && !csr_ctrl_i.ll_reset) state_d = LL_INIT;
+        if (phy_up_i && drained_i && !csr_ctrl_i.ll_reset && !await_phy_q) state_d = LL_INIT;
       end
       LL_INIT: begin
         if (init_sent_q && rx_init_rcvd) state_d = LL_ACTIVE;

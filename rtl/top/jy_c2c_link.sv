@@ -68,6 +68,7 @@ module jy_c2c_link
   logic                                   phy_up;
   logic                                   phy_reinit_req;
   logic                                   ll_fresh;
+  logic                                   ll_retrain;
   logic                                   far_fresh;
   corr_events_t                           phy_corr_events;
   uncorr_event_t                          phy_uncorr_event;
@@ -178,7 +179,7 @@ module jy_c2c_link
     .width_x8_o        (width_x8),
     .tx_pattern_o      (tx_pattern),
     .tx_lane_select_o  (tx_lane_select),
-    .phy_reinit_req_i  (phy_reinit_req),
+    .phy_reinit_req_i  (phy_reinit_req || ll_retrain),
     .ll_fresh_i        (ll_fresh),
     .far_fresh_o       (far_fresh),
     .phy_up_o          (phy_up),
@@ -199,6 +200,7 @@ module jy_c2c_link
     .phy_up_i               (phy_up),
     .far_fresh_i            (far_fresh),
     .ll_fresh_o             (ll_fresh),
+    .phy_retrain_o          (ll_retrain),
     .ll_clear_o             (ll_clear),
     .llr_clear_o            (llr_clear),
     .link_down_o            (link_down_o),

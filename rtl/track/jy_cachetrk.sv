@@ -225,7 +225,9 @@ module jy_cachetrk
   always_comb begin
     for (int i = 0; i < Trackers; i++) begin
       entry_free[i] = (state_q[i] == E_FREE);
-      second_match[i] = !entry_free[i] && (addr_q[i] == cache_req_i.addr)
+      // A read whose completion the cache took only waits to send CompAck, so its line is free
+      second_match[i] = !entry_free[i] && (state_q[i] != E_ACK)
+                        && (addr_q[i] == cache_req_i.addr)
                         && !(cmp_fire && (out_index_q == IndexWidth'(i)));
     end
     free_pick = round_robin(entry_free, '1);

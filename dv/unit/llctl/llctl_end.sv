@@ -100,6 +100,7 @@ module llctl_end
     .phy_up_i               (phy_up_i),
     .far_fresh_i            (far_fresh_i),
     .ll_fresh_o             (ll_fresh),
+    .phy_retrain_o          (),
     .ll_clear_o             (ll_clear),
     .llr_clear_o            (llr_clear),
     .link_down_o            (link_down),
