@@ -38,13 +38,15 @@ module jy_rxq #(
   logic [OutDepth-1:0][Width-1:0] out_q;
   logic [OutCountWidth-1:0] out_count_q;
 
-  // Split an entry index into bank and address
+  localparam int unsigned PortBits = $clog2(Ports);
+
+  // Split an entry index into bank and address; the bank count is a power of two
   function automatic logic [BankWidth-1:0] bank_of(logic [IndexWidth-1:0] index);
-    return (Ports > 1) ? BankWidth'(index % Ports) : '0;
+    return (Ports > 1) ? BankWidth'(index & IndexWidth'(Ports - 1)) : '0;
   endfunction
 
   function automatic logic [AddrWidth-1:0] addr_of(logic [IndexWidth-1:0] index);
-    return AddrWidth'(index / Ports);
+    return AddrWidth'(index >> PortBits);
   endfunction
 
   // Admit messages and choose bypass or RAM
@@ -175,5 +177,10 @@ module jy_rxq #(
   `JY_ASSERT(out_hold_a, out_valid_o && !out_ready_i && !clear_i |=> out_valid_o)
   `JY_ASSERT(out_stable_a, out_valid_o && !out_ready_i && !clear_i |=> $stable(out_data_o))
   `JY_ASSERT_KNOWN(out_valid_known_a, out_valid_o)
+
+  // Banks must be a power of two and divide the depth
+  if ((Ports & (Ports - 1)) != 0 || (Depth % Ports) != 0) begin : g_bad_ports
+    $error("jy_rxq: Ports must be a power of two that divides Depth");
+  end
 
 endmodule
