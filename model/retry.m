@@ -3,7 +3,8 @@
 const
   W: 4;
   ENTRIES: 5;
-  NMSG: 2;
+  NMSG: 1;
+  GRANTS: 1;
   FAULTS: 2;
   CHAN: 4;
   AKN: 2;
@@ -15,6 +16,7 @@ type
   seq_t: 0..W;
   cnt_t: 0..ENTRIES;
   id_t: 0..NMSG;
+  held_t: 0..NMSG + GRANTS;
   retry_t: 0..RETRY_LIMIT + 1;
   reinit_t: 0..REINIT_LIMIT + 1;
   fill_t: 0..CHAN;
@@ -77,7 +79,7 @@ type
     after_frame: boolean;
     rx_owed: boolean;
     delivered: id_t;
-    held: id_t;
+    held: held_t;
     credit: boolean;
   end;
 
@@ -317,16 +319,16 @@ begin
     node[e].after_frame := false;
     node[e].rx_owed := false;
     node[e].delivered := 0;
-    node[e].held := 0;
+    node[e].held := GRANTS;
     node[e].credit := false;
   end;
 end;
 
 ruleset e: end_t do
 
-  -- Send Retry.Idle until a good flit is seen
+  -- Send Retry.Idle until the far end has a good flit
   rule "idle"
-    !node[e].init_sent & chan[e].fill = 0
+    !node[e].init_sent & !node[1 - e].good_seen & chan[e].fill = 0
   ==>
   begin
     control(e, F_IDLE);
@@ -518,9 +520,9 @@ ruleset e: end_t do
     end;
   end;
 
-  -- Corrupt an idle gap
+  -- Corrupt an idle flit
   rule "noise"
-    faults < FAULTS & room(e, 1)
+    faults < FAULTS & chan[e].fill = 0
   ==>
   begin
     control(e, F_BAD);

@@ -1,0 +1,59 @@
+#!/bin/bash
+# Protocol model checks
+set -u
+
+here=$(cd "$(dirname "$0")" && pwd)
+build=${MODEL_BUILD:-$here/../build/model}
+limit=${MODEL_TIMEOUT:-300}
+mkdir -p "$build"
+status=0
+
+# Generate, compile and run one model
+check() {
+  local name=$1 source=$2
+  echo "model $name: generating"
+  if ! rumur -q --deadlock-detection stuck --output "$build/$name.c" "$source"; then
+    echo "model $name: FAIL (rumur)"
+    status=1
+    return
+  fi
+  echo "model $name: compiling"
+  if ! gcc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
+    echo "model $name: FAIL (compile)"
+    status=1
+    return
+  fi
+  echo "model $name: checking (limit ${limit}s)"
+  local start=$SECONDS rc=0
+  timeout "$limit" "$build/$name" > "$build/$name.log" 2>&1 || rc=$?
+  local states
+  states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' "$build/$name.log" | tail -1)
+  if [ $rc -eq 124 ]; then
+    echo "model $name: FAIL (did not finish in ${limit}s)"
+    status=1
+  elif [ $rc -ne 0 ] || ! grep -q 'No error found' "$build/$name.log"; then
+    echo "model $name: FAIL, see $build/$name.log"
+    grep -A2 'error trace for' "$build/$name.log" | sed -n 3p
+    status=1
+  else
+    echo "model $name: pass, $states, $((SECONDS - start)) s"
+  fi
+}
+
+# Run the retry model once for safety at full size, once for liveness at no credit grant
+sed '/^liveness/,$d' "$here/retry.m" > "$build/retry_safety.m"
+check retry_safety "$build/retry_safety.m"
+sed 's/^  GRANTS: 1;/  GRANTS: 0;/' "$here/retry.m" > "$build/retry_liveness.m"
+check retry_liveness "$build/retry_liveness.m"
+
+check snoop "$here/snoop.m"
+if [ -f "$here/snoop_pipe.m" ]; then
+  check snoop_pipe "$here/snoop_pipe.m"
+fi
+
+if [ $status -eq 0 ]; then
+  echo "models: all pass"
+else
+  echo "models: FAILED"
+fi
+exit $status
