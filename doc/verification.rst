@@ -63,10 +63,13 @@ Testbench
      - Latency and bandwidth figures, each printed with its target and a
        pass or fail.
 
-You run one test with the simulator from a build folder, as the test runner
-does, for example::
+You run one test, or every test whose name matches a pattern, through the
+test runner, for example::
 
-   poppy sim -f $JY_ROOT/dv/tb/tb.f $JY_ROOT/dv/model/*.c --top tb --seed 31 +test=mix
+   make test TESTS='^c2c_mix$'
+
+The runner takes the simulator command from ``tools/tools.mk`` and keeps each
+log under ``build/tests``.
 
 ``make test`` runs every line of ``dv/tests/tests.txt``. The same sources
 build with Verilator 5.052 (``--binary --timing --assert`` with the C files
