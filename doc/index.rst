@@ -152,7 +152,8 @@ tests. Latencies are counted in ``clk_i`` cycles.
 
    * - Measure
      - Target
-   * - Idle transmit latency, on-chip handshake to the lanes
+   * - Idle transmit latency, on-chip handshake to the first lane word of
+       the flit that carries the message
      - At most 5 cycles
    * - Receive latency, last lane word to the on-chip port
      - At most 6 cycles plus the deskew
