@@ -29,7 +29,8 @@ Testbench
    * - ``tb_lane_channel``
      - One direction of the lanes: a 40-cycle wire, a skew of 0 to 6 cycles
        per lane, a bit offset per lane, lane reversal, dead lanes, lost lock
-       and bit errors (one at a time, or at a random rate).
+       and bit errors (one at a time, or at a random rate). A bit of any
+       word still on the wire can be flipped, which the planned faults use.
    * - ``tb_axi_mem``
      - AXI4 subordinate with a backing store. It has a settable latency,
        completes reads and writes out of order, stalls every channel at
@@ -58,7 +59,10 @@ Testbench
    * - ``dv/model/jy_lanes.c``
      - Flit monitors on the lanes of both transmitters. Each one follows the
        training words, descrambles the data words, runs the gearbox and
-       decodes every flit.
+       decodes every flit. The monitors also run the planned faults: when
+       the chosen flit of one kind leaves a transmitter, they flip a CRC
+       bit of it, make it malformed with a corrected CRC, or kill a lane.
+       They count the cover points that the tests below ask for.
    * - ``dv/model/jy_measure.c``
      - Latency and bandwidth figures, each printed with its target and a
        pass or fail.
@@ -73,9 +77,30 @@ log under ``build/tests``.
 
 ``make test`` runs every line of ``dv/tests/tests.txt``. The same sources
 build with Verilator 5.052 (``--binary --timing --assert`` with the C files
-and ``-Wno-TIMESCALEMOD``), which is used for coverage. ``dv/tb/tb_nocache.f``
-and ``dv/tb/tb_nospare.f`` build the testbench with ``CACHE_EN`` at 0 and
-``SPARE_LANES`` at 0.
+and ``-Wno-TIMESCALEMOD``), which is used for coverage. Further file lists
+build the testbench with other parameters:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File list
+     - Build
+   * - ``dv/tb/tb_nocache.f``
+     - ``CACHE_EN`` at 0 at both ends
+   * - ``dv/tb/tb_nocache_far.f``
+     - ``CACHE_EN`` at 0 at the device, with the cache classes kept at the
+       host end, which advertises and returns cache credits
+   * - ``dv/tb/tb_nospare.f``
+     - ``SPARE_LANES`` at 0
+   * - ``dv/tb/tb_layout.f``
+     - The layout build: ``LLRB_DEPTH`` 64, ``MEM_TRACKERS`` 32 and
+       ``CACHE_TRACKERS`` 32, with 64 replay entries at the host end too
+   * - ``dv/tb/tb_llrb64.f``
+     - ``LLRB_DEPTH`` 64 at both ends, trackers at their defaults
+   * - ``dv/tb/tb_longwire.f``
+     - A 270-cycle wire each way, so the round trip exceeds the 512-cycle
+       retry timeout
 
 Plusargs
 ~~~~~~~~
@@ -115,13 +140,57 @@ Plusargs
        about 1,500 cycles apart and alternating in direction
    * - ``+dead_lanes=MASK``
      - Physical lanes dead in both directions from the start
+   * - ``+flip_spacing=N``
+     - Space the single bit errors exactly N cycles apart, so that their
+       gearbox phases step evenly
    * - ``+event=NAME``, ``+event_at=C``, ``+event_lane=L``
      - One event C cycles after link up: ``rst``, ``por``, ``far`` (reset of
-       the host end), ``ll_reset``, ``retrain``, ``kill_lane`` or
-       ``lock_drop``
+       the host end), ``ll_reset``, ``retrain``, ``kill_lane``,
+       ``lock_drop``, ``outage``, ``error_ll_reset`` (a malformed flit with
+       a good CRC to the device, 300 cycles of link down, then LL_Reset) or
+       ``error_rst`` (the same flit, then ``rst_ni`` as soon as the error
+       interrupt rises)
+   * - ``+outage_cycles=N``, ``+outage_ppm=N``
+     - Length and bit error rate of the ``outage`` event, in both
+       directions
+   * - ``+faults=S.KIND.N[.ACTION],...``
+     - Planned faults. When the Nth flit of KIND leaves transmitter S (0 the
+       device, 1 the host end), counted from the start, ACTION is taken:
+       ``flip`` (default) flips a CRC bit, ``malformed`` sets a reserved
+       flit header bit and corrects the CRC, ``kill`` kills lane
+       ``event_lane`` both ways and ``mark`` only checks that the flit was
+       sent. Kinds are ``init``, ``proto``, ``alldata``, ``llcrd``,
+       ``frame``, ``req``, ``ack``, ``idle``, ``replay`` (a replayed flit),
+       ``full`` (a protocol flit sent with at most 4 entries beyond the
+       empty one free), ``wrap`` (the first flit of a sequence lap after the
+       first) and ``wrapack`` (an LLCRD of at least 16 acknowledgments that
+       covers the far end's sequence number W). A fault that never fires
+       fails the test.
+   * - ``+far_credits_C=N``
+     - Credits that the host end advertises for class index C
+   * - ``+ack_timer=V``, ``+far_ack_timer=V``
+     - ACK_TIMER value written at the device before link up, and the same
+       fields at the host end
+   * - ``+model_seed=N``
+     - Seed of the C model instead of one drawn from the simulator's seed
    * - ``+expect_corr=MASK``, ``+expect_err=V``, ``+proto_allowed=MASK``
      - Bits that CORR_STATUS must show at the end, the expected ERR_STATUS,
        and PROTO_STATUS bits that may be set
+   * - ``+expect_err_mask=MASK``, ``+forbid_corr=MASK``
+     - ERR_STATUS bits compared with ``+expect_err``, and CORR_STATUS bits
+       that must be clear at the end
+   * - ``+first_cache_request``
+     - The cache presents a read in its first cycle out of every reset,
+       which must be accepted and completed with ``err`` while the link is
+       down
+   * - ``+expect_flush``
+     - The cache must see a flush between an event's link down and the next
+       link up
+   * - ``+expect_full=1``, ``+expect_wrap_ack=1``, ``+expect_credit_llcrd=1``,
+       ``+expect_cache_credits=1``, ``+expect_reuse=1``, ``+expect_phases=N``,
+       ``+expect_held_snoop``
+     - Cover points that must be reached, as the Cover points section
+       describes
    * - ``+first_access``
      - Check the value of the APB read that completes at the first rising
        edge after the functional reset ends
@@ -316,6 +385,105 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
    * - ``c2c_ll_reset``
      - LL_Reset in mid-traffic with reads and snoops outstanding
      - DR9, DR10
+   * - ``c2c_ll_reset_seed2``, ``c2c_ll_reset_seed3``
+     - As ``c2c_ll_reset`` on two more seeds
+     - DR9, DR10
+   * - ``c2c_init_corrupt``
+     - The first INIT.Param of each end is corrupted and must be replayed
+       before any protocol flit
+     - Corrupted INIT.Param
+   * - ``c2c_ack_crc``
+     - A host flit is corrupted, then the Retry.Ack that answers the device
+       is corrupted. The device must time out, ask again and take the
+       second Retry.Ack (CORR_STATUS shows CRC error, Retry.Req sent and
+       timeout)
+     - CRC error on a Retry.Ack, DR4
+   * - ``c2c_frame_last``
+     - The Retry.Frame just before the Retry.Ack is corrupted, so the
+       Retry.Ack must be ignored and the device must time out and retry
+     - DR4
+   * - ``c2c_frame_wait``
+     - The second Retry.Frame before the Retry.Ack is corrupted while the
+       device waits. The error must be ignored, with no timeout
+     - DR4
+   * - ``c2c_late_ack``
+     - With a 270-cycle wire every Retry.Ack arrives after the 512-cycle
+       timeout, so a second Retry.Req goes out, the first Retry.Ack is
+       taken late and the second reaches a receiver already back in the
+       normal state
+     - Late Retry.Ack, DR4
+   * - ``c2c_wrap_ack``
+     - With 64 replay entries, the first device flit of the third sequence
+       lap is corrupted, and so is the first host LLCRD at the Ack Force
+       Threshold that acknowledges the device's sequence number W
+     - Sequence wrap as the Ack Force Threshold fires
+   * - ``c2c_replay_lane_die``
+     - A host flit is corrupted, and a lane dies in both directions at the
+       eighth replayed flit. The link must retrain with the spare and
+       finish the replay
+     - Lane dying mid-replay
+   * - ``c2c_nocache_credits``
+     - Device without the cache classes against a host end that advertises
+       and returns cache credits. The device's TX_CRD must never show them,
+       and no protocol error may be logged
+     - Credits for an omitted class
+   * - ``c2c_llrb64_twoway``
+     - Reads and full writes at full rate with 64 replay entries at both
+       ends and slow acknowledgments (ACK_TIMER 0x10030), until both
+       buffers are within 4 entries of their limit at the same time
+     - DR2
+   * - ``c2c_llrb64_lost_req``
+     - With 64 replay entries, a host flit sent with the host buffer
+       within 4 entries of its limit is corrupted and the device's
+       Retry.Req is lost. The device must time out and recover
+     - DR3
+   * - ``c2c_replay_sweep``
+     - 70 single bit errors 304 cycles apart at 6 cycles of skew, so each
+       direction sees bit errors at all 33 gearbox phases. Every replay is
+       timed against the round trip plus 20 cycles
+     - DR12
+   * - ``c2c_layout_held_evict``
+     - Layout build with 40 host lines, the host's Cache Req port stalled
+       95 % of the time and many snoops, so the 32 tracker entries fill and
+       snoops take lines whose DirtyEvict is held on REQ. The write-back of
+       such a line must be bogus, and the case must occur
+     - DR7
+   * - ``c2c_error_ll_reset``
+     - A malformed flit takes the link down with reads (200-cycle memory)
+       and snoops (cache stalling SNP) outstanding, then LL_Reset after 300
+       cycles. ERR_STATUS must keep the malformed flit, the cache must be
+       flushed before the link comes up, and traffic must resume
+     - DR10, SR2
+   * - ``c2c_ll_reset_flush``
+     - LL_Reset in mid-traffic with reads and snoops outstanding. The cache
+       must be flushed before the link comes up, and no read granted before
+       the flush may complete without an error after it
+     - SR2
+   * - ``c2c_layout_index_reuse``
+     - Layout build with the host advertising 2 Cache Data credits, so
+       write-backs wait while their tracker index is taken for another
+       line. The host matches write-back data by completion ID
+     - SR1
+   * - ``c2c_llrb64_outage``
+     - 1,500 cycles of bit errors on 30 % of the cycles in both directions,
+       with 64 replay entries and a device that frees Mem Req_Rsp entries
+       slowly, so it sends credit-only LLCRDs during the outage
+     - SR3
+   * - ``c2c_error_rst``
+     - A malformed flit is logged amid random bit errors, and ``rst_ni``
+       falls as the error interrupt rises. ERR_STATUS must show the
+       malformed flit in the first cycle after the reset and at the end
+     - SR5
+   * - ``c2c_reset_rst_errors``
+     - ``rst_ni`` in mid-traffic amid random bit errors. No uncorrectable
+       error may be logged
+     - SR5, DR8
+   * - ``c2c_reset_rst_cache``, ``c2c_reset_por_cache``
+     - ``rst_ni`` alone, then ``por_rst_ni`` alone, in mid-traffic, with a
+       cache read presented in the cache's first cycle out of each reset. It
+       is accepted at the first rising edge after the functional reset ends
+       and completed with ``err``
+     - DR8, access in the first cycle after each reset
 
 Latencies are measured in cycles between the rising edges that sample the two
 events. The receive latency of each read is checked against 6 cycles plus the
@@ -325,8 +493,8 @@ reported in lines per cycle and in GB/s at 400 MHz.
 Results
 -------
 
-The figures below are from the simulator on the seeds of ``tests.txt``. 25 of
-the 30 top-level tests pass. The five that fail are in
+The figures below are from the simulator on the seeds of ``tests.txt``. 51 of
+the 52 top-level tests pass. The one that fails is in
 ``dv/tests/known_issues.txt``.
 
 .. list-table::
@@ -346,8 +514,9 @@ the 30 top-level tests pass. The five that fail are in
      - 5 cycles without skew, 11 at 6 cycles of skew (bound 12)
      - pass
    * - Replay, at most the round trip plus 20 cycles
-     - ``c2c_replay``, ``c2c_replay_skew``
-     - 104 cycles (bound 122), 118 at 6 cycles of skew (bound 134)
+     - ``c2c_replay``, ``c2c_replay_skew``, ``c2c_replay_sweep``
+     - 104 cycles (bound 122), 118 at 6 cycles of skew (bound 134), 122
+       at 6 cycles of skew over all 33 gearbox phases (bound 134)
      - pass
    * - Read bandwidth, at least 0.684 lines per cycle (17.5 GB/s)
      - ``c2c_bw_read``
@@ -360,25 +529,11 @@ the 30 top-level tests pass. The five that fail are in
 
    * - Test
      - Failure
-   * - ``c2c_first_access``
-     - The APB read of LL_CAP that completes at the first rising edge after
-       the functional reset ends returns 0 with ``pslverr_o`` low, not
-       0x0000FF01.
-   * - ``c2c_reset_por``
-     - The same read after ``por_rst_ni`` returns 0.
-   * - ``c2c_reset_rst``
-     - When ``rst_ni`` falls while an R beat waits, the subordinate, reset
-       with the block, drops RVALID, and the handshake assertions of
-       ``jy_memtrk`` and ``jy_pack`` fire before the functional reset asserts.
-       The APB read in the first cycle after ``rst_ni`` also returns 0.
-   * - ``c2c_ll_reset``
-     - After LL_Reset the host end receives the device's new INIT.Param
-       before the sideband announces the fresh link layer, logs
-       ``UE_SECOND_INIT`` and never restarts.
-   * - ``c2c_cache_random``
-     - A request presented two cycles after the cache accepted the
-       ``CK_READ`` of the previous request to the same line is completed
-       with ``err`` as a second request and never reaches the host.
+   * - ``c2c_error_ll_reset``
+     - When the malformed flit takes the link down at cycle 5247, the Mem
+       Data transmit valid into ``jy_pack`` falls without a handshake, and
+       the assertion ``tx_hs_a_hold`` of ``jy_pack`` fires. The link then
+       restarts after LL_Reset and every other check passes.
 
 Cover points
 ~~~~~~~~~~~~
@@ -404,6 +559,34 @@ The flit monitors count the cases that the design review asked for.
    * - All-data flits in the write stream
      - ``c2c_alldata``
      - 1,137
+   * - Flits sent while both replay buffers of 64 entries were within 4
+       entries of their limit (``+expect_full``)
+     - ``c2c_llrb64_twoway``
+     - 51
+   * - Host LLCRDs at the threshold that acknowledge the device's sequence
+       number W (``+expect_wrap_ack``)
+     - ``c2c_wrap_ack``
+     - 4
+   * - Bit error gearbox phases with a timed replay, per direction
+       (``+expect_phases``)
+     - ``c2c_replay_sweep``
+     - 33 and 33
+   * - Cache-class credits returned by the host end to a device without
+       the cache classes (``+expect_cache_credits``)
+     - ``c2c_nocache_credits``
+     - 160
+   * - Cache tracker indices taken for another line while the old
+       write-back was still owed to the host (``+expect_reuse``)
+     - ``c2c_layout_index_reuse``
+     - 171
+   * - Snoops that took the line of a DirtyEvict held on REQ with every
+       tracker entry busy (``+expect_held_snoop``)
+     - ``c2c_layout_held_evict``
+     - 1
+   * - Credit-only LLCRDs from the device during the outage
+       (``+expect_credit_llcrd``)
+     - ``c2c_llrb64_outage``
+     - 20
 
 Snoops to lines with a pending request, and snoop responses that give away a
 line with a pending eviction, are reached by ``c2c_cache_conflict`` but not yet
@@ -416,14 +599,206 @@ The following are not run yet, and each counts as failed until it is:
 
 * the coverage run in Verilator (the testbench builds and runs there, but
   line, branch and cover-point figures have not been collected);
-* the layout-size build with 64 replay entries and 32 trackers, and the
-  two-way data test at 64 entries (DR2);
-* a test that fills the replay buffer while a Retry.Req is lost (DR3), and
-  directed tests with a corrupted Retry.Frame, a corrupted Retry.Ack and a
-  late Retry.Ack (DR4);
-* a full cache tracker with a DirtyEvict held on REQ while a snoop takes the
-  line (DR7 in its directed form);
 * ``GO_ERR`` answers, and a cache request presented during link down;
-* the corner cases of a corrupted INIT.Param, a CRC error on a Retry.Ack,
-  sequence wrap as the Ack Force Threshold fires, and a lane dying
-  mid-replay.
+* a transfer on the AXI4 ports in the first cycle after a reset ends,
+  which cannot happen because the block issues AXI4 requests only for host
+  requests, and the link is down for about 3,000 cycles after a reset;
+* an LL_Reset with a cache read presented in the cycle after it completes;
+* credit-only LLCRDs from the host end during an outage, which
+  ``c2c_llrb64_outage`` does not reach on its seed (the host end answers
+  every request it dequeues, and the answer carries the credits);
+* the two-way data test at 64 replay entries with 32 trackers, because 32
+  memory tags do not load the link enough to fill the replay buffers, so
+  ``c2c_llrb64_twoway`` keeps the default trackers.
+
+The read bandwidth at the host's default credits and full skew (SR4) is
+measured by ``c2c_bw_read``.
+
+Formal proofs
+-------------
+
+``make formal`` proves properties of five units with SymbiYosys at small
+sizes. Each unit has a harness (``formal/jy_<unit>_formal.sv``) that starts in
+reset, leaves every input free except for the rules listed below, and
+instantiates the unit and its property module (``formal/jy_<unit>_props.sv``).
+The property module holds the shadow state and states every property twice:
+as a clocked assertion of one expression for the proof, under the ``FORMAL``
+define, and as concurrent SVA for the simulator. The simulation form is bound
+into the unit by the same file, which the file list of a unit testbench
+includes, so the properties run in ``memtrk`` (``jy_fifo``), ``unpack``
+(``jy_rxq``), ``llctl`` (``jy_credit`` and ``jy_llr``) and ``cachetrk``.
+
+Ordering and loss are proved with a watched entry. The harness picks one
+arbitrary message as it enters and counts the messages ahead of it. The
+property requires that the message leaves after exactly that many others and
+with its own data. Because any message can be the watched one, the output
+sequence equals the admitted input sequence, with nothing lost, duplicated or
+reordered. In simulation the watched message is drawn at random, and a new
+one is taken once it has left.
+
+You can run one proof from ``formal/``, for example::
+
+   sby -f --prefix $BUILD_DIR/formal/jy_fifo jy_fifo.sby depth4
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Unit
+     - Properties
+     - Rules on the free inputs
+   * - ``jy_fifo``
+     - The watched entry leaves in order with its data, and is still held
+       while it waits. ``count_o`` follows the handshakes and never exceeds
+       the depth. ``out_valid_o`` is high exactly when the count is not
+       zero, and ``in_ready_o`` exactly when it is below the depth.
+     - None
+   * - ``jy_rxq``
+     - The watched message, taken from any port of a flit, leaves in order
+       with its data. A flit is admitted whole when it fits, and otherwise
+       ``overflow_o`` is raised and the flit is dropped. ``out_valid_o`` is
+       never high while the queue is empty. ``free_o`` pulses exactly once
+       per message taken. A message that reaches an empty queue is valid at
+       the output in the next cycle, and a queue holding messages is never
+       without a valid output for two cycles in a row.
+     - At most ``Ports`` messages per flit
+   * - ``jy_credit``
+     - Each transmit counter adds received credits, subtracts takes and
+       saturates at 1023. It never exceeds the credits received minus the
+       credits taken in the session. The flags ``tx_ge_o`` match the counter.
+       The return count adds frees and the grant and subtracts exactly what
+       was sent. It never exceeds the frees plus the grant minus the returns,
+       so the credits returned never exceed the frees plus the grant. The
+       offers are the count capped at 15 and the count itself. With
+       ``CacheEn`` at 0 the cache classes count, offer and return nothing.
+     - Takes within the counter and at most four, never a header return and
+       an LLCRD return in one cycle
+   * - ``jy_llr``
+     - The harness marks each entry written and clears the oldest entries on
+       each acknowledgment. At most W entries are unacknowledged, a write
+       never lands on an unacknowledged entry, the write pointer steps by one
+       entry per flit, and ``free_o`` and ``consumed_o`` match the marked
+       entries. After an accepted Retry.Req, the replay presents the flits
+       written from the requested sequence number on, in order and unchanged,
+       and ends only at the write pointer.
+     - A write only while ``free_o`` is at least 2, and never during a
+       replay. While a retry or replay flit waits, a write only in its first
+       cycle, for the flit the packer had already committed. An
+       acknowledgment of at most the unacknowledged count. Takes only of what
+       is offered, one source at a time, and one receive event per cycle
+   * - ``jy_cachetrk``
+     - A request is never presented to the host while a request it sent for
+       the same line waits for its ``CK_READ`` or ``CK_EVICT``, and a tracker
+       index is never sent while its previous request waits. A snoop at the
+       link input is taken whenever the link is up, the snoop table has room
+       and the cache port can take it, and it is presented to the cache in
+       the next cycle unchanged.
+     - None, or in the ``rules`` task a cache that holds REQ until it is
+       taken and keeps one request per line pending
+
+Each unit also has a cover task, which must reach the cases that make the
+properties meaningful: a watched entry that enters a nearly full FIFO and
+leaves a full one, a flit whose last port is watched, a credit add that
+saturates a full counter while four credits are taken, a full LLCRD return, a
+write and an acknowledgment in one cycle with the buffer nearly full, a replay
+that runs to the write pointer with W flits unacknowledged, and a request for
+a line whose completion the cache takes in the same cycle. The cover tasks
+search up to 8 to 16 cycles from reset.
+
+Proof results
+~~~~~~~~~~~~~
+
+Every task below is a full proof, not a bounded one. ``abc pdr`` proves a
+property for every reachable state, and ``smtbmc`` proves it by k-induction
+with a depth of 4.
+The times are wall-clock seconds from one run of ``make formal`` on two cores,
+where the tasks of one unit run in parallel. The whole run took 98 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 16 12 16
+
+   * - Task
+     - Size
+     - Engine
+     - Result
+     - Time
+   * - ``jy_fifo_depth4``
+     - Depth 4, width 8
+     - ``abc pdr``
+     - pass
+     - 2 s
+   * - ``jy_fifo_depth3``
+     - Depth 3, width 8
+     - ``abc pdr``
+     - pass
+     - 1 s
+   * - ``jy_rxq_ports4``
+     - Depth 8, width 4, 4 ports
+     - ``abc pdr``
+     - pass
+     - 61 s
+   * - ``jy_rxq_ports2``
+     - Depth 8, width 4, 2 ports
+     - ``abc pdr``
+     - pass
+     - 37 s
+   * - ``jy_credit_cache``
+     - Full size, ``CacheEn`` 1
+     - k-induction, depth 4
+     - pass
+     - 6 s
+   * - ``jy_credit_nocache``
+     - Full size, ``CacheEn`` 0
+     - k-induction, depth 4
+     - pass
+     - 3 s
+   * - ``jy_llr_depth8``
+     - ``LlrbDepth`` 8, accounting
+     - ``abc pdr``
+     - pass
+     - 11 s
+   * - ``jy_llr_depth4``
+     - ``LlrbDepth`` 4, accounting and replay
+     - ``abc pdr``
+     - pass
+     - 13 s
+   * - ``jy_cachetrk_trackers2``
+     - ``Trackers`` 2, any cache
+     - ``abc pdr``
+     - fail
+     - 10 s
+   * - ``jy_cachetrk_rules``
+     - ``Trackers`` 2, cache under its rules
+     - ``abc pdr``
+     - pass
+     - 9 s
+
+The replay buffer RAM macro models are cut out of the ``jy_llr`` proof at
+``LlrbDepth`` 8, so their read data is free, and that task proves the
+accounting properties only. At ``LlrbDepth`` 4 the buffer is built from flops
+and the replay properties are proved as well, on the low 8 bits of each flit.
+A Retry.Req outside the unacknowledged range ends the replay check, because
+it is uncorrectable and takes the link down. The snoop table keeps its fixed 32 entries in the
+``jy_cachetrk`` proof.
+
+``jy_cachetrk_trackers2`` fails the line property in 5 cycles, while the
+other three properties are proved. An eviction of line X is sent to the host,
+``GO_WRITEPULL`` arrives, and in the cycle the cache accepts ``CK_PULL`` it
+presents a new request for X. The compare that finds a pending request for
+the line leaves out the entry whose completion the cache takes in that cycle,
+even when that completion is ``CK_PULL``, which does not end the eviction. The
+new request is presented to the host instead of being completed with ``err``
+as a second request. When ``req_ready_i`` is low in that cycle, the request is
+withdrawn in the next one. Only a cache that breaks its one-request-per-line
+rule reaches this case, and the ``rules`` task proves the property for a cache
+that keeps it. ``make formal`` fails until the design or the specification
+changes.
+
+The proofs do not cover the writer's side of the replay buffer rule in
+``jy_llctl``, the snoop table on its own, or ``jy_rxq`` at the depths and
+widths of the build. The simulator runs the same properties at full size in
+the unit tests.

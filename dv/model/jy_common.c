@@ -209,6 +209,7 @@ int jy_model_final(void) {
   failed |= host_final();
   failed |= device_final();
   lanes_final();
+  failed |= lanes_check_plan();
   failed |= measure_final();
   model_note("%d error(s) in all", errors_total);
   errors_new = 0;

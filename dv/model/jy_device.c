@@ -91,6 +91,9 @@ void device_start(void) {
   fifo_init(&dev.stale_ar, sizeof(axi_expect_t));
   fifo_init(&dev.stale_aw, sizeof(axi_expect_t));
   fifo_init(&dev.stale_snoops, sizeof(snoop_expect_t));
+
+  /* The link is down from reset until the first initialization completes */
+  dev.down = 1;
 }
 
 /* Device link down: requests already taken may still reach AXI and the cache, and nothing new answers the host,
@@ -176,11 +179,17 @@ void device_expect_host(int index, uint64_t hdr, const line_t *data, int check_d
 
 void device_expect_snoop(unsigned op, unsigned tag, uint64_t line) {
   snoop_expect_t expect = {op, tag, line};
+
+  /* A device that is down presents no new snoop */
+  if (dev.down) return;
   fifo_push(&dev.snoops, &expect);
 }
 
 void device_expect_read_completion(uint64_t line, int state, int poison, const line_t *data, unsigned id, int error) {
   cmp_expect_t expect;
+
+  /* A device that is down never sees this answer and completes the request with an error */
+  if (dev.down) return;
   memset(&expect, 0, sizeof expect);
   expect.line = line;
   expect.kind = CK_READ;
@@ -196,6 +205,7 @@ void device_expect_read_completion(uint64_t line, int state, int poison, const l
 /* An eviction answered with GO_I, or with GO_WRITEPULL with real or bogus data */
 void device_expect_eviction(uint64_t line, unsigned device_tag, unsigned id, int pull, int bogus) {
   cmp_expect_t expect;
+  if (dev.down) return;
   memset(&expect, 0, sizeof expect);
   expect.line = line;
   expect.id = id;

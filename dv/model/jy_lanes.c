@@ -53,11 +53,20 @@ typedef struct {
   unsigned corrupt_seq;
   int64_t corrupt_last;
   int corrupt_lane;
+  int corrupt_phase;
   int64_t full_class_flits;
   int64_t double_data_flits;
   int completed_in_flit[NUM_CLASSES];
   int64_t retry_reqs;
   int64_t retry_acks;
+  int64_t max_unacked;
+  int64_t wrap_llcrds;
+  int64_t credit_llcrds;
+  int64_t outage_credit_llcrds;
+  int64_t cache_credits;
+  int64_t index_reuse;
+  int wb_due[256];
+  int64_t evict_line[256];
   owed_t history[256][MAX_OWED];
   int history_count[256];
   int history_chunks[256];
@@ -65,6 +74,49 @@ typedef struct {
 
 static side_t sides[2];
 static int monitors_active;
+
+/* Kinds of flit a planned fault can wait for */
+enum {
+  FK_INIT, FK_PROTO, FK_ALLDATA, FK_LLCRD, FK_FRAME, FK_REQ, FK_ACK, FK_IDLE, FK_REPLAY, FK_FULL, FK_WRAP,
+  FK_WRAPACK, NUM_KINDS
+};
+static const char *const kind_names[NUM_KINDS] = {"init", "proto", "alldata", "llcrd", "frame", "req",
+                                                  "ack", "idle", "replay", "full", "wrap", "wrapack"};
+static void plan_flit(int side, unsigned kinds);
+static int64_t data_start[2];
+static uint64_t replay_phases[2];
+static int64_t error_cycle[2] = {-1, -1};
+static int64_t both_full;
+static int64_t current_arrival[33];
+
+/* Acknowledgments each transmitter has sent, with the cycle, to tell what has reached the far end */
+#define ACK_HISTORY 1024
+static struct {
+  int64_t cycle[ACK_HISTORY];
+  int64_t acks[ACK_HISTORY];
+  unsigned next;
+} ack_history[2];
+
+static void note_acks(int side) {
+  unsigned slot = ack_history[side].next++ % ACK_HISTORY;
+  ack_history[side].cycle[slot] = current_arrival[32];
+  ack_history[side].acks[slot] = sides[side].acks;
+}
+
+/* Acknowledgments sent by this side at or before a cycle, which is a lower bound on what has arrived */
+static int64_t acks_sent_by(int side, int64_t cycle) {
+  unsigned count = ack_history[side].next < ACK_HISTORY ? ack_history[side].next : ACK_HISTORY;
+  for (unsigned i = 1; i <= count; i++) {
+    unsigned slot = (ack_history[side].next - i) % ACK_HISTORY;
+    if (ack_history[side].cycle[slot] <= cycle) return ack_history[side].acks[slot];
+  }
+  return 0;
+}
+
+/* Replay buffer entries in use at a transmitter, counting only acknowledgments a wire delay old */
+static int64_t occupancy(int side) {
+  return sides[side].retryable - acks_sent_by(!side, current_arrival[32] - model_setting("wire_cycles", 40));
+}
 
 /* Bits of a flit held as 32-bit words, word k = bits 32k+31..32k */
 static unsigned flit_bits(const uint32_t *flit, unsigned low, unsigned width) {
@@ -108,6 +160,13 @@ void lanes_start(void) {
       sides[side].advertised[c] = (c <= CI_CACHE_DATA && !cache_en) ? 0 : defaults[c];
     }
   }
+
+  /* The host end may advertise other credits than the device */
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    char name[32];
+    snprintf(name, sizeof name, "far_credits_%d", c);
+    sides[1].advertised[c] = model_setting(name, sides[1].advertised[c]);
+  }
 }
 
 /* Credits: a side sends no more than the other side returned, which returns no more than it advertised */
@@ -131,6 +190,8 @@ static void check_credits(int side) {
   }
 
   /* The replay buffer never holds more than W unacknowledged flits */
+  if (occupancy(side) > self->max_unacked) self->max_unacked = occupancy(side);
+  if (occupancy(side) >= (int64_t)self->wrap - 4 && occupancy(!side) >= (int64_t)other->wrap - 4) both_full++;
   if (self->retryable - other->acks > (int64_t)self->wrap) {
     model_error("lanes: side %d has %lld flits unacknowledged, above the wrap value %u", side,
                 (long long)(self->retryable - other->acks), self->wrap);
@@ -145,10 +206,26 @@ static void mark_corrupt(int side, int64_t last_cycle) {
   self->corrupt_seq = (unsigned)(self->retryable % (self->wrap + 1));
   self->corrupt_last = last_cycle;
   self->corrupt_lane = self->last_lane;
+  self->corrupt_phase = (int)((error_cycle[side] - data_start[side]) % 33);
 }
 
 static void message_complete(int side, uint64_t hdr, int64_t first_cycle, int64_t last_cycle) {
   measure_flit_message(side, hdr, first_cycle, last_cycle, sides[side].last_lane);
+}
+
+/* Cache tracker indices: an index taken again while its write-back is still owed to the host */
+static void track_index(int side, uint64_t hdr) {
+  unsigned cls = msg_cls(hdr);
+  unsigned op = msg_op(hdr);
+  unsigned tag = msg_tag(hdr);
+  side_t *device = &sides[0];
+  if (side == 1 && cls == CI_CACHE_RSP + 1 && op == OP_GO_WRITEPULL) device->wb_due[tag] = 1;
+  if (side != 0) return;
+  if (cls == CI_CACHE_DATA + 1 && op == OP_D2H_WB_DATA) device->wb_due[tag] = 0;
+  if (cls == CI_CACHE_REQ + 1) {
+    if (device->wb_due[tag] && device->evict_line[tag] != (int64_t)msg_addr(hdr)) device->index_reuse++;
+    device->evict_line[tag] = (int64_t)msg_addr(hdr);
+  }
 }
 
 /* One message header found in a flit */
@@ -178,6 +255,7 @@ static void take_header(int side, uint64_t hdr, int be, int sz, int64_t first_cy
   if (new_flit) {
     self->sent[cls - 1]++;
     self->messages++;
+    track_index(side, hdr);
   }
 }
 
@@ -207,7 +285,7 @@ static void take_chunk(int side, int is_be, int64_t last_cycle, int new_flit) {
 }
 
 /* Control flits */
-static void take_control(int side, const uint32_t *flit, int retry) {
+static void take_control(int side, const uint32_t *flit, int retry, unsigned *kinds) {
   side_t *self = &sides[side];
   unsigned type = flit_bits(flit, 4, 4);
   unsigned subtype = flit_bits(flit, 8, 4);
@@ -221,7 +299,11 @@ static void take_control(int side, const uint32_t *flit, int retry) {
   }
   if (type == CT_RETRY) {
     if (subtype == RT_REQ) self->retry_reqs++;
+    if (subtype == RT_FRAME) *kinds |= 1u << FK_FRAME;
+    if (subtype == RT_REQ) *kinds |= 1u << FK_REQ;
+    if (subtype == RT_IDLE) *kinds |= 1u << FK_IDLE;
     if (subtype == RT_ACK) {
+      *kinds |= 1u << FK_ACK;
       self->retry_acks++;
       self->unsynced = 0;
       /* Flits the monitor has seen from Echo_Eseq on are repeats, and any later ones up to Wr_Ptr were lost
@@ -247,15 +329,33 @@ static void take_control(int side, const uint32_t *flit, int retry) {
     memset(self->sent, 0, sizeof self->sent);
     memset(self->returned, 0, sizeof self->returned);
     self->acks = 0;
+    note_acks(side);
     self->retryable = 1;
     self->init_sent = 1;
     self->session++;
     self->wrap = flit_bits(flit, 20, 8);
+    *kinds |= 1u << FK_INIT;
   } else if (type == CT_LLCRD) {
     unsigned ack = flit_bits(flit, 16, 8);
     unsigned full_ack = (ack & 0xf7) | (flit_bits(flit, 1, 1) << 3);
+    int64_t period = (int64_t)sides[!side].wrap + 1;
+    unsigned credits = 0;
+    *kinds |= 1u << FK_LLCRD;
+
+    /* An acknowledgment at the threshold that covers the far end's last sequence number before a wrap */
+    if (full_ack >= 16 && self->acks / period != (self->acks + full_ack) / period) {
+      *kinds |= 1u << FK_WRAPACK;
+      self->wrap_llcrds++;
+    }
     self->acks += full_ack;
-    for (int c = 0; c < NUM_CLASSES; c++) self->returned[c] += flit_bits(flit, 24 + 10 * c, 10);
+    note_acks(side);
+    for (int c = 0; c < NUM_CLASSES; c++) {
+      self->returned[c] += flit_bits(flit, 24 + 10 * c, 10);
+      credits += flit_bits(flit, 24 + 10 * c, 10);
+      if (c <= CI_CACHE_DATA) self->cache_credits += flit_bits(flit, 24 + 10 * c, 10);
+    }
+    if (full_ack == 0 && credits) self->credit_llcrds++;
+    if (full_ack == 0 && credits && model_setting("in_outage", 0)) self->outage_credit_llcrds++;
   } else {
     model_error("lanes: side %d sent unknown control type %u", side, type);
   }
@@ -273,7 +373,9 @@ static void take_protocol(int side, const uint32_t *flit, int64_t first_cycle, i
   if (flit_bits(flit, 36, 28)) model_error("lanes: side %d flit header has reserved bits set", side);
   if (new_flit) {
     self->acks += ak ? 8 : 0;
+    if (ak) note_acks(side);
     for (int c = 0; c < NUM_CLASSES; c++) self->returned[c] += flit_bits(flit, 16 + 4 * c, 4);
+    for (int c = 0; c <= CI_CACHE_DATA; c++) self->cache_credits += flit_bits(flit, 16 + 4 * c, 4);
   }
 
   for (unsigned slot = 0; slot < 4; slot++) {
@@ -330,6 +432,7 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
   self->last_lane = last_lane;
   unsigned crc = flit_crc(flit);
   unsigned received = flit[16] & 0xffff;
+  unsigned kinds = 0;
   int new_flit;
   monitors_active = 1;
   self->flits++;
@@ -340,8 +443,9 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
     self->recent_seq = (unsigned)(self->retryable % (self->wrap + 1));
     self->recent_replay = self->replay_left != 0;
     if (flit_bits(flit, 0, 1) != 1) model_error("lanes: side %d flit with the Retry CRC is no control flit", side);
-    take_control(side, flit, 1);
+    take_control(side, flit, 1, &kinds);
     self->control_flits++;
+    plan_flit(side, kinds);
     return;
   }
   if (received != crc) {
@@ -375,6 +479,7 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
   if (corrupt) mark_corrupt(side, last_cycle);
   if (self->replay_left && self->corrupt_pending && self->replay_seq == self->corrupt_seq) {
     measure_replay(side, self->corrupt_last, self->corrupt_lane, last_cycle, last_lane);
+    replay_phases[side] |= 1ull << self->corrupt_phase;
     self->corrupt_pending = 0;
   }
   self->recent_seq = (unsigned)(self->retryable % (self->wrap + 1));
@@ -385,7 +490,9 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
   if (!new_flit) {
     self->replay_left--;
     self->replay_seq = (self->replay_seq + 1) % (self->wrap + 1);
+    kinds |= 1u << FK_REPLAY;
   } else {
+    if (self->retryable > (int64_t)self->wrap && self->retryable % (self->wrap + 1) == 0) kinds |= 1u << FK_WRAP;
     self->retryable++;
   }
 
@@ -396,17 +503,21 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
       take_chunk(side, owed->chunks == 0, last_cycle, new_flit);
     }
     self->all_data_flits++;
+    if (new_flit) kinds |= 1u << FK_ALLDATA;
   } else if (flit_bits(flit, 0, 1)) {
-    if (new_flit) take_control(side, flit, 0);
+    if (new_flit) take_control(side, flit, 0, &kinds);
     self->control_flits++;
   } else {
     take_protocol(side, flit, first_cycle, last_cycle, new_flit);
     self->protocol_flits++;
+    if (new_flit) kinds |= 1u << FK_PROTO;
+    if (new_flit && occupancy(side) >= (int64_t)self->wrap - 4) kinds |= 1u << FK_FULL;
   }
   for (int c = 0; c < NUM_CLASSES; c++) {
     if (self->completed_in_flit[c] >= 2) self->double_data_flits++;
   }
   check_credits(side);
+  plan_flit(side, kinds);
 }
 
 void lanes_final(void) {
@@ -442,6 +553,7 @@ typedef struct {
   uint16_t stream[STREAM_HALVES];
   int64_t arrival[STREAM_HALVES];
   int lane_of[STREAM_HALVES];
+  int high_of[STREAM_HALVES];
   int64_t last_arrival[33];
   int last_lane_of[33];
   int halves;
@@ -449,7 +561,8 @@ typedef struct {
 } phy_t;
 
 static phy_t phys[2];
-static int64_t error_cycle[2] = {-1, -1};
+static int current_lane[33];
+static int current_high[33];
 static int error_lane[2] = {-1, -1};
 
 /* A bit error entered the wire behind a transmitter, in the word it sent in this cycle */
@@ -469,6 +582,7 @@ void jy_lane_error(int side, int64_t cycle, int lane) {
       self->corrupt_seq = self->recent_seq;
       self->corrupt_last = phy->last_arrival[32];
       self->corrupt_lane = phy->last_lane_of[32];
+      self->corrupt_phase = (int)((cycle - data_start[side]) % 33);
       return;
     }
   }
@@ -522,12 +636,16 @@ static void take_flits(int side) {
     for (int half = 0; half < 33; half++) {
       if (phy->arrival[half] == error_cycle[side] && phy->lane_of[half] == error_lane[side]) corrupt = 1;
     }
+    memcpy(current_arrival, phy->arrival, sizeof current_arrival);
+    memcpy(current_lane, phy->lane_of, sizeof current_lane);
+    memcpy(current_high, phy->high_of, sizeof current_high);
     lanes_flit(side, flit, phy->arrival[0], phy->arrival[32], phy->lane_of[32], corrupt);
     memcpy(phy->last_arrival, phy->arrival, sizeof phy->last_arrival);
     memcpy(phy->last_lane_of, phy->lane_of, sizeof phy->last_lane_of);
     memmove(phy->stream, phy->stream + 33, (size_t)(phy->halves - 33) * sizeof phy->stream[0]);
     memmove(phy->arrival, phy->arrival + 33, (size_t)(phy->halves - 33) * sizeof phy->arrival[0]);
     memmove(phy->lane_of, phy->lane_of + 33, (size_t)(phy->halves - 33) * sizeof phy->lane_of[0]);
+    memmove(phy->high_of, phy->high_of + 33, (size_t)(phy->halves - 33) * sizeof phy->high_of[0]);
     phy->halves -= 33;
   }
 }
@@ -573,6 +691,7 @@ void jy_lane_tap(int side, int64_t cycle, const svBitVecVal *words, int lanes) {
       for (int n = 0; n < phy->width; n++) phy->lfsr[n] = scramble_seed(n);
       phy->halves = 0;
       phy->data_mode = 1;
+      data_start[side] = cycle + 1;
       model_note("lanes: side %d starts data at x%d, cycle %lld", side, phy->width, (long long)cycle);
     }
     return;
@@ -609,8 +728,212 @@ void jy_lane_tap(int side, int64_t cycle, const svBitVecVal *words, int lanes) {
     phy->arrival[phy->halves + 2 * n + 1] = cycle;
     phy->lane_of[phy->halves + 2 * n] = lane;
     phy->lane_of[phy->halves + 2 * n + 1] = lane;
+    phy->high_of[phy->halves + 2 * n] = 0;
+    phy->high_of[phy->halves + 2 * n + 1] = 1;
   }
   phy->halves += 2 * phy->width;
   phy->data_words++;
   take_flits(side);
+}
+
+/* Planned faults on the wire, each waiting for one kind of flit at one transmitter */
+enum { ACT_FLIP, ACT_MALFORMED, ACT_KILL, ACT_MARK };
+
+#define MAX_FAULTS 16
+#define MAX_ACTIONS 64
+
+typedef struct {
+  int side;
+  int kind;
+  int64_t occurrence;
+  int action;
+  int64_t seen;
+  int64_t fired_cycle;
+} fault_t;
+
+typedef struct {
+  int action;
+  int lane;
+  int age;
+  int bit;
+} wire_action_t;
+
+static fault_t faults[MAX_FAULTS];
+static int fault_count;
+static wire_action_t actions[2][MAX_ACTIONS];
+static int action_count[2];
+
+/* Entries "side.kind.occurrence[.action]", separated by commas; occurrences count from the entry's arrival */
+void jy_lane_plan(const char *text) {
+  char copy[512];
+  char *entry;
+  char *rest;
+  snprintf(copy, sizeof copy, "%s", text);
+  for (entry = strtok_r(copy, ",", &rest); entry; entry = strtok_r(NULL, ",", &rest)) {
+    char kind[16] = "";
+    char action[16] = "flip";
+    int side = -1;
+    long long occurrence = 0;
+    fault_t *fault;
+    if (fault_count == MAX_FAULTS) {
+      model_error("lanes: more than %d planned faults", MAX_FAULTS);
+      return;
+    }
+    if (sscanf(entry, "%d.%15[a-z].%lld.%15[a-z]", &side, kind, &occurrence, action) < 3 || side < 0 || side > 1
+        || occurrence < 1) {
+      model_error("lanes: cannot read planned fault '%s'", entry);
+      continue;
+    }
+    fault = &faults[fault_count];
+    memset(fault, 0, sizeof *fault);
+    fault->side = side;
+    fault->kind = -1;
+    fault->occurrence = occurrence;
+    fault->fired_cycle = -1;
+    for (int k = 0; k < NUM_KINDS; k++) {
+      if (strcmp(kind, kind_names[k]) == 0) fault->kind = k;
+    }
+    if (strcmp(action, "flip") == 0) fault->action = ACT_FLIP;
+    else if (strcmp(action, "malformed") == 0) fault->action = ACT_MALFORMED;
+    else if (strcmp(action, "kill") == 0) fault->action = ACT_KILL;
+    else if (strcmp(action, "mark") == 0) fault->action = ACT_MARK;
+    else fault->kind = -1;
+    if (fault->kind < 0) {
+      model_error("lanes: cannot read planned fault '%s'", entry);
+      continue;
+    }
+    model_note("lanes: planned fault %s on side %d at %s %lld", action, side, kind, occurrence);
+    fault_count++;
+  }
+}
+
+/* Queue a flip of one flit bit, found by its half-word's lane and arrival */
+static void queue_flip(int side, unsigned flit_bit) {
+  unsigned half = flit_bit / 16;
+  wire_action_t *action;
+  if (action_count[side] == MAX_ACTIONS) {
+    model_error("lanes: too many wire actions on side %d", side);
+    return;
+  }
+  action = &actions[side][action_count[side]++];
+  action->action = ACT_FLIP;
+  action->lane = current_lane[half];
+  action->age = (int)(current_arrival[32] - current_arrival[half]);
+  action->bit = 16 * current_high[half] + (int)(flit_bit % 16);
+}
+
+/* CRC change caused by one payload bit, which is the CRC of that bit alone from a zero start */
+static unsigned crc_syndrome(unsigned payload_bit) {
+  unsigned crc = 0;
+  for (int bit = 511; bit >= 0; bit--) {
+    unsigned feedback = ((crc >> 15) & 1) ^ ((unsigned)bit == payload_bit);
+    crc = (crc << 1) & 0xffff;
+    if (feedback) crc ^= CRC_POLY;
+  }
+  return crc;
+}
+
+static void plan_flit(int side, unsigned kinds) {
+  for (int i = 0; i < fault_count; i++) {
+    fault_t *fault = &faults[i];
+    if (fault->side != side || fault->fired_cycle >= 0 || !((kinds >> fault->kind) & 1)) continue;
+    if (++fault->seen < fault->occurrence) continue;
+    fault->fired_cycle = current_arrival[32];
+    model_note("lanes: fault on side %d at %s %lld, flit ending at cycle %lld", side, kind_names[fault->kind],
+               (long long)fault->occurrence, (long long)current_arrival[32]);
+    if (fault->action == ACT_FLIP) {
+      /* Flip a CRC bit, so the payload stays legal and only the CRC check fails */
+      queue_flip(side, 512 + (unsigned)model_below(16));
+    } else if (fault->action == ACT_MALFORMED) {
+      /* Set a reserved flit header bit and correct the CRC, so the flit passes the CRC and breaks the format */
+      unsigned syndrome = crc_syndrome(40);
+      if (fault->kind != FK_PROTO && fault->kind != FK_FULL) model_error("lanes: malformed fault needs a protocol flit");
+      queue_flip(side, 40);
+      for (unsigned k = 0; k < 16; k++) {
+        if ((syndrome >> k) & 1) queue_flip(side, 512 + k);
+      }
+    } else if (fault->action == ACT_KILL && action_count[side] < MAX_ACTIONS) {
+      actions[side][action_count[side]].action = ACT_KILL;
+      actions[side][action_count[side]].lane = -1;
+      action_count[side]++;
+    }
+  }
+}
+
+/* Next wire action for the testbench: 0 none, 1 flip a bit of the word sent age cycles ago, 2 kill a lane */
+int jy_lane_action(int side, int *lane, int *age, int *bit) {
+  wire_action_t action;
+  side &= 1;
+  if (action_count[side] == 0) return 0;
+  action = actions[side][0];
+  memmove(&actions[side][0], &actions[side][1], (size_t)(action_count[side] - 1) * sizeof action);
+  action_count[side]--;
+  *lane = action.lane;
+  *age = action.age;
+  *bit = action.bit;
+  return action.action == ACT_KILL ? 2 : 1;
+}
+
+/* Planned faults that never fired, and the cover points that a test asks for */
+int lanes_check_plan(void) {
+  int failed = 0;
+  for (int i = 0; i < fault_count; i++) {
+    if (faults[i].fired_cycle < 0) {
+      model_error("lanes: planned fault on side %d at %s %lld never fired (%lld seen)", faults[i].side,
+                  kind_names[faults[i].kind], (long long)faults[i].occurrence, (long long)faults[i].seen);
+      failed = 1;
+    }
+  }
+  for (int side = 0; side < 2; side++) {
+    side_t *self = &sides[side];
+    model_note("lanes: side %d cover: at most %lld flits unacknowledged (wrap %u), %lld LLCRDs at the threshold "
+               "across the far end's wrap, %lld credit-only LLCRDs (%lld in an outage), %lld cache-class credits "
+               "returned", side, (long long)self->max_unacked, self->wrap, (long long)self->wrap_llcrds,
+               (long long)self->credit_llcrds, (long long)self->outage_credit_llcrds, (long long)self->cache_credits);
+  }
+  model_note("lanes: cover: %lld cache tracker indices taken for another line while a write-back was owed",
+             (long long)sides[0].index_reuse);
+  for (int side = 0; side < 2; side++) {
+    int phases = __builtin_popcountll(replay_phases[side]);
+    model_note("lanes: side %d cover: replays timed from bit errors at %d of the 33 gearbox phases", side, phases);
+    if (phases < model_setting("expect_phases", 0)) {
+      model_error("lanes: side %d replays were timed from %d gearbox phases, the test needs %lld", side, phases,
+                  (long long)model_setting("expect_phases", 0));
+      failed = 1;
+    }
+  }
+  model_note("lanes: cover: %lld flits sent while both ends had at most 4 replay entries beyond the empty one free",
+             (long long)both_full);
+  if (model_setting("expect_full", 0) && both_full == 0) {
+    model_error("lanes: the two replay buffers were never nearly full at the same time");
+    failed = 1;
+  }
+  if (model_setting("expect_full", 0)) {
+    for (int side = 0; side < 2; side++) {
+      if (sides[side].max_unacked < (int64_t)sides[side].wrap - 4) {
+        model_error("lanes: side %d never had more than %lld flits unacknowledged, the test needs %u", side,
+                    (long long)sides[side].max_unacked, sides[side].wrap - 4);
+        failed = 1;
+      }
+    }
+  }
+  if (model_setting("expect_wrap_ack", 0) && sides[0].wrap_llcrds + sides[1].wrap_llcrds == 0) {
+    model_error("lanes: no LLCRD at the Ack Force Threshold acknowledged flits across a sequence wrap");
+    failed = 1;
+  }
+  /* 1: the device must send credit-only LLCRDs during an outage, 2: both ends must */
+  if ((model_setting("expect_credit_llcrd", 0) >= 1 && sides[0].outage_credit_llcrds == 0)
+      || (model_setting("expect_credit_llcrd", 0) >= 2 && sides[1].outage_credit_llcrds == 0)) {
+    model_error("lanes: too few ends sent credit-only LLCRDs during the outage");
+    failed = 1;
+  }
+  if (model_setting("expect_cache_credits", 0) && sides[1].cache_credits == 0) {
+    model_error("lanes: the host end returned no cache-class credit");
+    failed = 1;
+  }
+  if (model_setting("expect_reuse", 0) && sides[0].index_reuse == 0) {
+    model_error("lanes: no cache tracker index was reused while its write-back was owed");
+    failed = 1;
+  }
+  return failed;
 }

@@ -129,6 +129,7 @@ int device_final(void);
 void lanes_start(void);
 void lanes_final(void);
 void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t last_cycle, int last_lane, int corrupt);
+int lanes_check_plan(void);
 
 /* Measurements */
 void measure_read_sent(unsigned tag, int64_t cycle);
@@ -171,6 +172,8 @@ void jy_dev_cache_dat(int64_t cycle, int kind, int tag, int64_t line, int poison
 int jy_cache_allow(int64_t cycle);
 void jy_lane_tap(int side, int64_t cycle, const svBitVecVal *words, int lanes);
 void jy_lane_error(int side, int64_t cycle, int lane);
+void jy_lane_plan(const char *text);
+int jy_lane_action(int side, int *lane, int *age, int *bit);
 #ifdef __cplusplus
 }
 #endif

@@ -8,6 +8,21 @@
 `ifndef JY_SPARE_LANES
 `define JY_SPARE_LANES 2
 `endif
+`ifndef JY_LLRB_DEPTH
+`define JY_LLRB_DEPTH 256
+`endif
+`ifndef JY_MEM_TRACKERS
+`define JY_MEM_TRACKERS 256
+`endif
+`ifndef JY_CACHE_TRACKERS
+`define JY_CACHE_TRACKERS 128
+`endif
+`ifndef JY_WIRE_CYCLES
+`define JY_WIRE_CYCLES 40
+`endif
+`ifndef JY_FAR_CACHE_EN
+`define JY_FAR_CACHE_EN `JY_CACHE_EN
+`endif
 
 module tb;
   import jy_pkg::*;
@@ -16,8 +31,13 @@ module tb;
 
   localparam bit          CacheEn = `JY_CACHE_EN;
   localparam int unsigned SpareLanes = `JY_SPARE_LANES;
+  localparam int unsigned LlrbDepth = `JY_LLRB_DEPTH;
+  localparam int unsigned MemTrackers = `JY_MEM_TRACKERS;
+  localparam int unsigned CacheTrackers = `JY_CACHE_TRACKERS;
+  localparam bit          FarCacheEn = `JY_FAR_CACHE_EN;
+  localparam logic [31:0] LlCapLow = 32'h0000_0001 | ((LlrbDepth - 1) << 8);
   localparam int unsigned PhyLanes = Lanes + SpareLanes;
-  localparam int unsigned WireCycles = 40;
+  localparam int unsigned WireCycles = `JY_WIRE_CYCLES;
   localparam longint      LinkUpBound = 200_000;
 
   // Clock, cycle count and resets
@@ -111,7 +131,8 @@ module tb;
   string  model_plusargs[] = '{"requests", "cache_requests", "mem_lines", "host_lines", "snoop_percent",
                                "read_percent", "write32_percent", "partial_percent", "inv_percent",
                                "poison_percent", "slverr_permille", "gap_percent", "rx_stall_percent",
-                               "burst", "measure", "depth"};
+                               "burst", "measure", "depth", "expect_full", "expect_wrap_ack",
+                               "expect_credit_llcrd", "expect_cache_credits", "expect_reuse", "expect_phases"};
   string  test_name;
   string  case_name;
   int     value;
@@ -126,6 +147,23 @@ module tb;
   int     flips = 0;
   int     flips_done = 0;
   int     flip_at = 2000;
+  int     flip_spacing = 1537;
+  bit     flip_exact = 1'b0;
+  string  fault_plan;
+  int     outage_cycles = 400;
+  int     outage_ppm = 300_000;
+  int     error_ppm = 0;
+  logic [ApbDataWidth-1:0] expect_err_mask;
+  logic [ApbDataWidth-1:0] forbid_corr;
+  bit     check_flush = 1'b0;
+  bit     expect_held_snoop = 1'b0;
+  int unsigned cache_flushes = 0;
+  logic [ApbDataWidth-1:0] ack_timer;
+  logic [ApbDataWidth-1:0] far_ack_timer = {14'h0, FlushTimerDefault, AckForceDefault};
+  longint cache_held_snoops = 0;
+  longint cache_first_presented = 0;
+  longint cache_first_done = 0;
+  longint cache_first_worst = 0;
   longint last_progress = 0;
   logic [ApbDataWidth-1:0] register_value;
 
@@ -146,8 +184,11 @@ module tb;
 
   // Device under test
   jy_c2c #(
-    .CACHE_EN   (CacheEn),
-    .SPARE_LANES(SpareLanes)
+    .CACHE_EN      (CacheEn),
+    .SPARE_LANES   (SpareLanes),
+    .LLRB_DEPTH    (LlrbDepth),
+    .MEM_TRACKERS  (MemTrackers),
+    .CACHE_TRACKERS(CacheTrackers)
   ) dut (
     .clk_i             (clk),
     .por_rst_ni        (por_rst_n),
@@ -221,8 +262,9 @@ module tb;
   // Host end of the link
   jy_c2c_link #(
     .Role      (ROLE_HOST),
-    .CacheEn   (CacheEn),
-    .SpareLanes(SpareLanes)
+    .CacheEn   (FarCacheEn),
+    .SpareLanes(SpareLanes),
+    .LlrbDepth (LlrbDepth)
   ) far_end (
     .clk_i         (clk),
     .rst_ni        (far_rst_n),
@@ -379,11 +421,25 @@ module tb;
     endcase
   endfunction
 
+  // Credits that the host end advertises, the device's advertisement unless a test changes them
+  logic [CreditWidth-1:0] far_credits[NumClasses];
+
+  function automatic logic [CreditWidth-1:0] far_default(int unsigned index);
+    if (index <= CiCacheData && FarCacheEn && !CacheEn) begin
+      case (index)
+        CiCacheReq: return CrdCacheReqDefault;
+        CiCacheRsp: return CrdCacheRspDefault;
+        default: return CrdCacheDataDefault;
+      endcase
+    end
+    return advertised(index);
+  endfunction
+
   always_comb begin
     far_ctrl = '0;
-    for (int c = 0; c < NumClasses; c++) far_ctrl.rx_credits[c] = advertised(c);
-    far_ctrl.ack_force_threshold = AckForceDefault;
-    far_ctrl.flush_timer = FlushTimerDefault;
+    for (int c = 0; c < NumClasses; c++) far_ctrl.rx_credits[c] = far_credits[c];
+    far_ctrl.ack_force_threshold = far_ack_timer[7:0];
+    far_ctrl.flush_timer = far_ack_timer[17:8];
   end
 
   // Lane taps for the flit monitors
@@ -491,9 +547,10 @@ module tb;
   task automatic check_reset_registers();
     logic [ApbDataWidth-1:0] build;
     logic [ApbDataWidth-1:0] data;
-    build = 32'h0007_8800 | (32'(SpareLanes) << 4) | 32'(CacheEn);
+    build = (32'($clog2(CacheTrackers)) << 16) | (32'($clog2(MemTrackers)) << 12) | (32'($clog2(LlrbDepth)) << 8)
+        | (32'(SpareLanes) << 4) | 32'(CacheEn);
     expect_register(RegBuildConfig, build, '1, "BUILD_CONFIG");
-    expect_register(RegLlCapLo, 32'h0000_ff01, '1, "LL_CAP low");
+    expect_register(RegLlCapLo, LlCapLow, '1, "LL_CAP low");
     expect_register(RegRxCrdCtrlLo, CacheEn ? 32'h0401_0020 : 32'h0, '1, "RX_CRD_CTRL low");
     expect_register(RegRxCrdCtrlHi, 32'h0000_8020, '1, "RX_CRD_CTRL high");
     expect_register(RegAckTimerLo, 32'h0000_2010, '1, "ACK_TIMER low");
@@ -567,27 +624,47 @@ module tb;
     jy_model_set("device_up", 1);
   endtask
 
+  // Send the device a malformed flit with a good CRC and wait for the error interrupt
+  task automatic inject_malformed();
+    longint start;
+    apb_write(RegIrqEnable, 32'h1);
+    jy_lane_plan("1.proto.1.malformed");
+    start = cycle;
+    while (irq !== 1'b1) begin
+      @(posedge clk);
+      if (cycle - start > 5000) $fatal(1, "tb: no uncorrectable error %0d cycles after a malformed flit", 5000);
+    end
+    $display("tb: uncorrectable error interrupt at cycle %0d", cycle);
+    jy_model_event("device_down");
+  endtask
+
   // Reset, link-layer reset or lane event in mid-traffic
   task automatic run_event();
+    int unsigned flushes_before;
     logic [ApbDataWidth-1:0] data;
     $display("tb: %s at cycle %0d", event_name, cycle);
+    flushes_before = cache_flushes;
+    $display("tb: %0d reads and %0d writes at the memory", memory.reads.size(), memory.write_resps.size());
     event_fired = 1'b1;
     jy_model_set("device_up", 0);
-    if (event_resets_device) jy_model_event("device_down");
+    // A device taken down by an error tells the model once the error is logged
+    if (event_resets_device && event_name != "error_ll_reset" && event_name != "error_rst") begin
+      jy_model_event("device_down");
+    end
     case (event_name)
       "rst": begin
         rst_n <= 1'b0;
         repeat (4) @(posedge clk);
         rst_n <= 1'b1;
         apb_read(RegLlCapLo, data);
-        if (data !== 32'h0000_ff01) $error("registers: LL_CAP low read in the first cycle after rst_ni is %h", data);
+        if (data !== LlCapLow) $error("registers: LL_CAP low read in the first cycle after rst_ni is %h", data);
       end
       "por": begin
         #0.3 por_rst_n = 1'b0;
         repeat (4) @(posedge clk);
         por_rst_n <= 1'b1;
         apb_read(RegLlCapLo, data);
-        if (data !== 32'h0000_ff01) $error("registers: LL_CAP low read in the first cycle after por_rst_ni is %h", data);
+        if (data !== LlCapLow) $error("registers: LL_CAP low read in the first cycle after por_rst_ni is %h", data);
       end
       "far": begin
         far_rst_n <= 1'b0;
@@ -595,6 +672,33 @@ module tb;
         far_rst_n <= 1'b1;
       end
       "ll_reset": apb_write(RegLlCtrlLo, 32'h1);
+      "error_ll_reset": begin
+        inject_malformed();
+        repeat (300) @(posedge clk);
+        apb_write(RegLlCtrlLo, 32'h1);
+      end
+      "error_rst": begin
+        inject_malformed();
+        rst_n <= 1'b0;
+        repeat (4) @(posedge clk);
+        rst_n <= 1'b1;
+        apb_read(RegErrStatus, data);
+        $display("tb: ERR_STATUS read in the first cycle after rst_ni is %h", data);
+        if ((data & 32'hf1) !== 32'h51) begin
+          $error("registers: ERR_STATUS after rst_ni is %h, expected the malformed flit logged", data);
+        end
+      end
+      "outage": begin
+        to_far.error_rate_ppm = outage_ppm;
+        to_dev.error_rate_ppm = outage_ppm;
+        jy_model_set("in_outage", 1);
+        repeat (outage_cycles) @(posedge clk);
+        jy_model_set("in_outage", 0);
+        to_far.error_rate_ppm = error_ppm;
+        to_dev.error_rate_ppm = error_ppm;
+        $display("tb: outage over at cycle %0d, %0d and %0d bit errors", cycle, to_far.errors_injected,
+                 to_dev.errors_injected);
+      end
       "retrain": apb_write(RegTrainCtrl, 32'h1);
       "kill_lane": begin
         to_far.dead[event_lane] = 1'b1;
@@ -609,6 +713,9 @@ module tb;
     endcase
     repeat (200) @(posedge clk);
     wait_link_up();
+    if (check_flush && cache_flushes == flushes_before) begin
+      $error("cache: the link came up again after %s without a cache flush", event_name);
+    end
     wait_device_up();
   endtask
 
@@ -639,12 +746,23 @@ module tb;
     void'($value$plusargs("flips=%d", flips));
     check_first_access = $test$plusargs("first_access");
     void'($value$plusargs("flip_at=%d", flip_at));
+    flip_exact = $value$plusargs("flip_spacing=%d", flip_spacing);
+    void'($value$plusargs("outage_cycles=%d", outage_cycles));
+    void'($value$plusargs("outage_ppm=%d", outage_ppm));
+    if (!$value$plusargs("expect_err_mask=%h", expect_err_mask)) expect_err_mask = '1;
+    if (!$value$plusargs("forbid_corr=%h", forbid_corr)) forbid_corr = '0;
+    check_flush = $test$plusargs("expect_flush");
+    void'($value$plusargs("far_ack_timer=%h", far_ack_timer));
+    if (!$value$plusargs("ack_timer=%h", ack_timer)) ack_timer = '0;
+    expect_held_snoop = $test$plusargs("expect_held_snoop");
+    if ($value$plusargs("faults=%s", fault_plan)) jy_lane_plan(fault_plan);
     if (!$value$plusargs("event_at=%d", event_at)) event_at = 3000;
     if (!$value$plusargs("event_lane=%d", event_lane)) event_lane = 5;
     if (!$value$plusargs("expect_corr=%h", expect_corr)) expect_corr = '0;
     if (!$value$plusargs("expect_err=%h", expect_err)) expect_err = '0;
     if (!$value$plusargs("proto_allowed=%h", proto_allowed)) proto_allowed = '0;
-    event_resets_device = event_name == "rst" || event_name == "por" || event_name == "ll_reset";
+    event_resets_device = event_name == "rst" || event_name == "por" || event_name == "ll_reset"
+        || event_name == "error_ll_reset" || event_name == "error_rst";
     if (event_name != "") jy_model_set("link_events", 1);
     if ($value$plusargs("dead_lanes=%h", value)) begin
       for (int lane = 0; lane < PhyLanes; lane++) begin
@@ -674,16 +792,26 @@ module tb;
       to_far.reversed = value != 0;
       to_dev.reversed = value != 0;
     end
-    if ($value$plusargs("error_ppm=%d", value)) begin
-      to_far.error_rate_ppm = value;
-      to_dev.error_rate_ppm = value;
+    if ($value$plusargs("error_ppm=%d", error_ppm)) begin
+      to_far.error_rate_ppm = error_ppm;
+      to_dev.error_rate_ppm = error_ppm;
+    end
+
+    // Host end credits
+    for (int c = 0; c < NumClasses; c++) begin
+      far_credits[c] = far_default(c);
+      if ($value$plusargs($sformatf("far_credits_%0d=%%d", c), value)) far_credits[c] = value;
+      jy_model_set($sformatf("far_credits_%0d", c), longint'(far_credits[c]));
     end
 
     // Model settings
     jy_model_set("cache_en", longint'(CacheEn));
     jy_model_set("spare_lanes", longint'(SpareLanes));
     jy_model_set("seed", longint'($urandom()));
+    if ($value$plusargs("model_seed=%d", value)) jy_model_set("seed", longint'(value));
     jy_model_set("wire_cycles", longint'(WireCycles));
+    jy_model_set("mem_trackers", longint'(MemTrackers));
+    jy_model_set("cache_trackers", longint'(CacheTrackers));
     for (int lane = 0; lane < PhyLanes; lane++) begin
       jy_model_set($sformatf("skew_to_dev_%0d", lane), longint'(to_dev.skew[lane]));
       jy_model_set($sformatf("skew_to_far_%0d", lane), longint'(to_far.skew[lane]));
@@ -710,12 +838,16 @@ module tb;
     // Access a register in the first cycle after the functional reset ends
     apb_read(RegLlCapLo, register_value);
     $display("tb: first register read after reset returned %h", register_value);
-    if (check_first_access && register_value !== 32'h0000_ff01) begin
-      $error("registers: LL_CAP low read in the first cycle after reset is %h, expected 0000ff01", register_value);
+    if (check_first_access && register_value !== LlCapLow) begin
+      $error("registers: LL_CAP low read in the first cycle after reset is %h, expected %h", register_value, LlCapLow);
     end
 
     $display("tb: checking register reset values");
     check_reset_registers();
+    if (ack_timer != 0) begin
+      $display("tb: ACK_TIMER set to %h", ack_timer);
+      apb_write(RegAckTimerLo, ack_timer);
+    end
 
     // Wait for the link
     while (far_link_down === 1'b1 || far_link_down === 1'bx) begin
@@ -729,7 +861,7 @@ module tb;
     wait_device_up();
     while (jy_model_done() == 0) begin
       if (event_name != "" && !event_fired && cycle >= link_up_cycle + event_at) run_event();
-      if (flips_done < flips && cycle >= link_up_cycle + flip_at + flips_done * 1537) begin
+      if (!flip_exact && flips_done < flips && cycle >= link_up_cycle + flip_at + flips_done * flip_spacing) begin
         @(negedge clk);
         if (flips_done % 2 == 0) to_dev.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
         else to_far.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
@@ -746,9 +878,21 @@ module tb;
              cycle, to_far.errors_injected, to_dev.errors_injected);
 
     // Errors and events logged at the device
-    expect_register(RegErrStatus, expect_err, '1, "ERR_STATUS");
+    expect_register(RegErrStatus, expect_err, expect_err_mask, "ERR_STATUS");
     expect_register(RegProtoStatus, 32'h0, ~proto_allowed, "PROTO_STATUS");
     expect_register(RegCorrStatus, expect_corr, expect_corr, "CORR_STATUS");
+    expect_register(RegCorrStatus, 32'h0, forbid_corr, "CORR_STATUS");
+    $display("tb: %0d snoops took a line whose DirtyEvict was held on REQ with the tracker full", cache_held_snoops);
+    if ($test$plusargs("first_cache_request")) begin
+      $display("tb: %0d cache reads presented out of reset, %0d completed, accepted at most %0d cycles after",
+               cache_first_presented, cache_first_done, cache_first_worst);
+      if (cache_first_presented == 0 || cache_first_done != cache_first_presented) begin
+        $error("cache: a read presented out of reset was not completed");
+      end
+    end
+    if (expect_held_snoop && cache_held_snoops == 0) begin
+      $error("cache: no snoop took a line whose DirtyEvict was held on REQ with the tracker full");
+    end
     expect_register(RegLlCtrlLo, 32'h18, 32'h18, "LL_CTRL INIT_State");
 
     // Let stray messages arrive, then check that nothing is left
@@ -756,6 +900,53 @@ module tb;
     if (jy_model_final() != 0) $error("model: final checks failed");
     $display("TEST PASSED");
     $finish;
+  end
+
+  // Declare new processes below the test sequence. A process declared above it changes the
+  // simulator's random streams, and with them the stimulus of every existing test.
+
+  // Apply planned faults to the words their flits left in, and kill a lane where the plan asks
+  always @(negedge clk) begin
+    int lane;
+    int age;
+    int bit_index;
+    int action;
+    for (int side = 0; side < 2; side++) begin
+      action = jy_lane_action(side, lane, age, bit_index);
+      while (action != 0) begin
+        if (action == 2) begin
+          $display("tb: lane %0d dies at cycle %0d", event_lane, cycle);
+          to_far.dead[event_lane] = 1'b1;
+          to_dev.dead[event_lane] = 1'b1;
+        end else if (side == 0) begin
+          to_far.flip_sent_bit(lane, age, bit_index);
+        end else begin
+          to_dev.flip_sent_bit(lane, age, bit_index);
+        end
+        action = jy_lane_action(side, lane, age, bit_index);
+      end
+    end
+  end
+
+  // Single bit errors at exact spacing, so their gearbox phases step evenly
+  always @(negedge clk) begin
+    if (flip_exact && link_up_cycle != 0 && flips_done < flips
+        && cycle == link_up_cycle + flip_at + flips_done * flip_spacing + 1) begin
+      if (flips_done % 2 == 0) to_dev.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
+      else to_far.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
+      flips_done++;
+    end
+  end
+
+  // Cache model counters
+  if (CacheEn) begin : g_cache_counters
+    always @(posedge clk) begin
+      cache_flushes <= g_cache.cache.flush_count;
+      cache_held_snoops <= g_cache.cache.held_evict_snoops;
+      cache_first_presented <= g_cache.cache.first_presented;
+      cache_first_done <= g_cache.cache.first_done;
+      cache_first_worst <= g_cache.cache.first_accept_worst;
+    end
   end
 
 endmodule

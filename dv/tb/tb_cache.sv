@@ -32,6 +32,7 @@ module tb_cache
     logic [LineWidth-1:0] data;
     bit                   pending;
     d2h_req_op_e          op;
+    int unsigned          flush_at_request;
   } line_t;
 
   // Settings
@@ -47,9 +48,20 @@ module tb_cache
   longint      snoops_seen = 0;
   longint      completions_seen = 0;
   int unsigned flush_count = 0;
+  int unsigned trackers = 0;
+  longint      requests_done = 0;
+  longint      held_evict_snoops = 0;
+  bit          first_request = 1'b0;
+  bit          first_armed = 1'b0;
+  longint      first_address = -1;
+  longint      first_start = 0;
+  longint      first_presented = 0;
+  longint      first_done = 0;
+  longint      first_accept_worst = 0;
 
   initial begin
     void'($value$plusargs("snoop_stall=%d", snoop_stall_percent));
+    first_request = $test$plusargs("first_cache_request");
   end
 
   // Read a line, absent lines are invalid
@@ -60,6 +72,7 @@ module tb_cache
     line.data = '0;
     line.pending = 1'b0;
     line.op = OP_RD_SHARED;
+    line.flush_at_request = 0;
     return line;
   endfunction
 
@@ -117,7 +130,16 @@ module tb_cache
           $error("cache: read completion for line %0h whose request is opcode %0d", completion.addr, line.op);
         end
         line.pending = 1'b0;
+        requests_done++;
+        if (longint'(completion.addr) == first_address && first_presented > first_done) begin
+          first_done++;
+          if (!completion.err) $error("cache: read presented out of reset completed without an error");
+        end
         if (completion.err || completion.poison) begin
+          line.state = CS_I;
+        end else if (line.flush_at_request != flush_count) begin
+          // A grant from before the last flush would bring a stale host line into the new session
+          $error("cache: read of line %0h granted after a flush, for a request from before it", completion.addr);
           line.state = CS_I;
         end else begin
           line.state = completion.state;
@@ -149,6 +171,7 @@ module tb_cache
         end
         line.pending = 1'b0;
         line.state = CS_I;
+        requests_done++;
       end
       default: $error("cache: completion of unknown kind %0d", completion.kind);
     endcase
@@ -179,6 +202,7 @@ module tb_cache
     endcase
     line.pending = 1'b1;
     line.op = op;
+    line.flush_at_request = flush_count;
     lines[addr] = line;
     req_o.opcode <= op;
     req_o.addr <= addr[LineAddrWidth-1:0];
@@ -199,14 +223,37 @@ module tb_cache
       snp_ready_o <= 1'b0;
       cmp_ready_o <= 1'b0;
       flush_ack_o <= 1'b0;
+      first_armed = first_request;
     end else begin
+      // Present a read in the first cycle out of reset, while the link is still down
+      if (first_armed) begin
+        line_t line;
+        first_armed = 1'b0;
+        first_address = jy_model_get("host_line_base");
+        line = get_line(first_address);
+        line.pending = 1'b1;
+        line.op = OP_RD_SHARED;
+        line.flush_at_request = flush_count;
+        lines[first_address] = line;
+        req_o.opcode <= OP_RD_SHARED;
+        req_o.addr <= first_address[LineAddrWidth-1:0];
+        req_valid_o <= 1'b1;
+        first_start = cycle_i;
+        first_presented++;
+      end
+
       if (line_count == 0) begin
         line_base = jy_model_get("host_line_base");
         line_count = jy_model_get("host_lines");
+        trackers = int'(jy_model_get("cache_trackers"));
       end
 
       // Requests
       if (req_valid_o && req_ready_i) begin
+        if (longint'(req_o.addr) == first_address && first_presented > first_done) begin
+          $display("cache: read presented out of reset at cycle %0d accepted at cycle %0d", first_start, cycle_i);
+          if (cycle_i - first_start > first_accept_worst) first_accept_worst = cycle_i - first_start;
+        end
         jy_dev_cache_req(cycle_i, int'(req_o.opcode), longint'(req_o.addr));
         req_valid_o <= 1'b0;
         requests_sent++;
@@ -217,6 +264,11 @@ module tb_cache
 
       // Snoops and completions
       if (snp_valid_i && snp_ready_o) begin
+        // Count snoops that take the line of a DirtyEvict held on REQ while every tracker entry is busy
+        if (req_valid_o && !req_ready_i && req_o.opcode == OP_DIRTY_EVICT && req_o.addr == snp_i.addr
+            && trackers != 0 && requests_sent - requests_done >= trackers) begin
+          held_evict_snoops++;
+        end
         jy_dev_cache_snp(cycle_i, int'(snp_i.opcode), int'(snp_i.tag), longint'(snp_i.addr));
         answer_snoop(snp_i);
         snoops_seen++;

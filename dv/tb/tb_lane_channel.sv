@@ -35,6 +35,13 @@ module tb_lane_channel
     jy_lane_error(side_i, cycle_i - 1, int'(lane));
   endtask
 
+  // Flip one bit of a word sent age cycles ago and still on the wire
+  task automatic flip_sent_bit(input int unsigned lane, input int unsigned age, input int unsigned bit_index);
+    if (age >= WireCycles) $fatal(1, "lanes: word sent %0d cycles ago has left the wire", age);
+    history[lane][age][bit_index] = ~history[lane][age][bit_index];
+    errors_injected++;
+  endtask
+
   // Shift the wire and draw random bit errors
   always @(posedge clk_i) begin
     for (int lane = 0; lane < PhyLanes; lane++) begin

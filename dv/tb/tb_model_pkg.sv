@@ -106,4 +106,13 @@ package tb_model_pkg;
 
   import "DPI-C" function void jy_lane_error(input int side, input longint cycle, input int lane);
 
+  // Planned faults on the wire
+  import "DPI-C" function void jy_lane_plan(input string text);
+  import "DPI-C" function int jy_lane_action(
+    input  int side,
+    output int lane,
+    output int age,
+    output int bit_index
+  );
+
 endpackage

@@ -393,7 +393,8 @@ module jy_pack
   endfunction
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_class_checks
-    `JY_ASSERT_HANDSHAKE_EN(tx_hs_a, tx_valid_i[c], tx_ready_o[c], tx_msg_i[c], port_en_i)
+    `JY_ASSERT_HANDSHAKE_EN(tx_hs_a, tx_valid_i[c], tx_ready_o[c], tx_msg_i[c],
+                            port_en_i && !ll_clear_i)
     `JY_ASSERT(tx_class_a, push[c] |-> (tx_msg_i[c].hdr.cls == msg_class_e'(c + 1)))
     `JY_ASSERT(tx_opcode_a, push[c] |-> (tx_msg_i[c].hdr.opcode <= max_opcode(c)))
     `JY_ASSERT(absent_idle_a, !present[c] |-> !tx_ready_o[c])
