@@ -266,7 +266,9 @@ state stays in WAIT with the timer restarted, so a PHY that does not retrain
 leads to another timeout. When a
 timeout finds Num_Retry at 8 and Num_Phy_Reinit at 4, the event is
 ``UE_REINIT_LIMIT`` and the link goes down. The timer counts only while the PHY
-is up.
+is up. Because a Retry.Ack clears Num_Phy_Reinit, the limit counts
+reinitializations that follow one another with no completed handshake in
+between, and retrains spread over a long session never take the link down.
 
 Flits in flight are lost in any retrain, whether ``jy_llr`` or a lane asked for
 it. The local state machine therefore moves to REQ whenever the PHY goes down,
@@ -289,7 +291,7 @@ Retry.Req cancels a replay in progress and starts again.
    * - Field
      - Value
    * - Wr_Ptr
-     - Sequence number of the next new flit.
+     - Sequence number of the next new flit when the Retry.Ack is sent.
    * - Echo_Eseq
      - Eseq of the Retry.Req being answered, where the replay starts.
    * - Num_Free_Buf

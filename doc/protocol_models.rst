@@ -90,6 +90,13 @@ The model leaves out the following:
 * slot packing (a data message owes exactly one all-data flit),
 * the link-down path at the reinitialization limit.
 
+No PHY reinitialization is reached at these sizes: a probe invariant that
+Num_Phy_Reinit stays 0 holds in both runs. The model therefore cannot tell whether a
+Retry.Ack should clear Num_Phy_Reinit (link retry rule 8), and the retry limit and
+the retrain it asks for are covered by the unit tests ``llctl_reinit`` and
+``llctl_retrain`` only. ``llctl_reinit`` checks that Num_Phy_Reinit is 0 again once
+the Retry.Ack after the retrain has arrived.
+
 Snoop-conflict model
 --------------------
 
@@ -145,9 +152,81 @@ core. The model checks:
 * no reachable state is stuck before every request is complete.
 
 The cache answers a snoop in the cycle it arrives, from its present state. The model
-leaves out upgrades (RD_OWN from S), poison, GO_ERR, link down and the cache's own
-replacement policy. Snoop delivery, the cache's answer and the tracker's compare are
-one step, so the cycle-level compare pipeline is not covered by this model.
+leaves out upgrades (RD_OWN from S), poison, GO_ERR, link down, the cache's own
+replacement policy and GO_WRITEPULL for CLEAN_EVICT. Snoop delivery, the cache's
+answer and the tracker's compare are one step. The compare pipeline has a model of
+its own.
+
+Snoop compare pipeline model
+----------------------------
+
+``model/snoop_pipe.m`` follows ``jy_cachetrk``'s compare as it is built, one clock
+edge per rule firing. In the cycle a give-away response (RSP_I or RSP_I_FWD_M) leaves
+on ``cache_srsp``, the tracker registers its line address. In the next cycle, the
+compare cycle, the address is compared with every eviction entry waiting for its GO,
+with a request allocated in that cycle and with a request held valid on REQ. The
+marks are written at the end of the compare cycle. A GO_WRITEPULL in the compare
+cycle sees the compare result through a bypass, a request allocated in that cycle
+takes the result into its entry, and a held request keeps it in a flag that is
+carried into its entry when it is accepted. These are the only bypasses, and the
+only stalls are the snoop response port and the REQ port, each of which can hold
+its transfer for any number of cycles.
+
+The host, the CPU core and the cache act between clock edges, so a GO can reach the
+tracker's port in any cycle relative to the response and the compare. The host
+follows the snoop rules: it serves a device request only when the line has no open
+transaction, and a snoop stays open until its response has arrived. The wires have
+no minimum delay, so the earliest GO_WRITEPULL for a snooped line reaches the port in
+the compare cycle. The host answers CLEAN_EVICT with GO_I or GO_WRITEPULL. The cache
+answers a snoop from its present state and gives a CK_PULL the data it kept for the
+eviction.
+
+.. list-table:: Snoop pipeline model sizes
+   :header-rows: 1
+
+   * - Parameter
+     - Model
+     - Design
+   * - Lines
+     - 2, one starting modified in the cache
+     - any
+   * - Tracker entries
+     - 2
+     - 128
+   * - Device requests (RD_OWN, CLEAN_EVICT, DIRTY_EVICT)
+     - 4
+     - unbounded
+   * - CPU accesses, each a snoop when the device holds the line
+     - 2
+     - unbounded
+   * - Writes per line (data versions)
+     - 2
+     - unbounded
+
+The model checks:
+
+* a CK_PULL reaches the cache only while the cache still keeps the eviction's data,
+  so no unmarked eviction whose line a snoop took pulls stale data,
+* bogus write-back data is sent only for an eviction whose line a snoop took, so
+  every marked eviction had lost its line,
+* write-back data, snoop data and every CPU access see the latest version of the
+  line,
+* a line the cache holds in E or M with no request pending is owned by the device
+  at the host, and marks are held only by evictions,
+* (liveness) from every reachable state every transaction can still end.
+
+A full tracker and a full Cache Req transmit queue both hold a request on REQ in the
+same way, because ``cache_req_ready_o`` is the AND of a free entry and the queue's
+ready. The model therefore holds REQ by a ready that is low in any cycle it chooses.
+It leaves out RD_SHARED, GO_ERR, poison and link down, and collapses these into
+single steps, none of which reads or writes a mark: a read's GO, data, completion
+and CompAck, the completion pick and output register in front of CK_PULL and
+CK_EVICT, the match of DK_WB to its eviction, the snoop table look-up (the response
+carries its line) and the DK_SNOOP data.
+
+A run with 5 device requests and 3 CPU accesses found no error either (2,758,107
+states, 98 s). ``make model`` keeps the smaller size so that the run stays well inside
+its limit on a busy machine.
 
 Results
 -------
@@ -177,8 +256,16 @@ Measured by ``make model`` on the build machine (8 cores):
      - 1,021,921
      - 3,032,861
      - 12 s
+   * - ``snoop_pipe`` (``snoop_pipe.m``)
+     - invariants, assertions, liveness
+     - 598,061
+     - 3,777,863
+     - 25 s
 
-The whole run takes about 100 s. The liveness property is checked on the smaller
+The whole run took about 100 s before ``snoop_pipe`` was added. The ``snoop_pipe``
+time was measured in a run on a busy machine, in which ``retry_safety`` took 223 s,
+``retry_liveness`` 8 s and ``snoop`` 17 s, so ``retry_safety`` is the run that comes
+closest to the 300 s limit. The liveness property is checked on the smaller
 configuration because rumur's liveness pass does not finish within 300 s on the full
 one. The full configuration is still checked for deadlock.
 
@@ -196,22 +283,30 @@ Link retry:
 #. The transmitter checks a Retry.Req against the range from its oldest
    unacknowledged sequence number to its write pointer, both ends included. Eseq equal
    to the write pointer means nothing to replay.
-#. When the transmitter accepts a Retry.Req it builds the Retry.Ack at once:
-   Wr_Ptr is its write pointer, Echo_Eseq is the Req's Eseq, and Num_Free_Buf is
-   W minus the unacknowledged count, so the empty entry is not counted. The receiver
-   acts only on Echo_Eseq and records Wr_Ptr and Num_Free_Buf.
+#. When the transmitter accepts a Retry.Req it records the Req's Eseq as Echo_Eseq.
+   Wr_Ptr (its write pointer) and Num_Free_Buf (W minus the unacknowledged count, so
+   the empty entry is not counted) are read when the Retry.Ack is sent. The receiver
+   acts only on Echo_Eseq and records Wr_Ptr and Num_Free_Buf, so either moment
+   serves.
 #. A Retry.Req received while a Retry.Ack is due or a replay runs cancels it. The new
    Retry.Ack follows, and the replay restarts from the new Eseq.
 #. The remote and local retry state machines are independent. A transmitter whose own
    receiver waits for a Retry.Ack still answers a Retry.Req. A Frame and Req sequence
    and a Frame and Ack sequence are never interleaved, and either may go first.
 #. New flits wait while a Retry.Ack is due or a replay runs (Retry flits first, then
-   replay, then new flits). Entries acknowledged after the Retry.Ack was built are
-   still replayed from the buffer, which no new write has touched, and the receiver
-   discards them by the Echo_Eseq count.
+   replay, then new flits). The one exception is a protocol flit that the packer built
+   in the cycle the Retry.Req was accepted. It is written in the next cycle, before
+   the replay starts, and is replayed as the last flit. The packer's reserve keeps
+   the replay range below W + 1 entries, so this write never lands on an entry that
+   is still to be replayed. Entries acknowledged after the Retry.Req was accepted
+   are still replayed from the buffer, which no new write has touched, and the
+   receiver discards them by the Echo_Eseq count.
 #. A Retry.Ack is accepted in every local state. In the request and waiting states it
-   returns the receiver to normal and clears Num_Retry. In every state it sets the
-   discard count to (Eseq - Echo_Eseq) mod (W + 1), replacing any count still running.
+   returns the receiver to normal and clears Num_Retry and Num_Phy_Reinit. In every
+   state it sets the discard count to (Eseq - Echo_Eseq) mod (W + 1), replacing any
+   count still running. Clearing Num_Phy_Reinit makes the reinitialization limit
+   count retrains that follow one another without a completed handshake, so retrains
+   spread over a long session never add up to a link down.
 #. While the receiver waits for a Retry.Ack, CRC errors and retryable flits are
    ignored. Retry.Req is sent again only on the timeout, with Num_Retry incremented.
 #. A retrain loses every flit in flight in both directions, so both receivers enter
@@ -221,8 +316,11 @@ Link retry:
    receiver has taken one CRC-good flit. It sends no other retryable flit before its
    INIT.Param.
 #. Full_Ack LLCRD needs two free entries (the empty one and itself), so two of them can
-   use the reserve. A credit-only LLCRD, a protocol flit and an all-data flit need
-   1 + 2 + 1 free entries, plus the flits that will still be owed after them.
+   use the reserve. A credit-only LLCRD and a protocol flit with new headers need
+   1 + 2 + 1 free entries, plus the flits that will still be owed after them. An
+   all-data flit, or a protocol flit that only finishes owed chunks, needs no more
+   than the header that owes it reserved. No LLCRD can be sent while chunks are owed,
+   so that reservation is still free when the flit is sent.
 #. A protocol flit carries Ak whenever at least 8 acknowledgments are pending, and the
    piggybacked credits clear the pending credit return.
 
@@ -235,13 +333,14 @@ Snoop conflict:
    response, because the two classes are not ordered. A snoop finishes when the
    response has arrived and, for RSP_I_FWD_M and RSP_S_FWD_M, the data too.
 #. CLEAN_EVICT is sent for a line in S or E, and the cache invalidates the line when it
-   raises the request. The host answers GO_I, and that completion needs no closing
-   message, so its id is free at once.
+   raises the request but keeps its data until the eviction completes. The host
+   answers GO_I, which needs no closing message, so its id is free at once, or
+   GO_WRITEPULL, which pulls the clean data like a dirty eviction's.
 #. DIRTY_EVICT is sent for a line in M. The cache keeps the data in its eviction
    buffer until the eviction completes, and may not write the line meanwhile.
 #. A snoop response gives a line away when it is RSP_I or RSP_I_FWD_M. Only those
-   responses mark a pending DIRTY_EVICT. After RSP_S_FWD_M the cache keeps S and the
-   write pull takes the data from the cache.
+   responses mark a pending eviction, DIRTY_EVICT or CLEAN_EVICT. After RSP_S_FWD_M
+   the cache keeps S and the write pull takes the data from the cache.
 #. The host matches CompAck and WB_DATA by completion id only, never by tracker index.
    The device frees a tracker entry when it sends the last message of the transaction.
 #. A read's tracker entry stays allocated until its CompAck is sent, which can be
@@ -306,6 +405,56 @@ counts the start state and every rule fired.
      - 37
      - ``model_cex_held_dirty_evict.txt``
 
+Each bypass of the compare pipeline was removed in the same way from a copy of
+``snoop_pipe.m``. The verifier runs on several threads, so the length is that of the
+first error found, which need not be the shortest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Removed from ``snoop_pipe.m``
+     - Result
+     - Length
+     - Test
+   * - Bypass of the compare result to a GO_WRITEPULL in the compare cycle
+     - write pull after a snoop took the line
+     - 13
+     - ``cachetrk_held_dirty_evict``
+   * - Mark written into waiting eviction entries
+     - write pull after a snoop took the line
+     - 14
+     - ``cachetrk_held_dirty_evict``
+   * - Compare with the request allocated in the compare cycle
+     - write pull after a snoop took the line
+     - 13
+     - ``cachetrk_held_dirty_evict``
+   * - Flag of a held request, or carrying it into the entry
+     - write pull after a snoop took the line
+     - 15, 15
+     - ``cachetrk_held_dirty_evict``
+   * - Compare with CLEAN_EVICT entries (DIRTY_EVICT only)
+     - write pull after a snoop took the line
+     - 38
+     - none
+   * - Only give-away responses mark (RSP_S_FWD_M marks too)
+     - bogus write-back while the cache holds the data
+     - 18
+     - none
+   * - Host waits for the snoop response (it serves the eviction while the response
+       waits on the tracker's port)
+     - write pull after a snoop took the line
+     - 11
+     - none, because the host model keeps the rule
+
+Each of the first four removals, made in a copy of ``jy_cachetrk.sv``, makes
+``cachetrk_held_dirty_evict`` fail with a write pull after the snoop.
+
+With the host allowed to serve the eviction as soon as the response has left the
+tracker, no error is found (970,904 states, 30 s), because that GO_WRITEPULL reaches
+the port in the compare cycle at the earliest. The compare one cycle after the response is therefore safe
+without any margin from the wire. On the real link the GO_WRITEPULL follows the
+response by at least the round trip.
+
 The model reaches these cases with every rule in place, shown by a probe invariant
 that fails on them: a corrupted INIT.Param replayed after a Retry.Ack (11 steps), a
 late Retry.Ack that discards replayed flits (25 steps), both ends with W flits
@@ -325,13 +474,127 @@ Three removals were not caught at these sizes:
   the extra LLCRDs enlarge the state space. The case of outages in both directions
   while credit-only LLCRDs fill the buffer is therefore not yet shown by the model.
 
-Not yet modelled
-----------------
+RTL conformance
+---------------
 
-The cycle-level model of ``jy_cachetrk``'s compare pipeline is not written. The
-recommended pipeline, which that model should check, compares in one cycle and marks
-in the same cycle: the snoop response on the cache's RSP port is compared with the
-registered entry table and with the REQ port's held request, and the mark is written
-at the end of that cycle. A request allocated in the same cycle takes the mark from
-the compare result through a bypass into the new entry, because the entry table read
-does not yet show it.
+``jy_llr`` with ``jy_llctl`` and ``jy_llctl_rx``, and ``jy_cachetrk`` with
+``jy_snoop_table``, were compared with each rule above after the models ran. Where
+the RTL made a different choice that serves as well, the rule was changed, and the
+rules above are the changed ones.
+
+.. list-table:: Link retry rules
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Rule
+     - RTL
+   * - 1
+     - Follows. ``after_frame_q`` records whether the last received flit was a
+       CRC-good Retry.Frame, and a Retry.Req or Retry.Ack without it is ignored.
+   * - 2
+     - Follows. Only Ak and Full_Ack change the unacknowledged count.
+   * - 3
+     - Follows. The range check uses the count and write pointer before this cycle's
+       acknowledgment and write.
+   * - 4
+     - Differed: Wr_Ptr and Num_Free_Buf are read when the Retry.Ack is sent, not
+       when the Retry.Req is accepted. The rule was changed, because the receiver only
+       records them.
+   * - 5
+     - Follows. A Retry.Req resets the replay pointer and the read-ahead register, and
+       a Frame sequence already under way ends with the new Retry.Ack.
+   * - 6
+     - Follows. A started Frame sequence keeps the retry flits until its Retry.Req or
+       Retry.Ack, and the local sequence goes first when both wait.
+   * - 7
+     - Follows, with one exception that the rule now states: the flit the packer
+       built in the cycle the Retry.Req was accepted is written in the next cycle.
+       ``pack_go`` is low while a retry flit or a replayed flit waits, and an
+       assertion checks that nothing is written during a replay.
+   * - 8
+     - Differed: a Retry.Ack also clears Num_Phy_Reinit. The rule and the retry model
+       were changed to match, for the reason given in the rule.
+   * - 9
+     - Follows.
+   * - 10
+     - Follows. Both ends see the PHY go down, so both enter the request state
+       without a CRC error.
+   * - 11
+     - Follows. INIT.Param waits for a CRC-good flit, and the packer and LLCRD run
+       only in the active state.
+   * - 12
+     - Follows for LLCRD (2 and 4 free entries) and for headers in the packer.
+       Differed for all-data flits and flits that only finish owed chunks, which the
+       packer lets use the reserve. The rule was changed, because the header that
+       owes them reserved their entries.
+   * - 13
+     - Follows. A header returns at most 15 credits of a class, and the rest waits for
+       the next header or an LLCRD.
+
+.. list-table:: Snoop conflict rules
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Rule
+     - RTL
+   * - 1
+     - A host rule. The tracker sends a request in the cycle the cache's REQ is
+       accepted and never holds it behind another line.
+   * - 2
+     - A host rule. The tracker passes a snoop's response and data on independently,
+       in either order, and frees the snoop table entry when both have passed.
+   * - 3
+     - Differed: the tracker accepts GO_WRITEPULL for CLEAN_EVICT and pulls the data
+       from the cache, as the host model does at random. The rule was changed to
+       allow it, and the cache keeps a clean eviction's data as well.
+   * - 4
+     - A cache rule, stated in the cache's obligations.
+   * - 5
+     - Differed: a give-away response also marks a pending CLEAN_EVICT. The rule was
+       changed, because a clean eviction can now be pulled.
+   * - 6
+     - Follows. Write-back data carries the host's id, and an entry frees after the
+       last message of its transaction (CompAck or CK_EVICT).
+   * - 7
+     - Follows. A read in ``E_ACK`` no longer counts as a pending request for its
+       line.
+   * - 8
+     - Follows, except that a request shown to the link and not taken keeps its
+       index, because the message must stay stable.
+
+The compare runs one cycle after the response, as the pipeline model contains it.
+That the host sends GO_WRITEPULL for a snooped line only after the snoop's response
+has arrived follows from snoop rules 1 and 2, so the tracker's reliance on it is an
+obligation the host already has, and the model shows it is enough. No RTL change was
+needed.
+
+Each counterexample case also runs as a unit test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Unit test
+   * - ``model_cex_replay_freed_entry.txt``
+     - ``llctl_replay_freed_entry``
+   * - ``model_cex_data_owed_reserve.txt``
+     - ``llctl_data_owed_reserve`` (64 entries, both wires 300 cycles longer)
+   * - ``model_cex_late_retry_ack.txt``
+     - ``llctl_late_retry_ack``
+   * - ``model_cex_retry_ack_crc.txt``
+     - ``llctl_retry_ack_crc``
+   * - ``model_cex_init_param_replay.txt``
+     - ``llctl_init_param_replay``
+   * - ``model_cex_snoop_data_first.txt``
+     - ``cachetrk_snoop_data_first`` (device side: data leaves before the response)
+   * - ``model_cex_tag_reuse.txt``
+     - ``cachetrk_tag_reuse`` (device side: the index is reused and the ids differ)
+   * - ``model_cex_held_dirty_evict.txt``
+     - ``cachetrk_held_dirty_evict`` (held, allocated in the compare cycle, and
+       pending with GO_WRITEPULL in the compare cycle and one cycle later)
+
+In ``llctl_replay_freed_entry`` the acknowledgments of the first replay reach the
+transmitter during the second replay and free entries of its range, but only ones
+the replay has already read. An acknowledgment sent after the second Retry.Req cannot
+overtake the replay's read pointer on a real wire, so the model's order, in which an
+entry is freed before it is replayed, is not reached in simulation.

@@ -178,12 +178,19 @@ compared with:
 - an eviction held valid on REQ and not accepted.
 
 A match marks the entry, or for a held request a flag that is carried into the
-entry when the request is accepted. A GO that arrives in the cycle of the
-compare sees the match. When ``GO_WRITEPULL`` reaches a marked eviction, the
-tracker answers with bogus ``WB_DATA`` and completes the eviction without
-asking the cache. This holds because the host sends ``GO_WRITEPULL`` for a
-line it snooped only after it has received the snoop's response, which has
-left the tracker at least a round trip earlier.
+entry when the request is accepted. Evictions of both kinds are compared,
+because the host may answer ``CLEAN_EVICT`` with ``GO_WRITEPULL``. A GO that
+arrives in the cycle of the compare sees the match. When ``GO_WRITEPULL``
+reaches a marked eviction, the tracker answers with bogus ``WB_DATA`` and
+completes the eviction without asking the cache.
+
+A compare one cycle after the response is enough because the host serves a
+request only when the line has no open transaction, and a snoop stays open
+until its response has arrived. A ``GO_WRITEPULL`` for a snooped line is
+therefore sent after the response has left the tracker, and it reaches the
+tracker in the compare cycle at the earliest, in practice a round trip later.
+A ``GO_WRITEPULL`` in the cycle the response leaves would pull data the cache
+has given away.
 
 The cache must keep at most one request per line pending. A second request for
 a pending line is accepted, completed with ``err`` without reaching the host,

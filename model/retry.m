@@ -278,6 +278,7 @@ begin
       if node[e].lrsm != L_NORMAL then
         node[e].lrsm := L_NORMAL;
         node[e].num_retry := 0;
+        node[e].num_reinit := 0;
       end;
       node[e].discard := dist(node[e].eseq, f.echo);
     end;

@@ -47,9 +47,7 @@ sed 's/^  GRANTS: 1;/  GRANTS: 0;/' "$here/retry.m" > "$build/retry_liveness.m"
 check retry_liveness "$build/retry_liveness.m"
 
 check snoop "$here/snoop.m"
-if [ -f "$here/snoop_pipe.m" ]; then
-  check snoop_pipe "$here/snoop_pipe.m"
-fi
+check snoop_pipe "$here/snoop_pipe.m"
 
 if [ $status -eq 0 ]; then
   echo "models: all pass"

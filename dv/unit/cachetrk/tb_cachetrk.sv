@@ -101,6 +101,19 @@ module tb_cachetrk
   bit           expect_bogus[logic [LineAddrWidth-1:0]];
   int           snoop_give_away;
   bit           flush_auto;
+  bit           data_first;
+  string        scenario;
+
+  // Link messages seen by the host, for the directed cases
+  typedef struct {
+    logic [3:0]          opcode;
+    logic [TagWidth-1:0] tag;
+    logic [IdWidth-1:0]  id;
+    logic                flag;
+    longint              at;
+  } seen_t;
+  seen_t        seen_rsp[$];
+  seen_t        seen_dat[$];
 
   // Scoreboard
   int reads_done;
@@ -292,6 +305,8 @@ module tb_cachetrk
 
       // Check responses and data
       if (rsp_valid && rsp_ready) begin
+        seen_rsp.push_back('{opcode: rsp_msg.hdr.opcode, tag: rsp_msg.hdr.tag, id: rsp_msg.hdr.id,
+                             flag: rsp_msg.hdr.flag, at: cycle});
         if (rsp_msg.hdr.opcode == 4'(OP_COMP_ACK)) begin
           int found;
           found = -1;
@@ -305,6 +320,8 @@ module tb_cachetrk
         end
       end
       if (dat_valid && dat_ready) begin
+        seen_dat.push_back('{opcode: dat_msg.hdr.opcode, tag: dat_msg.hdr.tag, id: dat_msg.hdr.id,
+                             flag: dat_msg.hdr.flag, at: cycle});
         if (dat_msg.hdr.opcode == 4'(OP_D2H_WB_DATA)) begin
           int found;
           found = -1;
@@ -410,7 +427,11 @@ module tb_cachetrk
         s = cache_snoops.pop_front();
         owned = cache_line.exists(s.addr)
                 && !(cache_given_away.exists(s.addr) && cache_given_away[s.addr]);
-        if (owned) begin
+        if (owned && data_first && s.opcode == OP_SNP_DATA) begin
+          cache_srsp_queue.push_back('{opcode: OP_RSP_S_FWD_M, tag: s.tag});
+          cache_dat_queue.push_back('{kind: DK_SNOOP, tag: s.tag, addr: s.addr, poison: 1'b0,
+                                     data: cache_line[s.addr]});
+        end else if (owned) begin
           cache_srsp_queue.push_back('{opcode: OP_RSP_I_FWD_M, tag: s.tag});
           cache_dat_queue.push_back('{kind: DK_SNOOP, tag: s.tag, addr: s.addr, poison: 1'b0,
                                      data: cache_line[s.addr]});
@@ -423,7 +444,8 @@ module tb_cachetrk
       end
 
       if (c_srsp_valid && c_srsp_ready) c_srsp_valid <= 1'b0;
-      if ((!c_srsp_valid || c_srsp_ready) && cache_srsp_queue.size() > 0 && chance(ready_pct)) begin
+      if ((!c_srsp_valid || c_srsp_ready) && cache_srsp_queue.size() > 0 && chance(ready_pct)
+          && !(data_first && (cache_dat_queue.size() > 0 || (c_dat_valid && !c_dat_ready)))) begin
         c_srsp_valid <= 1'b1;
         c_srsp <= cache_srsp_queue.pop_front();
       end
@@ -437,6 +459,16 @@ module tb_cachetrk
       c_cmp_ready <= chance(ready_pct);
       c_snp_ready <= chance(ready_pct);
     end
+  end
+
+  // Count the compare paths taken
+  int held_hits = 0;
+  int alloc_hits = 0;
+  int go_bypass_hits = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.give_hit_held) held_hits++;
+    if (rst_n && dut.give_hit_alloc && dut.req_fire) alloc_hits++;
+    if (rst_n && dut.go_fire && (|dut.give_hit)) go_bypass_hits++;
   end
 
   // Count second-request events
@@ -613,6 +645,146 @@ module tb_cachetrk
     if (reads_done - reads0 != 50) fail("reads after link down");
   endtask
 
+  // Snoop data reaches the link before the snoop response
+  task automatic test_snoop_data_first();
+    logic [LineAddrWidth-1:0] victim;
+    $display("[%0d] snoop data before the snoop response", cycle);
+    data_first = 1'b1;
+    victim = line(11000);
+    cache_line[victim] = random_line();
+    cache_given_away[victim] = 1'b0;
+    seen_rsp.delete();
+    seen_dat.delete();
+    snoop(OP_SNP_DATA, 8'h3C, victim);
+    for (int waited = 0; seen_rsp.size() == 0 || seen_dat.size() == 0; waited++) begin
+      if (waited > 2000) $fatal(1, "snoop data first: no response or data");
+      @(posedge clk);
+    end
+    wait_done(2000, "snoop data first");
+    data_first = 1'b0;
+    if (seen_dat.size() != 1 || seen_rsp.size() != 1) begin
+      fail("snoop data first: expected one response and one data message");
+    end else begin
+      $display("[%0d] snoop data at cycle %0d, response %0d at cycle %0d", cycle, seen_dat[0].at,
+               seen_rsp[0].opcode, seen_rsp[0].at);
+      if (seen_dat[0].opcode != 4'(OP_D2H_SNP_DATA) || seen_dat[0].tag != 8'h3C) fail("snoop data");
+      if (seen_rsp[0].opcode != 4'(OP_RSP_S_FWD_M) || seen_rsp[0].tag != 8'h3C) fail("snoop response");
+      if (seen_dat[0].at >= seen_rsp[0].at) fail("snoop data did not lead the response");
+    end
+    if (!dut.table_empty) fail("snoop table not empty after response and data");
+  endtask
+
+  // A tracker index is reused while the first write-back is on its way to the host
+  task automatic test_tag_reuse();
+    logic [LineAddrWidth-1:0] first;
+    logic [LineAddrWidth-1:0] second;
+    seen_t wb[$];
+    $display("[%0d] tracker index reuse across write-backs", cycle);
+    first = line(12000);
+    second = line(12001);
+    seen_dat.delete();
+    request(OP_DIRTY_EVICT, first);
+    wait_done(2000, "first write-back");
+    request(OP_DIRTY_EVICT, second);
+    wait_done(2000, "second write-back");
+    foreach (seen_dat[i]) if (seen_dat[i].opcode == 4'(OP_D2H_WB_DATA)) wb.push_back(seen_dat[i]);
+    if (wb.size() != 2) begin
+      fail("tag reuse: expected two write-backs");
+    end else begin
+      $display("[%0d] write-backs: tag %0d id %0d, tag %0d id %0d", cycle, wb[0].tag, wb[0].id,
+               wb[1].tag, wb[1].id);
+      if (wb[0].tag != wb[1].tag) fail("tag reuse: second eviction did not reuse the index");
+      if (wb[0].id == wb[1].id) fail("tag reuse: write-backs carry the same completion id");
+      if (wb[0].flag || wb[1].flag) fail("tag reuse: bogus write-back");
+    end
+  endtask
+
+  // Wait until the snoop response for a tag leaves on the link, at a falling edge
+  task automatic wait_response(logic [TagWidth-1:0] tag);
+    int waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "no snoop response for tag %0d", tag);
+    end while (!(rsp_valid && rsp_ready && rsp_msg.hdr.opcode != 4'(OP_COMP_ACK)
+                 && rsp_msg.hdr.tag == tag));
+  endtask
+
+  // Send the GO_WRITEPULL of the eviction of a line from the host
+  task automatic write_pull(logic [LineAddrWidth-1:0] addr);
+    int found;
+    found = -1;
+    foreach (host_reqs[i]) if (host_reqs[i].addr == addr && !host_reqs[i].answered) found = i;
+    if (found < 0) begin
+      fail($sformatf("no eviction of %h at the host", addr));
+    end else begin
+      host_reqs[found].answered = 1'b1;
+      go_queue.push_back(host_msg(MC_CACHE_RSP, 4'(OP_GO_WRITEPULL), host_reqs[found].tag,
+                                  host_reqs[found].id));
+    end
+  endtask
+
+  // A snoop takes the line of a DirtyEvict held on REQ, allocated in the compare cycle or
+  // pending in the tracker, with GO_WRITEPULL in the earliest cycle the host can send it
+  task automatic test_held_dirty_evict();
+    int bogus0;
+    int pulls0;
+    $display("[%0d] snoop against held, allocated and pending DirtyEvicts", cycle);
+    bogus0 = bogus_wb;
+    pulls0 = pulls;
+    ready_pct = 100;
+    host_hold = 1'b1;
+
+    // Held on REQ while the link queue is full
+    force req_ready = 1'b0;
+    request(OP_DIRTY_EVICT, line(13000));
+    wait_cycles(10);
+    if (!c_req_valid || c_req_ready) fail("DirtyEvict not held on REQ");
+    snoop(OP_SNP_INV, 8'h11, line(13000));
+    wait_response(8'h11);
+    wait_cycles(5);
+    release req_ready;
+    wait_cycles(10);
+    write_pull(line(13000));
+    wait_cycles(40);
+
+    // Accepted in the compare cycle
+    force req_ready = 1'b0;
+    request(OP_DIRTY_EVICT, line(13001));
+    wait_cycles(10);
+    snoop(OP_SNP_INV, 8'h12, line(13001));
+    wait_response(8'h12);
+    release req_ready;
+    wait_cycles(10);
+    write_pull(line(13001));
+    wait_cycles(40);
+
+    // Pending in the tracker, GO_WRITEPULL in the compare cycle and one cycle later
+    for (int delay = 0; delay < 2; delay++) begin
+      logic [LineAddrWidth-1:0] victim;
+      victim = line(13002 + delay);
+      request(OP_DIRTY_EVICT, victim);
+      wait_cycles(10);
+      snoop(OP_SNP_INV, 8'(8'h13 + delay), victim);
+      wait_response(8'(8'h13 + delay));
+      repeat (delay) @(negedge clk);
+      write_pull(victim);
+      wait_cycles(40);
+    end
+
+    host_hold = 1'b0;
+    ready_pct = 70;
+    wait_done(5000, "held dirty evict");
+    $display("[%0d] held dirty evict: %0d bogus write-backs, %0d pulls", cycle, bogus_wb - bogus0,
+             pulls - pulls0);
+    $display("[%0d] compare hits: %0d held, %0d allocated, %0d GO in the compare cycle", cycle,
+             held_hits, alloc_hits, go_bypass_hits);
+    if (held_hits == 0 || alloc_hits == 0 || go_bypass_hits == 0) fail("compare path not reached");
+    if (bogus_wb - bogus0 != 4) fail("held dirty evict: expected four bogus write-backs");
+    if (pulls != pulls0) fail("held dirty evict: write pull sent to the cache");
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
@@ -625,6 +797,7 @@ module tb_cachetrk
     ready_pct = 70;
     go_first_pct = 50;
     flush_auto = 1'b1;
+    data_first = 1'b0;
     outstanding = 0;
     reads_done = 0;
     evicts_done = 0;
@@ -654,12 +827,22 @@ module tb_cachetrk
     if (flush_req || !drained) fail("flush after reset");
     @(negedge clk);
     link_down = 1'b0;
-    test_reads();
-    test_evictions();
-    test_snoops();
-    test_conflict();
-    test_second_request();
-    test_link_down();
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
+    $display("tb_cachetrk: scenario %s", scenario);
+    unique case (scenario)
+      "all": begin
+        test_reads();
+        test_evictions();
+        test_snoops();
+        test_conflict();
+        test_second_request();
+        test_link_down();
+      end
+      "snoop_data_first": test_snoop_data_first();
+      "tag_reuse": test_tag_reuse();
+      "held_dirty_evict": test_held_dirty_evict();
+      default: $fatal(1, "unknown scenario %s", scenario);
+    endcase
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -14,6 +14,8 @@ module tb_llctl
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned SettleCycles = 3000;
   localparam int unsigned LateAckCycles = 700;
+  localparam int unsigned FreedAckCycles = 560;
+  localparam int unsigned OwedReserveWire = 300;
 
   logic                             clk;
   logic                             rst_n;
@@ -119,9 +121,13 @@ module tb_llctl
       retryable_count[e]++;
       if (e == 0 && scenario == "reinit" && retryable_count[e] == 30) noisy = 1'b1;
       if (payload[0] && payload[7:4] == CT_LLCRD && payload[11:8] == 4'd0) llcrd_count[e]++;
-      if (e == 0 && scenario == "init_corrupt" && retryable_count[e] == 1) w.flit = corrupt(w.flit);
+      if (e == 0 && scenario inside {"init_corrupt", "init_param_replay"} &&
+          retryable_count[e] == 1) begin
+        w.flit = corrupt(w.flit);
+      end
       if (e == 0 && scenario inside {"corrupt_proto", "frame_wait", "frame_last", "crc_on_ack",
-                                     "late_ack", "retrain"} && retryable_count[e] == 30) begin
+                                     "late_ack", "retrain", "retry_ack_crc", "late_retry_ack",
+                                     "replay_freed_entry"} && retryable_count[e] == 30) begin
         corrupted_payload = payload;
         w.flit = corrupt(w.flit);
       end
@@ -141,8 +147,9 @@ module tb_llctl
           channel[e][channel[e].size()-2].flit = corrupt(channel[e][channel[e].size()-2].flit);
         if (scenario == "frame_last")
           channel[e][channel[e].size()-1].flit = corrupt(channel[e][channel[e].size()-1].flit);
-        if (scenario == "crc_on_ack") w.flit = corrupt(w.flit);
-        if (scenario == "late_ack") extra_delay[e] = LateAckCycles;
+        if (scenario inside {"crc_on_ack", "retry_ack_crc"}) w.flit = corrupt(w.flit);
+        if (scenario inside {"late_ack", "late_retry_ack"}) extra_delay[e] = LateAckCycles;
+        if (scenario == "replay_freed_entry") extra_delay[e] = FreedAckCycles;
       end
     end
   endtask
@@ -210,6 +217,71 @@ module tb_llctl
     end
   end
 
+  // Count the events that the model's counterexamples need
+  int unsigned init_applied = 0;
+  int unsigned replayed = 0;
+  int unsigned freed_in_replay = 0;
+  int unsigned freed_ahead = 0;
+  int unsigned late_discards = 0;
+  int unsigned reserve_llcrds = 0;
+  int unsigned tight_headers = 0;
+  int unsigned writes_in_replay = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (end_b.u_llctl.rx_wrap_valid_o) init_applied++;
+      if (end_a.u_llr.replay_take_i) replayed++;
+
+      // An acknowledgment during a replay that frees entries of the replay range, and one
+      // that frees entries the replay has still to read
+      if (end_a.u_llr.ack_rcvd_valid_i && (end_a.u_llr.replaying_q || end_a.u_llr.ack_due_q)) begin
+        int unsigned last_freed;
+        last_freed = (int'(end_a.u_llr.oldest) + int'(end_a.u_llr.ack_rcvd_count_i) - 1) % LlrbDepth;
+        if ((last_freed + LlrbDepth - int'(end_a.u_llr.echo_q)) % LlrbDepth <
+            (int'(end_a.u_llr.wr_ptr_q) + LlrbDepth - int'(end_a.u_llr.echo_q)) % LlrbDepth) begin
+          freed_in_replay++;
+        end
+        if ((int'(end_a.u_llr.rd_ptr_q) + LlrbDepth - int'(end_a.u_llr.oldest)) % LlrbDepth <
+            int'(end_a.u_llr.ack_rcvd_count_i)) begin
+          freed_ahead++;
+        end
+      end
+      if (end_a.u_llr.wr_valid_i && end_a.u_llr.replaying_q) writes_in_replay++;
+      if (end_a.u_llr.req_valid) begin
+        $display("tb_llctl: a takes Retry.Req (Eseq %0d) at cycle %0d with %0d unacknowledged",
+                 end_a.u_llr.rx_req.eseq, cycle, end_a.u_llr.unacked_q);
+      end
+      if (end_a.u_llr.replaying_q && end_a.u_llr.replay_take_i && !end_a.u_llr.replaying_d) begin
+        $display("tb_llctl: a ends a replay at cycle %0d", cycle);
+      end
+      if (end_a.u_llr.ack_rcvd_valid_i && end_a.u_llr.replaying_q) begin
+        $display("tb_llctl: a takes %0d acknowledgments during a replay at cycle %0d",
+                 end_a.u_llr.ack_rcvd_count_i, cycle);
+      end
+
+      // A Retry.Ack taken in the normal state starts a discard
+      if (end_b.u_llr.ack_valid && end_b.u_llr.local_q == 2'd0 && end_b.u_llr.discard_d != '0) begin
+        late_discards++;
+      end
+
+      // Full_Ack LLCRD sent from the reserve, and header flits at the reserve bound
+      for (int e = 0; e < 2; e++) begin
+        logic        llcrd;
+        logic        header;
+        int unsigned free;
+        int unsigned owed_flits;
+        llcrd = (e == 0) ? end_a.ret_llcrd_take : end_b.ret_llcrd_take;
+        header = (e == 0) ? end_a.ret_hdr_take : end_b.ret_hdr_take;
+        free = (e == 0) ? end_a.llr_free : end_b.llr_free;
+        owed_flits = (e == 0) ? (end_a.tx_owed.size() + 3) / 4 : (end_b.tx_owed.size() + 3) / 4;
+        if (llcrd && ((e == 0) ? end_a.u_llctl.ack_count_q : end_b.u_llctl.ack_count_q) != 0 &&
+            free < 1 + LlcrdReserve + 1) begin
+          reserve_llcrds++;
+        end
+        if (header && free <= 1 + LlcrdReserve + 1 + owed_flits + 1) tight_headers++;
+      end
+    end
+  end
+
   // Note when the corrupted flit reaches the far receiver
   always @(posedge clk) begin
     if (replay_start == 0 && end_b.u_llctl.rx_crc_error_o) replay_start = cycle;
@@ -244,7 +316,8 @@ module tb_llctl
       ack_count[e] = 0;
       req_count[e] = 0;
       llcrd_count[e] = 0;
-      extra_delay[e] = 0;
+      // Lengthen the wire both ways, so acknowledgments return after both replay buffers fill
+      extra_delay[e] = (scenario == "data_owed_reserve") ? OwedReserveWire : 0;
     end
     for (int c = 0; c < NumClasses; c++) begin
       end_a.send_limit[c] = index_is_cache(c) && c == CiCacheRsp ? 0 : msgs;
@@ -309,6 +382,45 @@ module tb_llctl
     return 1'b1;
   endfunction
 
+  // Checks of the model counterexample cases
+  task automatic check_model_case(ref int unsigned failures);
+    $display(
+      "tb_llctl: INIT.Param applied %0d, %0d replayed, %0d freed in replay (%0d ahead of the read), %0d late discards, %0d reserve LLCRD, %0d tight headers",
+      init_applied, replayed, freed_in_replay, freed_ahead, late_discards, reserve_llcrds,
+      tight_headers);
+    if (writes_in_replay != 0) begin
+      failures++;
+      $error("tb_llctl: %0d new flits written during a replay", writes_in_replay);
+    end
+    if (scenario == "init_param_replay" && (init_applied != 1 || replayed < 2 ||
+        end_b.status.echo_eseq_rcvd != 0 || end_b.retry_reqs != 1)) begin
+      failures++;
+      $error("tb_llctl: expected INIT.Param and a protocol flit replayed from Eseq 0");
+    end
+    if (scenario == "retry_ack_crc" && (end_b.retry_timeouts != 1 || end_b.retry_reqs != 2 ||
+        end_a.status.num_retry_rcvd != 1)) begin
+      failures++;
+      $error("tb_llctl: expected one timeout and a second Retry.Req with Num_Retry 1");
+    end
+    if (scenario == "late_retry_ack" && (ack_count[0] != 2 || late_discards == 0)) begin
+      failures++;
+      $error("tb_llctl: expected a second Retry.Ack that starts a discard");
+    end
+    if (scenario == "replay_freed_entry" &&
+        (ack_count[0] != 2 || freed_in_replay == 0 || late_discards == 0)) begin
+      failures++;
+      $error("tb_llctl: expected entries acknowledged during the second replay");
+    end
+    if (scenario == "reinit" && end_b.u_llr.num_reinit_q != 0) begin
+      failures++;
+      $error("tb_llctl: Num_Phy_Reinit not cleared by the Retry.Ack after the retrain");
+    end
+    if (scenario == "data_owed_reserve" && reserve_llcrds == 0) begin
+      failures++;
+      $error("tb_llctl: expected Full_Ack LLCRD sent from the reserve");
+    end
+  endtask
+
   task automatic check_results();
     int unsigned failures = 0;
     $display(
@@ -331,12 +443,13 @@ module tb_llctl
       $error("tb_llctl: acknowledgments not flushed (%0d, %0d)", end_a.u_llr.unacked_q,
              end_b.u_llr.unacked_q);
     end
-    if (!(scenario inside {"basic", "late_drain", "ll_reset"}) && (end_b.retry_reqs == 0 || corrupted == 0)) begin
+    if (!(scenario inside {"basic", "late_drain", "ll_reset", "data_owed_reserve"}) &&
+        (end_b.retry_reqs == 0 || corrupted == 0)) begin
       failures++;
       $error("tb_llctl: no retry seen");
     end
-    if ((scenario inside {"frame_last", "crc_on_ack", "late_ack", "reinit"}) &&
-        end_b.retry_timeouts == 0) begin
+    if ((scenario inside {"frame_last", "crc_on_ack", "late_ack", "reinit", "late_retry_ack",
+                          "replay_freed_entry"}) && end_b.retry_timeouts == 0) begin
       failures++;
       $error("tb_llctl: expected a retry timeout");
     end
@@ -364,6 +477,7 @@ module tb_llctl
       failures++;
       $error("tb_llctl: expected two Retry.Acks");
     end
+    check_model_case(failures);
     if (failures == 0) $display("TEST PASSED");
     else $error("tb_llctl: %0d failures", failures);
   endtask
