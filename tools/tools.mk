@@ -11,6 +11,10 @@ SIM_TEST_CMD := poppy sim --threads 1 -f {filelist} {cfiles} --top {top} --seed 
 # Simulator messages that fail a test
 SIM_ERROR_PATTERN := ^(ERROR|FATAL):|^poppy: error|: error:|fatal error:
 
+# Simulator messages of a failed check in a running test, and of a failed build
+SIM_CHECK_ERROR_PATTERN := ^(ERROR|FATAL):
+SIM_BUILD_ERROR_PATTERN := ^poppy: error|: error:|fatal error:
+
 # Synthesis lint: refuse latches, loops, undriven and multiply driven nets
 # elab_cmd(top, parameters, black boxes, file list)
 elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches \
