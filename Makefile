@@ -57,7 +57,7 @@ extra_params = $(subst @,$(pkg_sep),$(subst $(comma), ,$(word 3,$(subst :, ,$(su
 # Verilator takes no enum names in parameter values
 verilator_params = $(addprefix -G,$(subst jy_pkg::ROLE_HOST,1,$(1)))
 
-.PHONY: all lint test elab model synth pnr format clean check-tools check-port-only check-flow-home
+.PHONY: all lint test elab coverage mutants formal model synth pnr format clean check-tools check-port-only check-flow-home
 
 all: lint test elab
 
@@ -124,6 +124,37 @@ test:
 	  --timeout $(TEST_TIMEOUT) \
 	  $(if $(TESTS),--only '$(TESTS)')
 
+# Line, branch and cover-point coverage of the RTL under Verilator
+coverage:
+	@mkdir -p $(BUILD_DIR)/coverage
+	@$(PYTHON) $(JY_ROOT)/dv/coverage/run_coverage.py \
+	  --tests $(JY_ROOT)/dv/tests/tests.txt \
+	  --known $(JY_ROOT)/dv/tests/known_issues.txt \
+	  --exclusions $(JY_ROOT)/dv/coverage/exclusions.txt \
+	  --cover-points $(JY_ROOT)/dv/coverage/cover_points.txt \
+	  --build $(BUILD_DIR)/coverage \
+	  --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT) \
+	  --verilator $(VERILATOR) \
+	  $(if $(TESTS),--only '$(TESTS)')
+
+# Mutants of the units in dv/mutants/units_in_ci.txt, each run on a copy of the tree
+mutants:
+	@mkdir -p $(BUILD_DIR)/mutants
+	@$(PYTHON) $(JY_ROOT)/dv/mutants/run.py \
+	  --sim-cmd '$(SIM_TEST_CMD)' \
+	  --error-pattern '$(SIM_ERROR_PATTERN)' \
+	  --check-error-pattern '$(SIM_CHECK_ERROR_PATTERN)' \
+	  --build-error-pattern '$(SIM_BUILD_ERROR_PATTERN)' \
+	  --table $(JY_ROOT)/dv/mutants/mutants.tsv \
+	  --units $(JY_ROOT)/dv/mutants/units_in_ci.txt \
+	  --tests $(JY_ROOT)/dv/tests/tests.txt \
+	  --build $(BUILD_DIR)/mutants \
+	  --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT) \
+	  $(if $(MUTANTS),--only '$(MUTANTS)') \
+	  $(if $(MUTANTS_UPDATE),--update)
+
 elab: check-port-only
 	@mkdir -p $(BUILD_DIR)/elab
 	@status=0; \
@@ -139,10 +170,35 @@ elab: check-port-only
 	if [ $$status -eq 0 ]; then echo "elab: no findings"; fi; \
 	exit $$status
 
+# Formal proofs, one SymbiYosys job per unit in formal/, each task passing only on PASS
+SBY ?= sby
+FORMAL_TIMEOUT ?= 300
+FORMAL_JOBS := $(basename $(notdir $(wildcard $(JY_ROOT)/formal/*.sby)))
+
+formal:
+	@command -v $(SBY) > /dev/null || { echo "error: $(SBY) is not on PATH"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/formal
+	@status=0; \
+	for job in $(FORMAL_JOBS); do \
+	  echo "formal: $$job"; \
+	  log=$(BUILD_DIR)/formal/$$job.log; \
+	  (cd $(JY_ROOT)/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f -j $(JOBS) \
+	    --prefix $(BUILD_DIR)/formal/$$job $$job.sby) > $$log 2>&1; \
+	  rc=$$?; \
+	  sed -n -e 's/^SBY .*\[.*\/\([^]/]*\)\] summary: Elapsed clock time .*(\([0-9]*\))$$/\1 \2/p' \
+	    -e 's/^SBY .*\[.*\/\([^]/]*\)\] DONE (\([A-Z]*\).*/\1 \2/p' $$log | \
+	    awk '{ if ($$2 ~ /^[0-9]+$$/) time[$$1] = $$2; else print "formal:   " $$1 " " $$2 " " time[$$1] " s" }'; \
+	  if [ $$rc -ne 0 ] || ! grep -q ' DONE (PASS' $$log || grep -q ' DONE (\(FAIL\|ERROR\|UNKNOWN\|TIMEOUT\)' $$log; then \
+	    echo "formal: $$job FAILED (exit code $$rc, see $$log)"; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "formal: all proofs pass"; fi; \
+	exit $$status
+
 model:
 	@if [ ! -f $(JY_ROOT)/model/run.sh ]; then echo "error: model/run.sh is missing"; exit 1; fi
 	mkdir -p $(BUILD_DIR)/model
-	bash $(JY_ROOT)/model/run.sh
+	MODEL_BUILD=$(BUILD_DIR)/model bash $(JY_ROOT)/model/run.sh
 
 # ASAP7 libraries at the slow corner, macros last
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7

@@ -617,7 +617,7 @@ measured by ``c2c_bw_read``.
 Formal proofs
 -------------
 
-``make formal`` proves properties of five units with SymbiYosys at small
+``make formal`` proves properties of six units with SymbiYosys at small
 sizes. Each unit has a harness (``formal/jy_<unit>_formal.sv``) that starts in
 reset, leaves every input free except for the rules listed below, and
 instantiates the unit and its property module (``formal/jy_<unit>_props.sv``).
@@ -626,7 +626,8 @@ as a clocked assertion of one expression for the proof, under the ``FORMAL``
 define, and as concurrent SVA for the simulator. The simulation form is bound
 into the unit by the same file, which the file list of a unit testbench
 includes, so the properties run in ``memtrk`` (``jy_fifo``), ``unpack``
-(``jy_rxq``), ``llctl`` (``jy_credit`` and ``jy_llr``) and ``cachetrk``.
+(``jy_rxq``), ``llctl`` (``jy_credit`` and ``jy_llr``) and ``cachetrk``
+(``jy_cachetrk`` and ``jy_snoop_table``).
 
 Ordering and loss are proved with a watched entry. The harness picks one
 arbitrary message as it enters and counts the messages ahead of it. The
@@ -664,7 +665,8 @@ Properties
        per message taken. A message that reaches an empty queue is valid at
        the output in the next cycle, and a queue holding messages is never
        without a valid output for two cycles in a row.
-     - At most ``Ports`` messages per flit
+     - At most ``Ports`` messages per flit, and messages only in a cycle with
+       ``in_hint_i``
    * - ``jy_credit``
      - Each transmit counter adds received credits, subtracts takes and
        saturates at 1023. It never exceeds the credits received minus the
@@ -698,14 +700,25 @@ Properties
        the next cycle unchanged.
      - None, or in the ``rules`` task a cache that holds REQ until it is
        taken and keeps one request per line pending
+   * - ``jy_snoop_table``
+     - The harness opens a snoop on allocation and closes it once its
+       response and, for a forwarding response, its data have passed. A
+       response to an open snoop finds its entry and returns the snoop's
+       line address, data for an open snoop finds its entry, the table holds
+       exactly one entry per open snoop, and ``empty_o`` and ``full_o`` match
+       the open count.
+     - Tags below 4, an allocation only with room and a tag not in flight,
+       one response per snoop, and data once and only for a forwarding
+       response, before or after it
 
 Each unit also has a cover task, which must reach the cases that make the
 properties meaningful: a watched entry that enters a nearly full FIFO and
 leaves a full one, a flit whose last port is watched, a credit add that
 saturates a full counter while four credits are taken, a full LLCRD return, a
 write and an acknowledgment in one cycle with the buffer nearly full, a replay
-that runs to the write pointer with W flits unacknowledged, and a request for
-a line whose completion the cache takes in the same cycle. The cover tasks
+that runs to the write pointer with W flits unacknowledged, a request for a
+line whose completion the cache takes in the same cycle, and a full snoop table
+that receives a forwarding response and data in one cycle. The cover tasks
 search up to 8 to 16 cycles from reset.
 
 Proof results
@@ -715,7 +728,7 @@ Every task below is a full proof, not a bounded one. ``abc pdr`` proves a
 property for every reachable state, and ``smtbmc`` proves it by k-induction
 with a depth of 4.
 The times are wall-clock seconds from one run of ``make formal`` on two cores,
-where the tasks of one unit run in parallel. The whole run took 98 s.
+where the tasks of one unit run in parallel. The whole run took 180 s.
 
 .. list-table::
    :header-rows: 1
@@ -740,50 +753,56 @@ where the tasks of one unit run in parallel. The whole run took 98 s.
      - Depth 8, width 4, 4 ports
      - ``abc pdr``
      - pass
-     - 61 s
+     - 100 s
    * - ``jy_rxq_ports2``
      - Depth 8, width 4, 2 ports
      - ``abc pdr``
      - pass
-     - 37 s
+     - 73 s
    * - ``jy_credit_cache``
      - Full size, ``CacheEn`` 1
      - k-induction, depth 4
      - pass
-     - 6 s
+     - 11 s
    * - ``jy_credit_nocache``
      - Full size, ``CacheEn`` 0
      - k-induction, depth 4
      - pass
-     - 3 s
+     - 5 s
    * - ``jy_llr_depth8``
      - ``LlrbDepth`` 8, accounting
      - ``abc pdr``
      - pass
-     - 11 s
+     - 8 s
    * - ``jy_llr_depth4``
      - ``LlrbDepth`` 4, accounting and replay
      - ``abc pdr``
      - pass
-     - 13 s
+     - 11 s
+   * - ``jy_snoop_table_entries3``
+     - 3 entries, 4 tags
+     - ``abc pdr``
+     - pass
+     - 41 s
    * - ``jy_cachetrk_trackers2``
      - ``Trackers`` 2, any cache
      - ``abc pdr``
      - fail
-     - 10 s
+     - 11 s
    * - ``jy_cachetrk_rules``
      - ``Trackers`` 2, cache under its rules
      - ``abc pdr``
      - pass
-     - 9 s
+     - 10 s
 
 The replay buffer RAM macro models are cut out of the ``jy_llr`` proof at
 ``LlrbDepth`` 8, so their read data is free, and that task proves the
 accounting properties only. At ``LlrbDepth`` 4 the buffer is built from flops
 and the replay properties are proved as well, on the low 8 bits of each flit.
 A Retry.Req outside the unacknowledged range ends the replay check, because
-it is uncorrectable and takes the link down. The snoop table keeps its fixed 32 entries in the
-``jy_cachetrk`` proof.
+it is uncorrectable and takes the link down. The snoop table keeps its fixed
+32 entries in the ``jy_cachetrk`` proof, and is proved on its own at 3
+entries.
 
 ``jy_cachetrk_trackers2`` fails the line property in 5 cycles, while the
 other three properties are proved. An eviction of line X is sent to the host,
@@ -799,6 +818,165 @@ that keeps it. ``make formal`` fails until the design or the specification
 changes.
 
 The proofs do not cover the writer's side of the replay buffer rule in
-``jy_llctl``, the snoop table on its own, or ``jy_rxq`` at the depths and
-widths of the build. The simulator runs the same properties at full size in
+``jy_llctl``, or ``jy_rxq`` and ``jy_snoop_table`` at the sizes of the build. The simulator runs the same properties at full size in
 the unit tests.
+
+Mutation testing
+----------------
+
+Mutation testing checks that the unit tests notice a wrong line of RTL. A
+mutant is one line of a unit with one operator changed, applied to a copy of
+``rtl/`` and ``dv/`` in the build folder and run against one test. The
+mutants are deliberate test bugs. The design in ``rtl/`` never carries them,
+and no build switch turns them on.
+
+The mutants are kept in ``dv/mutants/mutants.tsv``, one row each, with these
+columns:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Column
+     - Content
+   * - ``id``
+     - Name of the mutant (``M001`` onwards), never reused
+   * - ``unit``
+     - Unit the line belongs to (``memtrk``, ``llr``)
+   * - ``file``, ``line``
+     - RTL file and line number at the time of the draw
+   * - ``kind``
+     - ``control`` or ``datapath``
+   * - ``operator``
+     - Change taken from the operator list
+   * - ``old``, ``new``
+     - Whole line before and after the change
+   * - ``test``
+     - Test of ``dv/tests/tests.txt`` that must catch the mutant
+   * - ``status``
+     - ``not run``, ``killed``, ``survived``, ``no build``, ``line gone`` or
+       ``waived``
+   * - ``note``
+     - Reason for a waiver, or the test or proof that settled a survivor
+
+Drawing mutants
+~~~~~~~~~~~~~~~
+
+``dv/mutants/draw.py`` reads every file of ``rtl/phy``, ``rtl/link``,
+``rtl/track`` and ``rtl/csr`` except the packages. A file belongs to the
+unit whose module instantiates it, so ``jy_lphy_deskew.sv`` counts as
+``lphy_rx`` and ``jy_rxq.sv`` as ``unpack``. A candidate line holds an
+expression that the operator list can change. Comments, declarations, port
+lists, instances, assertions, loop headers, generate conditions and reset
+branches are left out, and so are whole-signal defaults such as
+``x = '0;`` in a combinational block, because most of their faults are
+equivalent.
+
+A line is ``control`` when it is the condition of an ``if`` or ``case``,
+holds a comparison or a logical operator, or assigns a state, valid, ready,
+enable, pointer or counter signal. Every other line is ``datapath``.
+
+The script shuffles the control and the datapath candidates separately with
+``shuf``, seeded by ``--seed``, and takes 15 of each. It takes them unit by
+unit in the shuffled order, so the mutants are spread evenly over the units
+and every unit gets at least one. The change on a line is picked by the same seed from
+the operators that apply to it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Operator
+     - Change
+   * - ``eq-to-ne``, ``ne-to-eq``
+     - ``==`` and ``!=`` swapped
+   * - ``lt-to-le``, ``gt-to-ge``, ``le-to-lt``, ``ge-to-gt``
+     - Strict and non-strict comparison swapped
+   * - ``and-to-or``, ``or-to-and``
+     - ``&&`` and ``||`` swapped
+   * - ``bitand-to-bitor``, ``bitor-to-bitand``, ``xor-to-or``
+     - ``&``, ``|`` and ``^`` between two operands changed
+   * - ``redand-to-redor``, ``redor-to-redand``
+     - Reduction ``&`` and ``|`` swapped
+   * - ``add-to-sub``, ``sub-to-add``
+     - ``+`` and ``-`` swapped, outside part-selects
+   * - ``shl-to-shr``, ``shr-to-shl``
+     - ``<<`` and ``>>`` swapped
+   * - ``not-removed``, ``inv-removed``
+     - ``!`` or ``~`` removed
+   * - ``condition-negated``
+     - Condition of an ``if`` negated
+   * - ``constant-by-one``
+     - Sized constant changed by one, or ``'0`` and ``'1`` swapped
+   * - ``bit-select-by-one``
+     - Constant bit index changed by one
+
+The test of a row is the first test listed for the unit's own testbench.
+Units without one use the unit testbench that instantiates them, so
+``lphy_tx`` is checked by ``train_s1`` and ``credit`` by ``llctl_basic``.
+The replay buffer (``llr``) is checked by ``llctl_crc_on_ack``, because the
+basic scenario never replays.
+
+The table was drawn once with seed 2026 and committed before its first run.
+A later draw only adds rows, with a new seed that the table's header records:
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --seed 2027 --table dv/mutants/mutants.tsv
+
+Running mutants
+~~~~~~~~~~~~~~~
+
+``make mutants`` runs the rows of the units listed in
+``dv/mutants/units_in_ci.txt``. A unit is added to that list in the change
+where its own tests first pass, and its mutants join CI with it. The rows of
+other units are reported as not run. You can run a few mutants with
+``make mutants MUTANTS=M00[1-5]``, and ``MUTANTS_UPDATE=1`` writes the
+outcomes into the status column.
+
+The runner first runs every named test on an unchanged copy. Each mutant
+then gets its own copy under ``build/mutants/run/``, in which the line is
+checked against the old text and replaced. A line that has moved is found by
+its text when it occurs exactly once in the file. The test runs through the
+regression runner with the simulator command of ``make test``, and up to
+``JOBS`` mutants run at once. A run is limited to 20 times its test's time on
+the unchanged copy, at least 120 s and at most ``TEST_TIMEOUT``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Outcome
+     - Meaning
+   * - killed
+     - The test failed with ``$error``, ``$fatal``, a failed assertion or
+       the testbench's cycle watchdog
+   * - survived
+     - The test passed
+   * - no build
+     - The changed copy does not compile or elaborate
+   * - line gone
+     - The old text is no longer in the file
+   * - timeout
+     - The wall-clock limit stopped the run
+   * - crash
+     - The simulator failed with no message of a failed check
+   * - no verdict
+     - The run ended with neither a failed check nor ``TEST PASSED``
+
+Only a failed check in a running test is a kill. The run ends with a line
+``N killed, N survived, N not run`` and fails if any mutant of a listed unit
+survives without a waiver, or if any outcome is other than killed or
+survived. It also fails on a table row that does not parse, a missing file
+or test, or a test that fails on the unchanged copy.
+
+Survivors and removed rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A survivor is settled in one of two ways. Either a test that kills it is
+added to ``dv/tests/tests.txt`` and named in the row, or the mutant is proved
+equivalent to the original unit with the equivalence checker and the row
+notes the proof. A design is never weakened so that a mutant gets caught. At
+most two mutants may be waived, each with status ``waived`` and its reason
+in the note. A row is removed from the table only when it does not build or
+its line is gone.

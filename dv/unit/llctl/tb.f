@@ -13,3 +13,6 @@ ${JY_ROOT}/rtl/link/jy_credit.sv
 ${JY_ROOT}/dv/unit/llctl/llctl_end.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_small.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl_llrb64.sv
+${JY_ROOT}/formal/jy_credit_props.sv
+${JY_ROOT}/formal/jy_llr_props.sv

@@ -11,3 +11,4 @@ ${JY_ROOT}/rtl/link/jy_rxq.sv
 ${JY_ROOT}/rtl/link/jy_unpack_decode.sv
 ${JY_ROOT}/rtl/link/jy_unpack.sv
 ${JY_ROOT}/dv/unit/unpack/tb_unpack.sv
+${JY_ROOT}/formal/jy_rxq_props.sv
