@@ -12,6 +12,7 @@ module tb_llctl
   localparam int unsigned WireCycles = 44;
   localparam int unsigned GearboxPeriod = 33;
   localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned RunCycles = 1000000;
   localparam int unsigned SettleCycles = 3000;
   localparam int unsigned LateAckCycles = 700;
   localparam int unsigned FreedAckCycles = 560;
@@ -481,5 +482,10 @@ module tb_llctl
     if (failures == 0) $display("TEST PASSED");
     else $error("tb_llctl: %0d failures", failures);
   endtask
+
+  // Stop a run that never reaches its end, whatever it waits for
+  always @(negedge clk) begin
+    if (cycle > RunCycles) $fatal(1, "tb_llctl: cycle watchdog at %0d cycles", cycle);
+  end
 
 endmodule
