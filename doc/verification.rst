@@ -980,3 +980,286 @@ notes the proof. A design is never weakened so that a mutant gets caught. At
 most two mutants may be waived, each with status ``waived`` and its reason
 in the note. A row is removed from the table only when it does not build or
 its line is gone.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL with Verilator
+and reads the test plan's cover points. It compiles the testbench once for
+each file list and top module in ``dv/tests/tests.txt`` (defines come from the
+file list), with ``--coverage-line`` and ``--coverage-user`` and without toggle
+coverage. It then runs every test of the list on its seed
+(``+verilator+seed+N``), merges the data of each build and then of all builds
+with ``verilator_coverage``, and counts the files under ``rtl/``. The files in
+``rtl/common/macros/`` are left out because they are testbench-side simulation
+models of the PDK's RAM macros, not logic that is taped out. Builds and tests
+run in parallel on ``JOBS`` processes (``nproc`` by default). ``TESTS``
+selects tests by name as for ``make test``, but such a run always fails,
+because files, exclusions and cover points that the other tests reach go
+unchecked. The figures are written to ``build/coverage/summary.txt``, and the
+merged data to ``build/coverage/merged.dat`` and
+``build/coverage/coverage.info`` (lcov format, which ``genhtml`` renders).
+
+A line counts as covered when a test reached a Verilator line or branch point
+that contains it. Each arm of an ``if``, each ``case`` item and each side of a
+conditional operator is one branch. Points are matched across builds and
+parameter sets by file, line, kind and their order on the line, so an arm that
+only the build without cache channels reaches is counted once. Verilator puts
+no points in package functions, so ``jy_pkg``, ``jy_phy_pkg`` and
+``jy_ram_pkg`` are not measured. Their functions are exercised through the
+modules that call them.
+
+The target is 90 % of the lines and 90 % of the branches of the RTL in total,
+and every cover point reached at least once. A missed figure fails
+``make coverage`` unless ``dv/tests/known_issues.txt`` has a line for it whose
+first word is ``coverage`` (every figure), ``coverage_lines``,
+``coverage_branches`` or ``coverage_cover_points``, giving the measured figure.
+The run also fails when a build or a test fails, unless the test is listed in
+the known issues, when a line of the coverage data, the exclusions or the cover
+points cannot be parsed, when an exclusion matches no point or matches a point
+that a test reached, and when the log of a cover point's test has no line for
+it.
+
+Builds with four or more tests are compiled at ``-O1``, and the others at
+``-O0``, which halves their build time. Compiling the coverage set-up
+functions (``OPT_SLOW``) at any higher level takes several minutes per build,
+so they always use ``-O0``. The C model is compiled with the same levels.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists every exclusion with its reason. An entry
+names the file, the kind, a text that matches exactly one line of the file and
+the reason, so it follows its line when code moves. The kinds are ``line:N``
+(N lines from the matched one), ``block:N`` (the lines and branches of N
+lines), ``branch`` (the branches of the matched line, or only the arm named
+after a colon) and ``function`` (everything through ``endfunction``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Excluded
+     - Reason
+   * - ``shift_zero``, ``build_matrix`` and ``build_offset`` in
+       ``jy_crc16``, ``credit_defaults`` in ``jy_csr``
+     - Evaluated only at elaboration, for localparams
+   * - Body of ``max_opcode`` in ``jy_pack`` and ``jy_unpack``, case items of
+       ``prerequisite`` in ``jy_train``
+     - The function runs, but every arm ends in ``return``, and Verilator
+       5.052 places the point of such an arm after the return, so it never
+       counts. A small test case of the same form shows the same zero count
+   * - Single-port arms in ``jy_rxq`` (conditional operators on
+       ``Ports > 1``)
+     - Every instance has 2 or 4 ports
+   * - Clear arm of ``jy_fifo``
+     - Both instances tie ``clear_i`` low
+   * - ``default`` arms of the state machines in ``jy_lphy_deskew``,
+       ``jy_sideband`` and ``jy_train``
+     - The state register is only loaded with enum values, so the arm is
+       reached only by an upset
+
+Cover point counts
+~~~~~~~~~~~~~~~~~~
+
+The cover properties of the RTL (``JY_COVER``) are read from the
+``--coverage-user`` points. The flit monitors' counts are read from each
+test's log with the patterns in ``dv/coverage/cover_points.txt``, one per
+cover point of the table in the results above. The largest match in the log
+is taken.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below are from ``make coverage`` on 92 tests in 20 builds. The run
+took 11.3 minutes with ``JOBS=2`` on two cores of a machine that other jobs
+were loading. About 9 minutes of that is compilation, and each of the two
+top-level builds at ``-O1`` takes about 2 minutes. Seven of the tests fail
+under Verilator (see below), and their coverage is missing from the figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - File
+     - Lines
+     - Branches
+   * - ``jy_fifo.sv``
+     - 13 of 13 (100.0 %)
+     - 8 of 8 (100.0 %)
+   * - ``jy_ram_1p.sv``
+     - 8 of 8 (100.0 %)
+     - 6 of 6 (100.0 %)
+   * - ``jy_ram_1r1w.sv``
+     - 16 of 16 (100.0 %)
+     - 12 of 12 (100.0 %)
+   * - ``jy_sync2.sv``
+     - 7 of 7 (100.0 %)
+     - 2 of 2 (100.0 %)
+   * - ``jy_csr.sv``
+     - 211 of 223 (94.6 %)
+     - 59 of 60 (98.3 %)
+   * - ``jy_crc16.sv``
+     - 3 of 3 (100.0 %)
+     - 0 of 0 (100.0 %)
+   * - ``jy_credit.sv``
+     - 50 of 50 (100.0 %)
+     - 17 of 18 (94.4 %)
+   * - ``jy_llctl.sv``
+     - 153 of 157 (97.5 %)
+     - 55 of 56 (98.2 %)
+   * - ``jy_llctl_rx.sv``
+     - 179 of 182 (98.4 %)
+     - 65 of 66 (98.5 %)
+   * - ``jy_llr.sv``
+     - 210 of 222 (94.6 %)
+     - 54 of 58 (93.1 %)
+   * - ``jy_pack.sv``
+     - 151 of 151 (100.0 %)
+     - 34 of 34 (100.0 %)
+   * - ``jy_pack_assign.sv``
+     - 230 of 230 (100.0 %)
+     - 76 of 78 (97.4 %)
+   * - ``jy_pack_build.sv``
+     - 36 of 36 (100.0 %)
+     - 12 of 12 (100.0 %)
+   * - ``jy_rxq.sv``
+     - 63 of 63 (100.0 %)
+     - 18 of 20 (90.0 %)
+   * - ``jy_unpack.sv``
+     - 31 of 31 (100.0 %)
+     - 6 of 6 (100.0 %)
+   * - ``jy_unpack_decode.sv``
+     - 157 of 157 (100.0 %)
+     - 38 of 40 (95.0 %)
+   * - ``jy_lphy_align.sv``
+     - 29 of 29 (100.0 %)
+     - 8 of 8 (100.0 %)
+   * - ``jy_lphy_deskew.sv``
+     - 81 of 83 (97.6 %)
+     - 31 of 34 (91.2 %)
+   * - ``jy_lphy_rx.sv``
+     - 44 of 44 (100.0 %)
+     - 14 of 14 (100.0 %)
+   * - ``jy_lphy_tx.sv``
+     - 75 of 75 (100.0 %)
+     - 24 of 24 (100.0 %)
+   * - ``jy_sideband.sv``
+     - 69 of 69 (100.0 %)
+     - 19 of 20 (95.0 %)
+   * - ``jy_train.sv``
+     - 199 of 207 (96.1 %)
+     - 79 of 88 (89.8 %)
+   * - ``jy_c2c.sv``
+     - 3 of 3 (100.0 %)
+     - 0 of 0 (100.0 %)
+   * - ``jy_c2c_link.sv``
+     - 4 of 4 (100.0 %)
+     - 3 of 4 (75.0 %)
+   * - ``jy_rst_ctrl.sv``
+     - 14 of 14 (100.0 %)
+     - 4 of 4 (100.0 %)
+   * - ``jy_cachetrk.sv``
+     - 404 of 413 (97.8 %)
+     - 181 of 184 (98.4 %)
+   * - ``jy_memtrk.sv``
+     - 81 of 81 (100.0 %)
+     - 18 of 18 (100.0 %)
+   * - ``jy_snoop_table.sv``
+     - 40 of 40 (100.0 %)
+     - 14 of 14 (100.0 %)
+   * - Total
+     - 2,561 of 2,611 (98.1 %)
+     - 857 of 888 (96.5 %)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 25 15
+
+   * - Cover point
+     - Test
+     - Count
+   * - ``filler_sent_c`` in ``jy_lphy_tx``
+     - all
+     - 616
+   * - ``frame_error_c`` in ``jy_train``
+     - all
+     - 8
+   * - Flits with four requests of one class
+     - ``c2c_pack_reads``
+     - 77
+   * - Flits completing two data messages of one class
+     - ``c2c_pack_write32``
+     - 92
+   * - All-data flits in the read stream
+     - ``c2c_bw_read``
+     - 1,500
+   * - All-data flits in the write stream
+     - ``c2c_alldata``
+     - 1,133
+   * - Credit-only LLCRDs
+     - ``c2c_llrb64_outage``
+     - 19
+   * - Tracker indices reused while a write-back was owed
+     - ``c2c_layout_index_reuse``
+     - 168
+   * - Gearbox phases with a timed replay, larger direction
+     - ``c2c_replay_sweep``
+     - 33
+   * - Flits sent with both replay buffers nearly full
+     - ``c2c_llrb64_twoway``
+     - 90
+   * - Cache-class credits returned to a device without the cache classes
+     - ``c2c_nocache_credits``
+     - 160
+   * - Snoops that took the line of a DirtyEvict held on REQ with every
+       tracker entry busy
+     - ``c2c_layout_held_evict``
+     - 0 (missed)
+   * - LLCRDs at the threshold across the far end's sequence wrap
+     - ``c2c_wrap_ack``
+     - no count (the test stops first)
+
+Every test runs under coverage, and none is dropped. The following tests pass
+in the simulator of ``make test`` but fail under Verilator on the same seed.
+Verilator draws a different random sequence from the same seed, so the
+traffic differs. Each failure counts against ``make coverage`` until the test
+passes under both simulators or is listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure under Verilator
+   * - ``c2c_ll_reset``, ``c2c_ll_reset_seed2``, ``c2c_ll_reset_seed3``
+     - After LL_Reset a Cache Data message reaches the host end that the
+       model does not expect (``device: class 3 message ... at the host, none
+       expected``).
+   * - ``c2c_ll_reset_flush``
+     - The ``jy_pack`` assertion ``tx_hs_a_hold`` fires for Cache Data as the
+       link goes down, as in ``c2c_error_ll_reset``.
+   * - ``c2c_wrap_ack``
+     - CORR_STATUS reads 0x2 at the end, not 0x7.
+   * - ``c2c_replay_sweep``
+     - Replays are timed from 30 of the 33 gearbox phases in one direction.
+   * - ``c2c_layout_held_evict``
+     - No snoop takes the line of a DirtyEvict held on REQ with the tracker
+       full, so the test's cover point is not reached.
+
+The lines and branches that no test reaches are listed per file at the end of
+``summary.txt``. Most are error paths that need a misbehaving far end or a
+failing PHY:
+
+* ``jy_llr``: a Retry.Req outside the unacknowledged range, the PHY
+  reinitialization limit, and a retrain while a local retry is pending;
+* ``jy_llctl`` and ``jy_llctl_rx``: a message without a credit, an early
+  protocol flit, more than ``MaxHdrPerClass`` headers of one class, and
+  INIT_State showing the credit stall;
+* ``jy_train`` and ``jy_lphy_deskew``: a failed deskew, state timeouts, a
+  width that the far end disagrees with, and a far restart;
+* ``jy_csr``: reads of RX_CRD_RET's upper word, LANE_STATUS, LANE_GOOD and
+  the lane map registers;
+* ``jy_c2c_link``: an uncorrectable event from ``jy_llr`` alone;
+* ``jy_credit``: the saturation of a return counter, which only a far end
+  that sends without credits reaches.
