@@ -417,6 +417,10 @@ def main():
             return 1
     tests, problems = read_tests(args.tests)
     known = read_known_issues(args.known)
+    # Take lines "coverage:<test>" as known failures of that test in this run only
+    for name in list(known):
+        if name.startswith("coverage:"):
+            known[name.split(":", 1)[1]] = known.pop(name)
     exclusions, exclusion_problems = read_exclusions(args.exclusions, root)
     cover_points, cover_problems = read_cover_points(args.cover_points)
     failures += problems + exclusion_problems + cover_problems

@@ -61,6 +61,8 @@ static struct {
   int write_open[256];
   fifo_t ordered[NUM_CLASSES];
   fifo_t unordered[NUM_CLASSES];
+  fifo_t late[NUM_CLASSES];
+  int64_t down_cycle;
   fifo_t snoops;
   fifo_t completions;
   fifo_t pulls;
@@ -84,6 +86,7 @@ void device_start(void) {
   for (int c = 0; c < NUM_CLASSES; c++) {
     fifo_init(&dev.ordered[c], sizeof(host_expect_t));
     fifo_init(&dev.unordered[c], sizeof(host_expect_t));
+    fifo_init(&dev.late[c], sizeof(host_expect_t));
   }
   fifo_init(&dev.snoops, sizeof(snoop_expect_t));
   fifo_init(&dev.completions, sizeof(cmp_expect_t));
@@ -116,6 +119,7 @@ void device_link_down(void) {
   }
   fifo_clear(&dev.completions);
   fifo_clear(&dev.pulls);
+  if (!dev.down) dev.down_cycle = model_cycle;
   dev.down = 1;
 }
 
@@ -125,6 +129,7 @@ void device_host_down(void) {
   for (int c = 0; c < NUM_CLASSES; c++) {
     fifo_clear(&dev.ordered[c]);
     fifo_clear(&dev.unordered[c]);
+    fifo_clear(&dev.late[c]);
   }
 }
 
@@ -139,6 +144,7 @@ void device_link_up(void) {
   memset(dev.pending, 0, sizeof dev.pending);
   memset(dev.read_open, 0, sizeof dev.read_open);
   memset(dev.write_open, 0, sizeof dev.write_open);
+  for (int c = 0; c < NUM_CLASSES; c++) fifo_clear(&dev.late[c]);
   dev.down = 0;
 }
 
@@ -171,6 +177,23 @@ static void expect_host(int index, uint64_t hdr, uint64_t ignore, const line_t *
   if (data) expect.data = *data;
   expect.since = model_cycle;
   fifo_push(ordered ? &dev.ordered[index] : &dev.unordered[index], &expect);
+}
+
+/* A message the device may still send in the few cycles between the testbench's link-down event and the
+   design's own link down: it may arrive at the host or be dropped, and either is right */
+#define LATE_WINDOW 16
+
+static int expect_late(int index, uint64_t hdr, uint64_t ignore, const line_t *data) {
+  host_expect_t expect;
+  if (model_cycle - dev.down_cycle > LATE_WINDOW) return 0;
+  memset(&expect, 0, sizeof expect);
+  expect.hdr = hdr;
+  expect.ignore = ignore;
+  expect.check_data = data != NULL;
+  if (data) expect.data = *data;
+  expect.since = model_cycle;
+  fifo_push(&dev.late[index], &expect);
+  return 1;
 }
 
 void device_expect_host(int index, uint64_t hdr, const line_t *data, int check_data, int ordered) {
@@ -317,8 +340,12 @@ void jy_dev_r(int64_t cycle, int id, const svBitVecVal *data, int resp) {
     return;
   }
   dev.read_open[id & 255] = 0;
-  if (dev.down) return;
   line_from_sv(&line, data);
+  if (dev.down) {
+    expect_late(CI_MEM_DATA, msg_make(CI_MEM_DATA, OP_RD_DATA, (unsigned)id, 0, resp != 0, 0, 0), 0,
+                resp != 0 ? NULL : &line);
+    return;
+  }
   expect_host(CI_MEM_DATA, msg_make(CI_MEM_DATA, OP_RD_DATA, (unsigned)id, 0, resp != 0, 0, 0), 0,
               resp != 0 ? NULL : &line, 0);
 }
@@ -330,7 +357,10 @@ void jy_dev_b(int64_t cycle, int id, int resp) {
     return;
   }
   dev.write_open[id & 255] = 0;
-  if (dev.down) return;
+  if (dev.down) {
+    expect_late(CI_MEM_REQ_RSP, msg_make(CI_MEM_REQ_RSP, OP_CMP, (unsigned)id, 0, 0, resp != 0, 0), 0, NULL);
+    return;
+  }
   expect_host(CI_MEM_REQ_RSP, msg_make(CI_MEM_REQ_RSP, OP_CMP, (unsigned)id, 0, 0, resp != 0, 0), 0, NULL, 0);
 }
 
@@ -338,7 +368,10 @@ void jy_dev_b(int64_t cycle, int id, int resp) {
 void jy_dev_cache_req(int64_t cycle, int op, int64_t line) {
   model_cycle = cycle;
   (*pending_count((uint64_t)line))++;
-  if (dev.down) return;
+  if (dev.down) {
+    expect_late(CI_CACHE_REQ, msg_make(CI_CACHE_REQ, (unsigned)op, 0, 0, 0, 0, (uint64_t)line), TAG_FIELD, NULL);
+    return;
+  }
   expect_host(CI_CACHE_REQ, msg_make(CI_CACHE_REQ, (unsigned)op, 0, 0, 0, 0, (uint64_t)line), TAG_FIELD, NULL, 1);
 }
 
@@ -403,7 +436,10 @@ void jy_dev_cache_cmp(int64_t cycle, int kind, int state, int err, int poison, i
 
 void jy_dev_cache_srsp(int64_t cycle, int op, int tag) {
   model_cycle = cycle;
-  if (dev.down) return;
+  if (dev.down) {
+    expect_late(CI_CACHE_RSP, msg_make(CI_CACHE_RSP, (unsigned)op, (unsigned)tag, 0, 0, 0, 0), 0, NULL);
+    return;
+  }
   expect_host(CI_CACHE_RSP, msg_make(CI_CACHE_RSP, (unsigned)op, (unsigned)tag, 0, 0, 0, 0), 0, NULL, 1);
 }
 
@@ -411,7 +447,13 @@ void jy_dev_cache_dat(int64_t cycle, int kind, int tag, int64_t line, int poison
   line_t seen;
   model_cycle = cycle;
   line_from_sv(&seen, data);
-  if (dev.down) return;
+  if (dev.down) {
+    if (kind == DK_SNOOP) {
+      expect_late(CI_CACHE_DATA, msg_make(CI_CACHE_DATA, OP_D2H_SNP_DATA, (unsigned)tag, 0, (unsigned)poison, 0, 0),
+                  0, &seen);
+    }
+    return;
+  }
   if (kind == DK_SNOOP) {
     expect_host(CI_CACHE_DATA, msg_make(CI_CACHE_DATA, OP_D2H_SNP_DATA, (unsigned)tag, 0, (unsigned)poison, 0, 0), 0,
                 &seen, 1);
@@ -453,6 +495,12 @@ int device_check_host(int index, const port_msg_t *msg) {
   if (ordered->count && host_matches((host_expect_t *)fifo_at(ordered, 0), msg)) {
     fifo_pop(ordered, NULL);
     return 1;
+  }
+  for (size_t i = 0; i < dev.late[index].count; i++) {
+    if (host_matches((host_expect_t *)fifo_at(&dev.late[index], i), msg)) {
+      fifo_remove(&dev.late[index], i);
+      return 1;
+    }
   }
 
   /* Report an out-of-order delivery apart from a wrong message */
