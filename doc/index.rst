@@ -177,4 +177,5 @@ Contents
    errors_resets
    protocol_models
    verification
+   timing
    design_review

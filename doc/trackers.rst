@@ -144,7 +144,10 @@ transmit queue has room.
      - ``CK_EVICT`` with ``err`` set
 
 Completions ready in the same cycle go to the cache in round-robin order, one
-per cycle. ``DK_WB`` is matched to its eviction by line address. An entry is
+per cycle. ``DK_WB`` is matched to its eviction by line address; one that
+matches no eviction is taken when the Cache Data queue could take a message,
+then dropped and logged as ``CACHE_UNKNOWN_TAG``, so the ready to the cache
+never waits for the address match. An entry is
 freed once the transaction's last message has been sent, which is
 ``COMP_ACK`` for a read and ``CK_EVICT`` for an eviction. A GO or read data
 for an entry that does not wait for it is dropped and logged as
@@ -163,6 +166,8 @@ Data transmit queue as ``SNP_DATA``. A response and its data can come in
 either order. Snoop responses and ``COMP_ACK`` share the Cache Rsp queue and
 alternate when both wait, and snoop data and bogus ``WB_DATA`` share the Cache
 Data queue in the same way.
+Every Cache Data message that the tracker sends carries a whole line, with
+``full`` set, ``be_en`` clear and all 64 byte enables set.
 
 Snoop conflict
 ~~~~~~~~~~~~~~

@@ -22,10 +22,28 @@ module jy_ram_1r1w
   if (Depth * Width <= FlopMaxBits) begin : g_flops
     logic [Width-1:0] mem_q   [Depth];
     logic [Width-1:0] rdata_q;
+    logic                 wr_q;
+    logic [AddrWidth-1:0] waddr_q;
+    logic [    Width-1:0] wdata_q;
+
+    // A write lands in the array a cycle late, so that write data that comes late in the
+    // cycle loads one register and not every row; a read of that address meanwhile takes
+    // the data from the register, which keeps the timing of the ports as it was
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_q <= 1'b0;
+      end else begin
+        wr_q <= we_i;
+      end
+    end
 
     always_ff @(posedge clk_i) begin
-      if (we_i) mem_q[waddr_i] <= wdata_i;
-      if (re_i) rdata_q <= mem_q[raddr_i];
+      if (we_i) begin
+        waddr_q <= waddr_i;
+        wdata_q <= wdata_i;
+      end
+      if (wr_q) mem_q[waddr_q] <= wdata_q;
+      if (re_i) rdata_q <= (wr_q && (waddr_q == raddr_i)) ? wdata_q : mem_q[raddr_i];
     end
 
     assign rdata_o = rdata_q;

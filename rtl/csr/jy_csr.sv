@@ -424,12 +424,28 @@ module jy_csr
     end
   end
 
-  // Next counter values
+  // Next counter values. A counter's own value stands for the read data under a write to it,
+  // and the written and the held value are counted on side by side, so the address decode
+  // only picks between finished values.
+  logic [NumCounters-1:0] counter_write;
+  logic [NumCounters-1:0][CounterWidth-1:0] counter_written;
+  logic [NumCounters-1:0][CounterWidth-1:0] counter_held;
+
   always_comb begin
     for (int i = 0; i < NumCounters; i++) begin
-      counter_base[i] = (write_en && paddr_i == counter_offset(i)) ? write_value : counters_q[i];
-      counter_next[i] = (count_events[i] && !(&counter_base[i])) ? counter_base[i] + 1'b1
-                                                                   : counter_base[i];
+      // The counter addresses are mapped, so the full decode is not needed here
+      counter_write[i] = access && pwrite_i && rst_ni && sticky_we_i &&
+                         (paddr_i == counter_offset(i));
+      counter_written[i] = write_bytes(counters_q[i], pwdata_i, pstrb_i);
+      counter_held[i] = (count_events[i] && !(&counters_q[i])) ? counters_q[i] + 1'b1
+                                                                : counters_q[i];
+      counter_base[i] = counter_write[i] ? counter_written[i] : counters_q[i];
+      if (counter_write[i]) begin
+        counter_next[i] = (count_events[i] && !(&counter_written[i])) ? counter_written[i] + 1'b1
+                                                                        : counter_written[i];
+      end else begin
+        counter_next[i] = counter_held[i];
+      end
     end
   end
 
@@ -458,6 +474,11 @@ module jy_csr
   `JY_ASSERT(no_write_in_reset_a, write_en |-> (rst_ni && sticky_we_i))
   if (!CacheEn) begin : g_no_cache_checks
     `JY_ASSERT(cache_credits_absent_a, rx_credits_q[CiCacheData:CiCacheReq] == '0)
+  end
+  // A counter write merges into the value that the read multiplexer shows for its address
+  for (genvar i = 0; i < NumCounters; i++) begin : g_counter_checks
+    `JY_ASSERT(counter_write_value_a, counter_write[i] |-> (counter_base[i] == write_value))
+    `JY_ASSERT(counter_write_en_a, counter_write[i] == (write_en && (paddr_i == counter_offset(i))))
   end
   `JY_ASSERT(credits_bounded_a, ctrl_o.rx_credits[CiMemData] <= CrdMemDataDefault)
   `JY_ASSERT_KNOWN(pslverr_known_a, pslverr_o)

@@ -27,6 +27,7 @@ module jy_credit
 );
 
   localparam int unsigned SumWidth = CreditWidth + 1;
+  localparam int unsigned TakeValues = 8;
   localparam logic [CreditWidth-1:0] CreditMax = '1;
   localparam logic [HdrCreditWidth-1:0] HdrMax = '1;
 
@@ -62,22 +63,40 @@ module jy_credit
     logic [SumWidth-1:0] sum;
     logic [SumWidth-1:0] added;
     logic [SumWidth-1:0] returned;
+    logic [TakeValues-1:0][CreditWidth-1:0] count_by_take;
+    logic [SumWidth-1:0] sum_freed;
+    logic [CreditWidth-1:0] pending_kept;
+    logic [CreditWidth-1:0] pending_freed;
+    logic [TakeValues-1:0][3:0] ge_by_take;
     for (int c = 0; c < NumClasses; c++) begin
+      // The take comes late from the packer, so the count and its compares are formed for
+      // every take value and the take only picks one
       added = (rx_valid_i && class_present[c]) ? SumWidth'(rx_credit_i[c]) : '0;
-      sum = SumWidth'(tx_count_q[c]) - SumWidth'(tx_take_i[c]) + added;
-      tx_count_d[c] = (sum > SumWidth'(CreditMax)) ? CreditMax : sum[CreditWidth-1:0];
-      for (int k = 0; k < 4; k++) tx_ge_d[c][k] = (tx_count_d[c] > CreditWidth'(k));
+      tx_count_d[c] = '0;
+      tx_ge_d[c] = '0;
+      for (int t = 0; t < TakeValues; t++) begin
+        sum = SumWidth'(tx_count_q[c]) - SumWidth'(t) + added;
+        count_by_take[t] = (sum > SumWidth'(CreditMax)) ? CreditMax : sum[CreditWidth-1:0];
+        for (int k = 0; k < 4; k++) ge_by_take[t][k] = (count_by_take[t] > CreditWidth'(k));
+      end
+      tx_count_d[c] = count_by_take[tx_take_i[c]];
+      tx_ge_d[c] = ge_by_take[tx_take_i[c]];
 
       returned = '0;
       if (ret_hdr_take_i) returned = returned + SumWidth'(ret_hdr_o[c]);
       if (ret_llcrd_take_i) returned = returned + SumWidth'(ret_llcrd_o[c]);
-      sum = SumWidth'(pending_q[c]) + SumWidth'(free_i[c] && class_present[c]) - returned;
+      // A freed entry comes late from the receive queue, so the sum is formed with and
+      // without it and the free only picks one
+      sum = SumWidth'(pending_q[c]) - returned;
       granted_d[c] = granted_q[c];
       if (grant_i && class_present[c]) begin
         sum = sum + SumWidth'(rx_credits_i[c]);
         granted_d[c] = rx_credits_i[c];
       end
-      pending_d[c] = (sum > SumWidth'(CreditMax)) ? CreditMax : sum[CreditWidth-1:0];
+      sum_freed = sum + 1'b1;
+      pending_kept = (sum > SumWidth'(CreditMax)) ? CreditMax : sum[CreditWidth-1:0];
+      pending_freed = (sum_freed > SumWidth'(CreditMax)) ? CreditMax : sum_freed[CreditWidth-1:0];
+      pending_d[c] = (free_i[c] && class_present[c]) ? pending_freed : pending_kept;
 
       if (ll_clear_i) begin
         tx_count_d[c] = '0;
@@ -112,6 +131,14 @@ module jy_credit
     `JY_ASSERT(take_bound_a, tx_take_i[c] <= 3'd4)
     `JY_ASSERT(pending_bound_a, pending_q[c] <= granted_q[c])
     `JY_ASSERT(absent_idle_a, class_present[c] || (tx_count_q[c] == '0 && pending_q[c] == '0))
+  end
+  // The count picked by the take is the count less the take
+  for (genvar c = 0; c < NumClasses; c++) begin : gen_take_check
+    `JY_ASSERT(take_pick_a, ll_clear_i || !class_present[c] || (tx_count_d[c] ==
+               CreditWidth'(((SumWidth'(tx_count_q[c]) - SumWidth'(tx_take_i[c]) +
+               (rx_valid_i ? SumWidth'(rx_credit_i[c]) : '0)) > SumWidth'(CreditMax)) ?
+               SumWidth'(CreditMax) : (SumWidth'(tx_count_q[c]) - SumWidth'(tx_take_i[c]) +
+               (rx_valid_i ? SumWidth'(rx_credit_i[c]) : '0)))))
   end
   `JY_ASSERT(one_take_kind_a, !(ret_hdr_take_i && ret_llcrd_take_i))
   `JY_ASSERT_KNOWN(tx_ge_known_a, tx_ge_o)

@@ -74,14 +74,23 @@ module jy_pack
   // Accept messages into the class queues
   logic [NumClasses-1:0] present;
   logic [NumClasses-1:0] push;
+  logic [NumClasses-1:0] room;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       present[c] = CacheEn || !index_is_cache(c);
-      tx_ready_o[c] = present[c] && !ll_clear_i && (used_q[c] < CountWidth'(TxDepth));
+      room[c] = present[c] && (used_q[c] < CountWidth'(TxDepth));
+      tx_ready_o[c] = room[c] && !ll_clear_i;
       push[c] = tx_valid_i[c] && tx_ready_o[c];
     end
   end
+
+  // What the heads hold: which class heads are older than each head, and the sizes of the
+  // data entries in head order. They load from the next state at the next heads, so the
+  // slot assignment reads registers here and not a pick by the head pointers.
+  logic [NumClasses-1:0][NumClasses-1:0] older_q;
+  logic [1:0][TxDepth-1:0] head_full_q;
+  logic [1:0][TxDepth-1:0] head_be_en_q;
 
   // Compare head ages and flag starving classes
   logic [NumClasses-1:0][NumClasses-1:0] older;
@@ -91,25 +100,17 @@ module jy_pack
     for (int a = 0; a < NumClasses; a++) begin
       starve[a] = pass_q[a] >= PassWidth'(StarveBound);
       for (int b = 0; b < NumClasses; b++) begin
-        older[a][b] = (a != b) && (ahead_q[b][head_q[b]][a] != '0);
+        older[a][b] = older_q[a][b];
       end
     end
   end
 
-  // Rotate data entry sizes into head order
+  // Data entry sizes in head order
   logic [1:0][TxDepth-1:0] pend_full;
   logic [1:0][TxDepth-1:0] pend_be_en;
 
-  always_comb begin
-    for (int d = 0; d < 2; d++) begin
-      int unsigned cls;
-      cls = (d == 1) ? CiMemData : CiCacheData;
-      for (int o = 0; o < TxDepth; o++) begin
-        pend_full[d][o]  = full_q[d][head_q[cls]+PtrWidth'(o)];
-        pend_be_en[d][o] = be_en_q[d][head_q[cls]+PtrWidth'(o)];
-      end
-    end
-  end
+  assign pend_full  = head_full_q;
+  assign pend_be_en = head_be_en_q;
 
   // Assign slots from registered state
   logic build;
@@ -224,27 +225,77 @@ module jy_pack
     end
   end
 
-  // Count the older heads each entry waits behind
+  // Count the older heads each entry waits behind. The counts in ahead_q lag by the messages
+  // sent in the last cycle (sent_q), which they take off a cycle later; so the late take of
+  // this cycle reaches only the copies at the heads, and the true count of an entry is
+  // ahead_q less sent_q, at least zero.
+  function automatic logic [AgeWidth-1:0] age_less(logic [AgeWidth-1:0] age,
+                                                   logic [TakeWidth-1:0] gone);
+    return (age > AgeWidth'(gone)) ? age - AgeWidth'(gone) : '0;
+  endfunction
+
+  logic [NumClasses-1:0][TakeWidth-1:0] sent_q;
+  logic [NumClasses-1:0][TxDepth-1:0][NumClasses-1:0][AgeWidth-1:0] ahead_d;
+  logic [NumClasses-1:0][NumClasses-1:0] older_d;
+  logic [1:0][TxDepth-1:0] full_d;
+  logic [1:0][TxDepth-1:0] be_en_d;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int e = 0; e < TxDepth; e++) begin
+        for (int j = 0; j < NumClasses; j++) begin
+          if (room[c] && wr_ptr_q[c] == PtrWidth'(e)) begin
+            // Same-cycle arrivals rank by class index; this cycle's take comes off next cycle
+            ahead_d[c][e][j] = (j == c) ? '0 :
+                avail_q[j] + AgeWidth'(push[j] && (j < c));
+          end else begin
+            ahead_d[c][e][j] = age_less(ahead_q[c][e][j], sent_q[j]);
+          end
+        end
+      end
+      for (int j = 0; j < NumClasses; j++) begin
+        // Class j is older than the next head of class c while that head still counts more
+        // class j messages ahead than class j sends now
+        older_d[j][c] = (j != c) &&
+                        (ahead_d[c][head_q[c]+PtrWidth'(sent[c])][j] > AgeWidth'(sent[j]));
+      end
+    end
+    for (int d = 0; d < 2; d++) begin
+      int unsigned cls;
+      cls = (d == 1) ? CiMemData : CiCacheData;
+      full_d[d] = full_q[d];
+      be_en_d[d] = be_en_q[d];
+      if (room[cls]) begin
+        full_d[d][wr_ptr_q[cls]] = tx_msg_i[cls].full;
+        be_en_d[d][wr_ptr_q[cls]] = tx_msg_i[cls].be_en;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ahead_q <= '0;
+      older_q <= '0;
+      sent_q <= '0;
     end else if (ll_clear_i) begin
       ahead_q <= '0;
+      older_q <= '0;
+      sent_q <= '0;
     end else begin
-      for (int c = 0; c < NumClasses; c++) begin
-        for (int e = 0; e < TxDepth; e++) begin
-          for (int j = 0; j < NumClasses; j++) begin
-            if (push[c] && wr_ptr_q[c] == PtrWidth'(e)) begin
-              // Same-cycle arrivals rank by class index
-              ahead_q[c][e][j] <= (j == c) ? '0 :
-                  avail_q[j] - AgeWidth'(sent[j]) + AgeWidth'(push[j] && (j < c));
-            end else if (ahead_q[c][e][j] > AgeWidth'(sent[j])) begin
-              ahead_q[c][e][j] <= ahead_q[c][e][j] - AgeWidth'(sent[j]);
-            end else begin
-              ahead_q[c][e][j] <= '0;
-            end
-          end
-        end
+      ahead_q <= ahead_d;
+      older_q <= older_d;
+      sent_q <= sent;
+    end
+  end
+
+  // Data entry sizes in the order of the next heads, without reset like the entries
+  always_ff @(posedge clk_i) begin
+    for (int d = 0; d < 2; d++) begin
+      int unsigned cls;
+      cls = (d == 1) ? CiMemData : CiCacheData;
+      for (int o = 0; o < TxDepth; o++) begin
+        head_full_q[d][o] <= full_d[d][head_q[cls]+PtrWidth'(sent[cls])+PtrWidth'(o)];
+        head_be_en_q[d][o] <= be_en_d[d][head_q[cls]+PtrWidth'(sent[cls])+PtrWidth'(o)];
       end
     end
   end
@@ -266,15 +317,17 @@ module jy_pack
     end
   end
 
-  // Store messages, without reset
+  // Store messages, without reset. The free entry at the write pointer takes the offered
+  // message in every cycle with room, pushed or not, so the late valid of a message only
+  // moves the pointers; an entry that no push took is written again before it is read.
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumClasses; c++) begin
-      if (push[c]) hdr_q[c][wr_ptr_q[c]] <= tx_msg_i[c].hdr;
+      if (room[c]) hdr_q[c][wr_ptr_q[c]] <= tx_msg_i[c].hdr;
     end
     for (int d = 0; d < 2; d++) begin
       int unsigned cls;
       cls = (d == 1) ? CiMemData : CiCacheData;
-      if (push[cls]) begin
+      if (room[cls]) begin
         line_q[d][wr_ptr_q[cls]] <= tx_msg_i[cls].data;
         be_mask_q[d][wr_ptr_q[cls]] <= tx_msg_i[cls].be;
         full_q[d][wr_ptr_q[cls]] <= tx_msg_i[cls].full;
@@ -405,6 +458,25 @@ module jy_pack
     `JY_ASSERT(starve_bound_a, pass_q[c] <= PassWidth'(StarveBound))
   end
 
+  // The head copies match the entries at the heads
+  for (genvar c = 0; c < NumClasses; c++) begin : g_head_checks
+    for (genvar j = 0; j < NumClasses; j++) begin : g_ahead
+      `JY_ASSERT(older_copy_a, older_q[j][c] ==
+                               ((j != c) && (age_less(ahead_q[c][head_q[c]][j], sent_q[j]) != '0)))
+    end
+  end
+  for (genvar d = 0; d < 2; d++) begin : g_head_size_checks
+    localparam int unsigned Cls = (d == 1) ? CiMemData : CiCacheData;
+    for (genvar o = 0; o < TxDepth; o++) begin : g_entry
+      `JY_ASSERT(head_size_a, (avail_q[Cls] > CountWidth'(o)) |->
+                 (head_full_q[d][o] == full_q[d][head_q[Cls]+PtrWidth'(o)]) &&
+                 (head_be_en_q[d][o] == be_en_q[d][head_q[Cls]+PtrWidth'(o)]))
+    end
+  end
+  // A push lands in the free entry that the write pointer shows
+  for (genvar c = 0; c < NumClasses; c++) begin : g_room_checks
+    `JY_ASSERT(push_room_a, push[c] |-> room[c])
+  end
   `JY_ASSERT(build_go_a, build |-> go_i && !ll_clear_i)
   `JY_ASSERT(owed_bound_a, owed_q <= OwedWidth'(10))
   `JY_ASSERT(all_data_reserve_a, build && all_data |-> llr_free_i >= SeqCountWidth'(3))

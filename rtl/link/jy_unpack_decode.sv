@@ -37,6 +37,8 @@ module jy_unpack_decode
 );
 
   localparam int unsigned Items = 5;
+  localparam int unsigned CountLeaves = 1 << $clog2(MaxMsgsPerFlit);
+  localparam int unsigned RankWidth = $clog2(MaxMsgsPerFlit + 1);
   localparam int unsigned ChunkItems = 3;
 
   // Count the chunks of one data message
@@ -176,22 +178,59 @@ module jy_unpack_decode
     end
   end
 
-  // Gather header messages per class in flit order
+  // Count the set bits of a position vector by a tree of sums
+  function automatic logic [RankWidth-1:0] count_bits(logic [MaxMsgsPerFlit-1:0] bits);
+    logic [CountLeaves-1:0][RankWidth-1:0] level;
+    level = '0;
+    for (int i = 0; i < MaxMsgsPerFlit; i++) level[i] = RankWidth'(bits[i]);
+    for (int width = CountLeaves / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) level[i] = level[2*i] + level[2*i+1];
+    end
+    return level[0];
+  endfunction
+
+  // Gather header messages per class in flit order. Each position finds its place in its
+  // class from the count of earlier positions of that class, all positions side by side.
+  logic [NumClasses-1:0][MaxMsgsPerFlit-1:0] hdr_at;
+
   always_comb begin
-    int unsigned c;
-    c = 0;
     hdr_count_o = '0;
     hdr_msg_o = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      logic [RankWidth-1:0] total;
+      for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+        hdr_at[c][p] = pos_valid[p] && !index_has_data(c) && (pos_msg[p].cls == msg_class_e'(c + 1));
+      end
+      for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+        logic [MaxMsgsPerFlit-1:0] earlier;
+        logic [RankWidth-1:0] rank;
+        earlier = hdr_at[c] & ((MaxMsgsPerFlit'(1) << p) - 1'b1);
+        rank = count_bits(earlier);
+        for (int n = 0; n < MaxHdrPerClass; n++) begin
+          if (hdr_at[c][p] && (rank == RankWidth'(n))) hdr_msg_o[c][n] = hdr_msg_o[c][n] | pos_msg[p];
+        end
+      end
+      total = count_bits(hdr_at[c]);
+      hdr_count_o[c] = (total > RankWidth'(MaxHdrPerClass)) ? HdrCountWidth'(MaxHdrPerClass)
+                                                             : HdrCountWidth'(total);
+    end
+  end
+
+  // The gather as a walk over the positions, for the check
+  function automatic logic [NumClasses-1:0][HdrCountWidth-1:0] walk_counts(
+      logic [MaxMsgsPerFlit-1:0] valid, msg_t [MaxMsgsPerFlit-1:0] msg);
+    logic [NumClasses-1:0][HdrCountWidth-1:0] counts;
+    counts = '0;
     for (int p = 0; p < MaxMsgsPerFlit; p++) begin
-      if (pos_valid[p] && !class_has_data(pos_msg[p].cls) && pos_msg[p].cls <= MC_MEM_DATA) begin
-        c = class_index(pos_msg[p].cls);
-        if (hdr_count_o[c] < HdrCountWidth'(MaxHdrPerClass)) begin
-          hdr_msg_o[c][hdr_count_o[c]] = pos_msg[p];
-          hdr_count_o[c] = hdr_count_o[c] + 1'b1;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (valid[p] && !index_has_data(c) && (msg[p].cls == msg_class_e'(c + 1)) &&
+            (counts[c] < HdrCountWidth'(MaxHdrPerClass))) begin
+          counts[c] = counts[c] + 1'b1;
         end
       end
     end
-  end
+    return counts;
+  endfunction
 
   // Gather finished data messages per class
   always_comb begin
@@ -256,6 +295,7 @@ module jy_unpack_decode
     end
   end
 
+  `JY_ASSERT(hdr_gather_a, hdr_count_o == walk_counts(pos_valid, pos_msg))
   `JY_ASSERT(owed_match_a, flit_valid_i |-> (flit_owed_i == OwedWidth'(left0) + OwedWidth'(left1)))
   `JY_ASSERT(all_data_owed_a, flit_valid_i && flit_all_data_i |-> (flit_owed_i >= OwedWidth'(4)))
   `JY_ASSERT(pending_bound_a, flit_valid_i |-> (waiting <= 3'(Pending)))

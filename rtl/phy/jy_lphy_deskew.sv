@@ -48,8 +48,7 @@ module jy_lphy_deskew
   logic [Lanes-1:0][ArriveWidth-1:0] arrive_q;
   logic [ArriveWidth-1:0] latest_q;
   logic [ArriveWidth-1:0] earliest_q;
-  logic [ArriveWidth-1:0] latest;
-  logic [ArriveWidth-1:0] earliest;
+  logic [Lanes-1:0] arriving;
   logic [Lanes-1:0][DelayWidth-1:0] delay_q;
   logic [Lanes-1:0][DeskewDepth-1:0][LaneWidth-1:0] history_q;
 
@@ -68,15 +67,30 @@ module jy_lphy_deskew
     end
   end
 
-  // Spread of the arrivals
-  always_comb begin
-    latest   = '0;
-    earliest = '1;
+  // Spread of the arrivals. The count only rises while measuring, so the first lanes to arrive
+  // give the earliest arrival and the last ones the latest; no search over the lanes is needed.
+  assign arriving = on_target & ~captured_q;
+
+  // Arrival extremes over the active lanes, for the check only
+  function automatic logic [ArriveWidth-1:0] arrive_max(
+      logic [Lanes-1:0] active, logic [Lanes-1:0][ArriveWidth-1:0] arrive);
+    logic [ArriveWidth-1:0] result;
+    result = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (active_i[lane] && arrive_q[lane] > latest) latest = arrive_q[lane];
-      if (active_i[lane] && arrive_q[lane] < earliest) earliest = arrive_q[lane];
+      if (active[lane] && arrive[lane] > result) result = arrive[lane];
     end
-  end
+    return result;
+  endfunction
+
+  function automatic logic [ArriveWidth-1:0] arrive_min(
+      logic [Lanes-1:0] active, logic [Lanes-1:0][ArriveWidth-1:0] arrive);
+    logic [ArriveWidth-1:0] result;
+    result = '1;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (active[lane] && arrive[lane] < result) result = arrive[lane];
+    end
+    return result;
+  endfunction
 
   // Sequence the measurement
   always_comb begin
@@ -138,9 +152,9 @@ module jy_lphy_deskew
       captured_q <= captured_d;
       mismatch_q <= mismatch_d;
       if (state_q == DS_SEEK) target_q <= first_seq + 1'b1;
-      if (state_q == DS_SPREAD) begin
-        latest_q   <= latest;
-        earliest_q <= earliest;
+      if (state_q == DS_MEASURE && arriving != '0) begin
+        latest_q <= count_q[ArriveWidth-1:0];
+        if (captured_q == '0) earliest_q <= count_q[ArriveWidth-1:0];
       end
     end
   end
@@ -152,7 +166,7 @@ module jy_lphy_deskew
         arrive_q[lane] <= '0;
         delay_q[lane]  <= '0;
       end else begin
-        if (state_q == DS_MEASURE && on_target[lane] && !captured_q[lane]) begin
+        if (state_q == DS_MEASURE && arriving[lane]) begin
           arrive_q[lane] <= count_q[ArriveWidth-1:0];
         end
         if (state_q == DS_SET && state_d == DS_DONE) begin
@@ -181,6 +195,8 @@ module jy_lphy_deskew
   /* verilator lint_off SYNCASYNCNET */
   `JY_ASSERT_KNOWN(state_known_a, state_q)
   `JY_ASSERT(spread_order_a, done_o |-> (latest_q >= earliest_q))
+  `JY_ASSERT(spread_match_a, (state_q == DS_SET) |-> (latest_q == arrive_max(active_i, arrive_q))
+                             && (earliest_q == arrive_min(active_i, arrive_q)))
   `JY_ASSERT(done_fail_excl_a, !(done_o && fail_o))
   `JY_ASSERT(measure_bound_a, (state_q == DS_MEASURE) |-> (count_q < CountWidth'(DeskewWindow)))
   `JY_ASSERT(delays_stable_a, (state_q != DS_SET) |=> $stable(delay_q))

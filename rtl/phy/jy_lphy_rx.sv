@@ -136,11 +136,25 @@ module jy_lphy_rx
     end
   end
 
-  // Append the word to the residue and cut a flit once 33 units are held
+  // Append the word to the residue and cut a flit once 33 units are held. Only the units
+  // below the fill count of the residue are read, so a clear only resets the fill count, and
+  // the residue and the flit register load by the fill count alone; the late decision on
+  // training words and data then reaches a few registers and not every data bit.
+  logic [WordWidth-1:0] residue_kept;
+  logic cut;
+
+  always_comb begin
+    for (int u = 0; u < WordUnits; u++) begin
+      residue_kept[u*UnitWidth+:UnitWidth] = (FillWidth'(u) < fill_q) ?
+          residue_q[u*UnitWidth+:UnitWidth] : '0;
+    end
+  end
+
   assign word_units = width_x8_i ? FillWidth'(WordUnitsX8) : FillWidth'(WordUnits);
-  assign combined = (CombinedWidth'(word) << {fill_q, 4'b0}) | CombinedWidth'(residue_q);
+  assign combined = (CombinedWidth'(word) << {fill_q, 4'b0}) | CombinedWidth'(residue_kept);
   assign total = {1'b0, fill_q} + {1'b0, word_units};
-  assign flit_ready = data_q && !training_seen && (total >= (FillWidth + 1)'(FlitUnits));
+  assign cut = (total >= (FillWidth + 1)'(FlitUnits));
+  assign flit_ready = data_q && !training_seen && cut;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,21 +163,23 @@ module jy_lphy_rx
       flit_valid_q <= 1'b0;
     end else begin
       flit_valid_q <= flit_ready;
-      if (!data_q || training_seen) begin
-        residue_q <= '0;
-        fill_q <= '0;
-      end else if (flit_ready) begin
+      if (cut) begin
         residue_q <= WordWidth'(combined >> FlitWidth);
-        fill_q <= FillWidth'(total - (FillWidth + 1)'(FlitUnits));
       end else begin
         residue_q <= combined[WordWidth-1:0];
+      end
+      if (!data_q || training_seen) begin
+        fill_q <= '0;
+      end else if (flit_ready) begin
+        fill_q <= FillWidth'(total - (FillWidth + 1)'(FlitUnits));
+      end else begin
         fill_q <= FillWidth'(total);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (flit_ready) flit_q <= combined[FlitWidth-1:0];
+    if (cut) flit_q <= combined[FlitWidth-1:0];
   end
 
   assign flit_valid_o = flit_valid_q;
@@ -177,6 +193,7 @@ module jy_lphy_rx
   `JY_ASSERT_KNOWN(flit_known_a, flit_valid_o ? flit_o : '0)
   `JY_ASSERT(fill_range_a, fill_q <= FillWidth'(WordUnits))
   `JY_ASSERT(flit_in_data_a, flit_valid_o |-> $past(data_q))
+  `JY_ASSERT(flit_cut_a, flit_ready |-> cut)
   `JY_ASSERT(width_stable_a, data_q |-> $stable(width_x8_i))
   `JY_ASSERT(map_stable_a, data_q |-> $stable(lane_map_i))
 

@@ -176,10 +176,22 @@ module jy_train
   assign far_consistent = prerequisite(far_state_q) <= rank(state_q);
   assign far_restarted  = rx_valid && (rank(rx_msg.state) < prerequisite(state_q));
 
+  // Take the lock status of the lanes through a register: it comes from the lane receivers
+  // at a chip port and changes seldom, and the training decisions that read it are deep
+  logic [PhyLanes-1:0] lock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= '0;
+    end else begin
+      lock_q <= lane_lock_i;
+    end
+  end
+
   // Judge receive lanes by the far lane number they carry
   always_comb begin
     for (int phy = 0; phy < PhyLanes; phy++) begin
-      rx_phy_good[phy] = lane_aligned_i[phy] && lane_lock_i[phy] && !lane_disable_i[phy];
+      rx_phy_good[phy] = lane_aligned_i[phy] && lock_q[phy] && !lane_disable_i[phy];
     end
     for (int id = 0; id < PhyLanes; id++) begin
       rx_id_good[id] = 1'b0;
@@ -205,7 +217,7 @@ module jy_train
     lane_lost = 1'b0;
     for (int lane = 0; lane < Lanes; lane++) begin
       for (int phy = 0; phy < PhyLanes; phy++) begin
-        if (rx_map_q[lane] == LaneIdWidth'(phy) && !lane_lock_i[phy]) lane_lost = 1'b1;
+        if (rx_map_q[lane] == LaneIdWidth'(phy) && !lock_q[phy]) lane_lost = 1'b1;
       end
     end
   end
@@ -435,7 +447,7 @@ module jy_train
     phy_status_o.train_state = state_q;
     phy_status_o.width_x8 = width_x8_q;
     phy_status_o.train_failed = (state_q == TS_FAILED);
-    phy_status_o.lanes_locked = MaxPhyLanes'(lane_lock_i);
+    phy_status_o.lanes_locked = MaxPhyLanes'(lock_q);
     phy_status_o.lanes_good = MaxPhyLanes'(rx_phy_good_q);
     phy_status_o.lane_map = rx_map_q;
   end

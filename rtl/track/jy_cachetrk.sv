@@ -92,6 +92,32 @@ module jy_cachetrk
     return above.valid ? above : any;
   endfunction
 
+  // The lowest set bit, by a prefix OR of logarithmic depth
+  function automatic logic [Trackers-1:0] lowest_one(logic [Trackers-1:0] request);
+    logic [Trackers-1:0] below;
+    below = request << 1;
+    for (int shift = 1; shift < Trackers; shift = shift * 2) below = below | (below << shift);
+    return request & ~below;
+  endfunction
+
+  // The bits above the set bit of a one-hot vector, by a prefix OR
+  function automatic logic [Trackers-1:0] above_one(logic [Trackers-1:0] onehot);
+    logic [Trackers-1:0] below;
+    below = onehot << 1;
+    for (int shift = 1; shift < Trackers; shift = shift * 2) below = below | (below << shift);
+    return below;
+  endfunction
+
+  // The index of a one-hot vector
+  function automatic logic [IndexWidth-1:0] onehot_index(logic [Trackers-1:0] onehot);
+    logic [IndexWidth-1:0] index;
+    index = '0;
+    for (int i = 0; i < Trackers; i++) begin
+      if (onehot[i]) index = index | IndexWidth'(i);
+    end
+    return index;
+  endfunction
+
   function automatic logic is_evict(d2h_req_op_e opcode);
     return (opcode == OP_CLEAN_EVICT) || (opcode == OP_DIRTY_EVICT);
   endfunction
@@ -150,8 +176,11 @@ module jy_cachetrk
   logic            [          Trackers-1:0]                    cmp_request;
   pick_t                                                       cmp_pick;
   logic                                                        cmp_pick_fire;
+  logic                                                        cmp_any;
+  logic                                                        out_load;
   cache_cmp_kind_e                                             cmp_pick_kind;
   logic            [        IndexWidth-1:0]                    cmp_last_q;
+  logic            [          Trackers-1:0]                    cmp_mask_q;
   logic                                                        out_valid_q;
   logic            [        IndexWidth-1:0]                    out_index_q;
   cache_cmp_kind_e                                             out_kind_q;
@@ -172,6 +201,7 @@ module jy_cachetrk
   // Write-back data
   logic            [          Trackers-1:0]                    wb_match;
   logic            [        IndexWidth-1:0]                    wb_index;
+  logic            [           IdWidth-1:0]                    wb_id;
   logic                                                        wb_hit;
   logic                                                        dat_is_wb;
   logic                                                        dat_take;
@@ -228,7 +258,7 @@ module jy_cachetrk
       // A read whose completion the cache took only waits to send CompAck, so its line is free
       second_match[i] = !entry_free[i] && (state_q[i] != E_ACK)
                         && (addr_q[i] == cache_req_i.addr)
-                        && !(cmp_fire && (out_index_q == IndexWidth'(i)));
+                        && !(cmp_fire && (out_kind_q != CK_PULL) && (out_index_q == IndexWidth'(i)));
     end
     free_pick = round_robin(entry_free, '1);
   end
@@ -236,7 +266,21 @@ module jy_cachetrk
   assign all_free  = &entry_free;
 
   // Keep the index of a request shown to the link and not yet taken
-  assign req_index = req_hold_q ? req_index_q : free_pick.index;
+  // The lowest free entry as a one-hot grant; each entry sees its own allocation from it
+  // without an index compare, and a held request's entry from the registered index
+  logic [Trackers-1:0] free_gnt;
+  logic                free_any;
+  logic [Trackers-1:0] alloc_vec;
+
+  assign free_gnt = lowest_one(entry_free);
+  assign free_any = |entry_free;
+  assign req_index = req_hold_q ? req_index_q : onehot_index(free_gnt);
+
+  always_comb begin
+    for (int i = 0; i < Trackers; i++) begin
+      alloc_vec[i] = req_fire && (req_hold_q ? (req_index_q == IndexWidth'(i)) : free_gnt[i]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,9 +295,9 @@ module jy_cachetrk
   // Take cache requests; during link down they are completed with an error
   assign req_second = |second_match;
   assign req_evict = is_evict(cache_req_i.opcode);
-  assign cache_req_ready_o = port_en_i && free_pick.valid && (link_down_i || req_ready_i);
+  assign cache_req_ready_o = port_en_i && free_any && (link_down_i || req_ready_i);
   assign req_fire = cache_req_valid_i && cache_req_ready_o;
-  assign req_valid_o       = port_en_i && !link_down_i && cache_req_valid_i && free_pick.valid
+  assign req_valid_o       = port_en_i && !link_down_i && cache_req_valid_i && free_any
                              && !req_second;
 
   always_comb begin
@@ -278,6 +322,23 @@ module jy_cachetrk
       go_ok = go_ok && (go_opcode inside {OP_GO_I, OP_GO_WRITEPULL, OP_GO_ERR});
     end else begin
       go_ok = go_ok && (go_opcode inside {OP_GO_S, OP_GO_E, OP_GO_I, OP_GO_ERR});
+    end
+  end
+
+  // Decode GO and read data for each entry from its own state, without the indexed reads
+  logic [Trackers-1:0] go_here_vec;
+  logic [Trackers-1:0] data_here_vec;
+
+  always_comb begin
+    for (int i = 0; i < Trackers; i++) begin
+      logic go_op_ok;
+      go_op_ok = evict_q[i] ? (go_opcode inside {OP_GO_I, OP_GO_WRITEPULL, OP_GO_ERR})
+                            : (go_opcode inside {OP_GO_S, OP_GO_E, OP_GO_I, OP_GO_ERR});
+      go_here_vec[i] = go_fire && (go_index == IndexWidth'(i)) && tag_in_range(go_msg_i.hdr.tag)
+                       && (state_q[i] == E_WAIT) && !go_q[i] && go_op_ok;
+      data_here_vec[i] = data_fire && (data_index == IndexWidth'(i))
+                         && tag_in_range(data_msg_i.hdr.tag) && (state_q[i] == E_WAIT)
+                         && !evict_q[i] && !data_q[i];
     end
   end
 
@@ -313,19 +374,51 @@ module jy_cachetrk
     end
   end
 
-  // Pick the next completion for the cache
+  // Pick the next completion for the cache, round robin, as a one-hot grant whose fields are
+  // gathered by AND-OR, so no index has to be formed and decoded again on the way
+  logic [Trackers-1:0] cmp_above;
+  logic [Trackers-1:0] cmp_gnt;
+  logic [IndexWidth-1:0] cmp_index;
+  logic pick_evict;
+  logic pick_pull;
+  logic pick_wb_done;
+  logic pick_err;
+  logic pick_poison;
+  cache_state_e pick_grant;
+  logic [LineAddrWidth-1:0] pick_addr;
+
   always_comb begin
-    for (int i = 0; i < Trackers; i++) cmp_request[i] = (state_q[i] == E_CMP);
+    for (int i = 0; i < Trackers; i++) begin
+      cmp_request[i] = (state_q[i] == E_CMP);
+      cmp_above[i] = cmp_request[i] && cmp_mask_q[i];
+    end
+    cmp_gnt = (cmp_above != '0) ? lowest_one(cmp_above) : lowest_one(cmp_request);
+    cmp_index = onehot_index(cmp_gnt);
     cmp_pick = round_robin(cmp_request, cmp_last_q);
+    pick_evict = |(cmp_gnt & evict_q);
+    pick_pull = |(cmp_gnt & pull_q);
+    pick_wb_done = |(cmp_gnt & wb_done_q);
+    pick_err = |(cmp_gnt & err_q);
+    pick_poison = |(cmp_gnt & poison_q);
+    pick_grant = CS_I;
+    pick_addr = '0;
+    for (int i = 0; i < Trackers; i++) begin
+      if (cmp_gnt[i]) begin
+        pick_grant = cache_state_e'(pick_grant | grant_q[i]);
+        pick_addr = pick_addr | addr_q[i];
+      end
+    end
   end
 
-  assign cmp_pick_fire = cmp_pick.valid && port_en_i && (!out_valid_q || cmp_fire);
+  // The output stage takes a new completion whenever it frees; the pick only fills it
+  assign cmp_any = |cmp_request;
+  assign out_load = port_en_i && (!out_valid_q || cmp_fire);
+  assign cmp_pick_fire = cmp_any && out_load;
 
   always_comb begin
-    if (!evict_q[cmp_pick.index]) begin
+    if (!pick_evict) begin
       cmp_pick_kind = CK_READ;
-    end else if (pull_q[cmp_pick.index] && !wb_done_q[cmp_pick.index]
-                 && !err_q[cmp_pick.index]) begin
+    end else if (pick_pull && !pick_wb_done && !pick_err) begin
       cmp_pick_kind = CK_PULL;
     end else begin
       cmp_pick_kind = CK_EVICT;
@@ -342,10 +435,11 @@ module jy_cachetrk
       .waddr_i(data_index),
       .wdata_i(data_msg_i.data),
       .re_i   (cmp_pick_fire),
-      .raddr_i(cmp_pick.index),
+      .raddr_i(cmp_index),
       .rdata_o(out_data)
   );
 
+  // The fields load with every free slot, also without a pick, when the stage stays empty
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
@@ -355,19 +449,25 @@ module jy_cachetrk
       out_err_q <= 1'b0;
       out_poison_q <= 1'b0;
       out_addr_q <= '0;
-      cmp_last_q <= '0;
-    end else if (cmp_pick_fire) begin
-      out_valid_q <= 1'b1;
-      out_index_q <= cmp_pick.index;
+    end else if (out_load) begin
+      out_valid_q <= cmp_any;
+      out_index_q <= cmp_index;
       out_kind_q <= cmp_pick_kind;
-      out_state_q <= (cmp_pick_kind == CK_READ && !err_q[cmp_pick.index]) ?
-                     grant_q[cmp_pick.index] : CS_I;
-      out_err_q <= err_q[cmp_pick.index];
-      out_poison_q <= poison_q[cmp_pick.index] || err_q[cmp_pick.index];
-      out_addr_q <= addr_q[cmp_pick.index];
-      cmp_last_q <= cmp_pick.index;
-    end else if (cmp_fire) begin
-      out_valid_q <= 1'b0;
+      out_state_q <= (cmp_pick_kind == CK_READ && !pick_err) ? pick_grant : CS_I;
+      out_err_q <= pick_err;
+      out_poison_q <= pick_poison || pick_err;
+      out_addr_q <= pick_addr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_last_q <= '0;
+      cmp_mask_q <= ~Trackers'(1);
+    end else if (cmp_pick_fire) begin
+      cmp_last_q <= cmp_index;
+      // The entries above the one granted, for the next round
+      cmp_mask_q <= above_one(cmp_gnt);
     end
   end
 
@@ -448,12 +548,17 @@ module jy_cachetrk
     end
   end
 
-  // Match write-back data to its eviction by line address
+  // Match write-back data to its eviction by line address; the id is gathered by the match
+  // itself, beside the index
   always_comb begin
     wb_index = '0;
+    wb_id = '0;
     for (int i = 0; i < Trackers; i++) begin
       wb_match[i] = (state_q[i] == E_PULL) && (addr_q[i] == cache_dat_i.addr);
-      if (wb_match[i]) wb_index = wb_index | IndexWidth'(i);
+      if (wb_match[i]) begin
+        wb_index = wb_index | IndexWidth'(i);
+        wb_id = wb_id | id_q[i];
+      end
     end
   end
 
@@ -480,11 +585,12 @@ module jy_cachetrk
     end
   end
 
-  // Pick cache data or bogus write-back
+  // Pick cache data or bogus write-back from state alone, so that the ready to the cache
+  // never waits on the cache's own data; while a bogus write-back waits, the two take turns
   always_comb begin
     if (dat_hold_q) begin
       dat_sel_bogus = dat_sel_bogus_q;
-    end else if (bogus_valid_q && dat_take) begin
+    end else if (bogus_valid_q && cache_dat_valid_i) begin
       dat_sel_bogus = dat_prefer_bogus_q;
     end else begin
       dat_sel_bogus = bogus_valid_q;
@@ -492,8 +598,8 @@ module jy_cachetrk
   end
 
   assign dat_valid_o = port_en_i && !link_down_i && (dat_sel_bogus ? bogus_valid_q : dat_take);
-  assign cache_dat_ready_o = port_en_i && (link_down_i || dat_drop
-                                           || (dat_ready_i && !dat_sel_bogus));
+  // Write-back data without its eviction is taken and dropped when cache data could pass
+  assign cache_dat_ready_o = port_en_i && (link_down_i || (dat_ready_i && !dat_sel_bogus));
   assign bogus_pop = bogus_valid_q && port_en_i && (link_down_i || (dat_ready_i && dat_sel_bogus));
   assign dat_fire = cache_dat_valid_i && cache_dat_ready_o && !dat_drop;
 
@@ -510,7 +616,7 @@ module jy_cachetrk
     end else if (dat_is_wb) begin
       dat_msg_o.hdr.opcode = OP_D2H_WB_DATA;
       dat_msg_o.hdr.tag = TagWidth'(wb_index);
-      dat_msg_o.hdr.id = id_q[wb_index];
+      dat_msg_o.hdr.id = wb_id;
       dat_msg_o.hdr.poison = cache_dat_i.poison;
       dat_msg_o.data = cache_dat_i.data;
     end else begin
@@ -529,7 +635,9 @@ module jy_cachetrk
     end else begin
       dat_hold_q <= dat_valid_o && !dat_ready_i;
       dat_sel_bogus_q <= dat_sel_bogus;
-      if (dat_valid_o && dat_ready_i && bogus_valid_q && dat_take) begin
+      // A new bogus write-back goes first; then the sides alternate after each cycle that
+      // leaves no choice shown and not taken
+      if (dat_valid_o && dat_ready_i && bogus_valid_q && cache_dat_valid_i) begin
         dat_prefer_bogus_q <= !dat_sel_bogus;
       end
     end
@@ -553,14 +661,14 @@ module jy_cachetrk
         logic go_here;
         logic data_here;
         logic marked;
-        go_here = go_fire && go_ok && (go_index == IndexWidth'(i));
-        data_here = data_fire && data_ok && (data_index == IndexWidth'(i));
+        go_here = go_here_vec[i];
+        data_here = data_here_vec[i];
         marked = mark_q[i] || give_hit[i];
         if (give_hit[i]) mark_q[i] <= 1'b1;
 
         unique case (state_q[i])
           E_FREE: begin
-            if (req_fire && req_index == IndexWidth'(i)) begin
+            if (alloc_vec[i]) begin
               state_q[i] <= (link_down_i || req_second) ? E_CMP : E_WAIT;
               evict_q[i] <= req_evict;
               go_q[i] <= 1'b0;
@@ -611,7 +719,7 @@ module jy_cachetrk
 
           E_CMP: begin
             if (link_down_i) err_q[i] <= 1'b1;
-            if (cmp_pick_fire && cmp_pick.index == IndexWidth'(i)) state_q[i] <= E_OUT;
+            if (cmp_pick_fire && cmp_gnt[i]) state_q[i] <= E_OUT;
           end
 
           E_OUT: begin
@@ -660,8 +768,12 @@ module jy_cachetrk
 
   // Store request fields
   always_ff @(posedge clk_i) begin
-    if (req_fire) addr_q[req_index] <= cache_req_i.addr;
-    if (go_fire && go_ok) id_q[go_index] <= go_msg_i.hdr.id;
+    for (int i = 0; i < Trackers; i++) begin
+      if (alloc_vec[i]) addr_q[i] <= cache_req_i.addr;
+    end
+    for (int i = 0; i < Trackers; i++) begin
+      if (go_here_vec[i]) id_q[i] <= go_msg_i.hdr.id;
+    end
   end
 
   // Pass snoops on through one register
@@ -731,7 +843,7 @@ module jy_cachetrk
     proto_events_d = '0;
     proto_events_d.cache_second_req = req_fire && req_second && !link_down_i;
     proto_events_d.cache_unknown_tag = (go_fire && !go_ok) || (data_fire && !data_ok)
-                                       || (dat_drop && port_en_i && !link_down_i);
+                                       || (dat_drop && cache_dat_ready_o && !link_down_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -776,6 +888,18 @@ module jy_cachetrk
   `JY_ASSERT(wb_known_a, (cache_dat_valid_i && dat_is_wb) |-> wb_hit)
   `JY_ASSERT(srsp_known_a, cache_srsp_valid_i |-> table_rsp_hit)
   `JY_ASSERT(snoop_data_known_a, (cache_dat_valid_i && !dat_is_wb) |-> table_data_hit)
+  `JY_ASSERT(go_here_match_a, (go_fire && go_ok) == (|go_here_vec))
+  `JY_ASSERT(data_here_match_a, (data_fire && data_ok) == (|data_here_vec))
+  `JY_ASSERT(out_pick_a, out_load |-> (cmp_any == cmp_pick.valid))
+  `JY_ASSERT(free_any_a, free_any == free_pick.valid)
+  `JY_ASSERT(free_gnt_a, free_any |-> ($onehot(free_gnt) && (onehot_index(free_gnt) == free_pick.index)))
+  `JY_ASSERT(alloc_one_a, $onehot0(alloc_vec) && ((alloc_vec != '0) == req_fire))
+  `JY_ASSERT(alloc_free_a, req_fire |-> (entry_free[req_index] && alloc_vec[req_index]))
+  `JY_ASSERT(cmp_mask_a, cmp_mask_q == (~Trackers'(0) << cmp_last_q << 1))
+  `JY_ASSERT(cmp_gnt_onehot_a, $onehot0(cmp_gnt) && ((cmp_gnt != '0) == cmp_any))
+  `JY_ASSERT(cmp_gnt_round_robin_a, cmp_any |-> (cmp_index == cmp_pick.index))
+  `JY_ASSERT(wb_id_a, wb_hit |-> (wb_id == id_q[wb_index]))
+  `JY_ASSERT(dat_drop_unsent_a, dat_drop |-> !(dat_valid_o && !dat_sel_bogus))
   `JY_ASSERT(one_line_one_request_a, (req_valid_o && req_evict) |-> !(|second_match))
   `JY_ASSERT(mark_only_evictions_a, (mark_q & ~evict_q & ~entry_free) == '0)
   `JY_ASSERT(flush_ack_handshake_a,
