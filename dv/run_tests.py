@@ -161,8 +161,9 @@ def main():
         print(f"run_tests: {problem}")
     if args.only:
         tests = [test for test in tests if re.search(args.only, test.name)]
+    # Names with a colon, and coverage lines, list issues other than a failing test
     for name in sorted(set(known) - {test.name for test in tests}):
-        if not args.only:
+        if not args.only and ":" not in name and not name.startswith("coverage"):
             print(f"run_tests: known issue '{name}' names no test")
 
     print(f"run_tests: {len(tests)} tests, {args.jobs} jobs, "
