@@ -25,7 +25,7 @@ the test or run that covers it.
        chunks in a line register and write two banks by entry parity.
      - Top-level test with flits packed full of one class, and a 32-byte
        write stream
-     - not yet run
+     - Passed in ``make test``: c2c_pack_reads, c2c_pack_write32, unpack_s1, unpack_s2
    * - DR2
      - With three replay entries free, a flit with a data header and three
        chunks leaves one chunk owed. The flit that would finish it is refused
@@ -39,7 +39,7 @@ the test or run that covers it.
        use that reserve.
      - Retry model in rumur, SVA on the reservation, two-way data test with
        64 replay entries
-     - not yet run
+     - Passed in ``make model`` (retry model) and ``make test``: c2c_llrb64_twoway, llctl_data_owed_reserve
    * - DR3
      - With all W + 1 entries unacknowledged, the write pointer equals the
        requested sequence number, so a Retry.Req replays nothing and W + 1
@@ -49,7 +49,7 @@ the test or run that covers it.
        the counters hold W + 1.
      - Retry model in rumur, SVA, test that fills the buffer while a
        Retry.Req is lost
-     - not yet run
+     - Passed in ``make model``, ``make formal`` (jy_llr) and ``make test``: c2c_llrb64_lost_req
    * - DR4
      - A Retry.Frame corrupted while the receiver waits for Retry.Ack causes a
        second Retry.Req. The second replay of the same flits is taken as new
@@ -62,7 +62,7 @@ the test or run that covers it.
        flits. A Retry.Req outside the unacknowledged range is uncorrectable.
      - Retry model in rumur, directed tests with a corrupted Retry.Frame, a
        corrupted Retry.Ack and a late Retry.Ack
-     - not yet run
+     - Passed in ``make model`` and ``make test``: c2c_frame_wait, c2c_frame_last, c2c_late_ack, llctl_late_retry_ack
    * - DR5
      - Decoding the kind of flit N + 1 needs the data still owed after flit N,
        which slot decode produced a cycle too late. An all-data flit was then
@@ -72,7 +72,7 @@ the test or run that covers it.
        CRC cycle and registers it.
      - Write stream with every fifth flit all-data, random traffic with mixed
        Sz and BE
-     - not yet run
+     - Passed in ``make test``: c2c_alldata, c2c_mix
    * - DR6
      - The packer cycle chained eligibility, four dependent slot picks, the
        reserve test, the 128-bit slot muxes and the header encode, about
@@ -82,7 +82,7 @@ the test or run that covers it.
        registered reserve flag. The slot muxes and header encode move to
        cycle 2 with the CRC.
      - Synthesis and timing of the full-size design
-     - not yet run
+     - Run in ``make synth``: worst negative slack -169 ps at 400 MHz, not met; the remaining paths are in doc/timing.rst and the known issues
    * - DR7
      - A snoop takes a line whose DirtyEvict is still held on REQ because
        all tracker entries are in use. The eviction is not marked, so the
@@ -95,7 +95,7 @@ the test or run that covers it.
        and the mark is carried into the entry.
      - Snoop model in rumur, directed test with a full tracker and a held
        DirtyEvict
-     - not yet run
+     - Passed in ``make model`` (snoop and snoop pipeline models), ``make formal`` (jy_cachetrk) and ``make test``: c2c_layout_held_evict, cachetrk_held_dirty_evict
    * - DR8
      - ``rst_ni`` alone in mid-traffic with AXI reads outstanding. After the
        reset a new read reuses an ID and receives the old read's data, and
@@ -105,7 +105,7 @@ the test or run that covers it.
        and the cache are reset with the block.
      - Reset tests in mid-traffic for each reset alone, with an access in the
        first cycle after it
-     - not yet run
+     - Passed in ``make test``: c2c_reset_rst, c2c_reset_por, c2c_reset_rst_cache, c2c_reset_por_cache, c2c_first_access
    * - DR9
      - A reset of the device alone looks like a retrain to the host. The
        device's new INIT.Param is a second INIT.Param there, and a Retry.Req
@@ -115,7 +115,7 @@ the test or run that covers it.
        and the far end clears its own link layer and reinitializes instead of
        retraining with its state kept.
      - Device reset and LL_Reset tests in mid-traffic
-     - not yet run
+     - Passed in ``make test``: c2c_reset_far, c2c_ll_reset
    * - DR10
      - During link down the cache holds a snoop response and the subordinate
        holds an R beat because ready is low. After LL_Reset both are taken
@@ -125,7 +125,7 @@ the test or run that covers it.
        are dropped, and nothing new reaches AXI or the host. The link comes
        up only after AXI and the snoop table have drained.
      - Link-down test with snoops and reads outstanding, then LL_Reset
-     - not yet run
+     - Passed in ``make test``: c2c_error_ll_reset
    * - DR11
      - The memory tracker's table needed two reads (R and B) and two writes
        (AR and AW) per cycle from a 1R1W array, and a synchronous tag read
@@ -133,7 +133,7 @@ the test or run that covers it.
      - medium
      - The host's 8-bit tag is the AXI ID, so R and B need no table read.
      - Read and write mix at full rate, transmit latency of read data
-     - not yet run
+     - Passed in ``make test``: memtrk_s1 (one AR, AW with W, R and B per cycle), c2c_latency
    * - DR12
      - The replay budget left out the deskew. At 6 cycles of skew a replay
        takes 107 + 2F cycles, which is over the bound when F is 8.
@@ -142,7 +142,7 @@ the test or run that covers it.
        for both Frame sequences, the buffer read and the gearbox holds to fit
        in the 20-cycle margin.
      - Replay latency test at maximum skew with the gearbox phase swept
-     - not yet run
+     - Passed in ``make test``: c2c_replay_sweep (all 33 gearbox phases at 6 cycles of skew)
    * - SR1
      - A cache tracker entry is reused before the host has received the old
        transaction's last message. Late write-back data or a late CompAck is
@@ -152,7 +152,7 @@ the test or run that covers it.
        write-back data return. The host reuses an ID only after it has
        received them. The snoop model has two lines and tag reuse.
      - Snoop model with two lines, directed tag-reuse test
-     - not yet run
+     - Passed in ``make model`` (two lines) and ``make test``: c2c_layout_index_reuse, cachetrk_tag_reuse
    * - SR2
      - The accelerator cache keeps host lines across a link restart. After
        the host's directory was reset, the cache hits on stale data.
@@ -163,7 +163,7 @@ the test or run that covers it.
        an error.
      - Link-restart test that checks the cache was flushed and no stale line
        survives
-     - not yet run
+     - Passed in ``make test``: c2c_ll_reset_flush, c2c_error_ll_reset
    * - SR3
      - During an outage in both directions, LLCRDs that carry only credits
        use up the replay reserve at both ends. Neither end can then send the
@@ -174,7 +174,7 @@ the test or run that covers it.
        protocol flit. The retry model includes such LLCRDs and outages in
        both directions.
      - Retry model with credit-only LLCRDs and two-way outages, directed test
-     - not yet run
+     - Passed in ``make test``: c2c_llrb64_outage. The retry model carries credit-only LLCRDs, but its check with the rule removed did not finish within the time limit
    * - SR4
      - 64 Mem Data credits over a credit loop of about 102 to 114 cycles carry
        only 0.56 to 0.63 lines per cycle, below the 0.684 target.
@@ -182,7 +182,7 @@ the test or run that covers it.
      - The Mem Data receive queues are 128 deep at both ends, and
        interface.rst states the host credits that the read target needs.
      - Bandwidth test with the host at its default credits and full skew
-     - not yet run
+     - Passed in ``make test``: c2c_bw_read (0.776 lines per cycle at the default host credits and 6 cycles of skew)
    * - SR5
      - ``rst_ni`` asserted asynchronously can make a sticky error log capture
        a false or metastable value.
@@ -193,4 +193,4 @@ the test or run that covers it.
      - Reset test that asserts ``rst_ni`` during error traffic and checks the
        sticky log, and an SVA that sticky fields take no write while sticky
        writes are disabled
-     - not yet run
+     - Passed in ``make test``: c2c_error_rst, c2c_reset_rst_errors, csr

@@ -552,7 +552,8 @@ contents, ``sz`` and ``be`` grouping, the per-class limit, credits, the
 replay buffer thresholds, the header slot choice, that nothing eligible is
 left behind while a message position is free, the starvation bound, that a
 flit is built whenever there is something to carry, and delivery once and in
-order. ``tb_unpack`` connects ``jy_pack`` to ``jy_unpack`` at the flit level
+order. At the end it stops ``go_i`` and checks that the Mem Req_Rsp queue
+takes exactly four messages. ``tb_unpack`` connects ``jy_pack`` to ``jy_unpack`` at the flit level
 and checks every delivered message, its data and its byte enables, under
 receive backpressure and clears.
 

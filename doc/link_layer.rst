@@ -390,7 +390,9 @@ pattern. The packer sends random mixes of header-only and data messages with
 random ``sz`` and ``be``, and keeps the replay reserve. The unpacker checks
 every message and chunk, once and in order per class, and the chunks owed at
 each flit. Every test also checks that both ends are active at the end and
-that at most one flit per direction is left unacknowledged.
+that at most one flit per direction is left unacknowledged. Except where the
+PHY goes down, every test checks that each end took as many Retry.Reqs as the
+other end sent.
 
 .. list-table::
    :header-rows: 1
@@ -411,7 +413,10 @@ that at most one flit per direction is left unacknowledged.
      - The Retry.Frame just before the Retry.Ack is corrupted, so the Retry.Ack
        is ignored, the requester times out and retries.
    * - ``llctl_crc_on_ack``
-     - The Retry.Ack is corrupted.
+     - The Retry.Ack is corrupted. Once the traffic has drained, the far end
+       sends a Retry.Req outside the unacknowledged range, which must raise
+       ``UE_REQ_RANGE`` with the ERR_INFO of registers.rst and take the link
+       down.
    * - ``llctl_late_ack``
      - The Retry.Ack arrives after the timeout, and the second Retry.Ack reaches
        a receiver that is already normal.

@@ -380,6 +380,26 @@ ERR_INFO (0x05C) is RO and sticky. It holds the details that the unit
 reporting the first error attached to it, and reads 0 once UE_VALID is
 cleared.
 
+.. list-table:: ERR_INFO by cause
+   :header-rows: 1
+   :widths: 30 70
+
+   * - UE_CAUSE
+     - ERR_INFO
+   * - 1, 2, 3, 5
+     - Bits 31:0 of slot 0 of the flit
+   * - 4, 9
+     - 0
+   * - 6
+     - Bits 23:16 the Eseq of the Retry.Req, 15:8 the write pointer (sequence
+       number of the next new flit), 7:0 the count of unacknowledged flits,
+       all taken in the cycle the Retry.Req is checked. Bits 31:24 are 0.
+   * - 7
+     - Num_Phy_Reinit
+   * - 8
+     - Bits 13:10 the training state that failed, 9:5 the far end's count of
+       good lanes, 4:0 this end's count of good lanes
+
 .. list-table:: CORR_STATUS (0x060), all RW1C
    :header-rows: 1
    :widths: 12 28 60

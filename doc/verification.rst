@@ -854,8 +854,8 @@ columns:
    * - ``test``
      - Test of ``dv/tests/tests.txt`` that must catch the mutant
    * - ``status``
-     - ``not run``, ``killed``, ``survived``, ``no build``, ``line gone`` or
-       ``waived``
+     - ``not run``, ``killed``, ``survived``, ``no build``, ``line gone``,
+       ``equivalent`` or ``waived``
    * - ``note``
      - Reason for a waiver, or the test or proof that settled a survivor
 
@@ -957,6 +957,9 @@ the unchanged copy, at least 120 s and at most ``TEST_TIMEOUT``.
      - The changed copy does not compile or elaborate
    * - line gone
      - The old text is no longer in the file
+   * - ambiguous
+     - The line has moved and its old text occurs more than once, so the row
+       needs the new line number. The status column is left as it is
    * - timeout
      - The wall-clock limit stopped the run
    * - crash
@@ -975,11 +978,13 @@ Survivors and removed rows
 
 A survivor is settled in one of two ways. Either a test that kills it is
 added to ``dv/tests/tests.txt`` and named in the row, or the mutant is proved
-equivalent to the original unit with the equivalence checker and the row
-notes the proof. A design is never weakened so that a mutant gets caught. At
-most two mutants may be waived, each with status ``waived`` and its reason
-in the note. A row is removed from the table only when it does not build or
-its line is gone.
+equivalent to the original unit with the equivalence checker, and the row gets
+status ``equivalent`` and notes the proof. A design is never weakened so that
+a mutant gets caught. At most two mutants may be waived, each with status
+``waived`` and its reason in the note. ``MUTANTS_UPDATE=1`` leaves both
+statuses as they are, and the run accepts a surviving mutant that has either.
+A row is removed from the table only when it does not build or its line is
+gone.
 
 Coverage
 --------

@@ -19,7 +19,8 @@ HEADER = [
     "# The run script applies a row to a copy of rtl/ and dv/ in the build folder and runs the",
     "# named test on it. The design itself never carries these changes.",
     "# Rows are drawn by dv/mutants/draw.py. A row is removed only when it does not build or its",
-    "# line is gone, and later draws only add rows. A waived row gives its reason as the note.",
+    "# line is gone, and later draws only add rows. A waived row gives its reason as the note, and a",
+    "# row marked equivalent its proof.",
 ]
 
 TOKEN_RE = re.compile(

@@ -18,14 +18,15 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status", "note"]
-STATUSES = {"not run", "killed", "survived", "no build", "line gone", "waived"}
+STATUSES = {"not run", "killed", "survived", "no build", "line gone", "waived", "equivalent"}
+SETTLED = {"waived", "equivalent"}
 MAX_WAIVED = 2
 
 # A mutant run may take this many times its test's time on the unchanged tree, at least
 # MIN_LIMIT seconds, so that the testbench watchdog ends a stuck run before the wall clock does
 LIMIT_FACTOR = 20
 MIN_LIMIT = 120
-COPIED_FOLDERS = ["rtl", "dv"]
+COPIED_FOLDERS = ["rtl", "dv", "formal"]
 
 
 def read_table(path):
@@ -136,15 +137,17 @@ def run_mutant(row, test, args, timeout):
     make_copy(ROOT, folder)
     number, where = locate(row, folder)
     if number is None:
-        return "line gone", where, 0.0
+        # A text found several times needs the line number, so it is not written to the table
+        verdict = "ambiguous" if where.startswith("old text found") else "line gone"
+        return verdict, where, 0.0
     apply_change(row, folder, number)
     outcome, detail, elapsed = simulate(test, folder, args, timeout)
     verdict = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
     if where:
         detail = f"{where}; {detail}" if detail else where
     if verdict in {"killed", "survived"} and not args.keep:
-        shutil.rmtree(folder / "rtl")
-        shutil.rmtree(folder / "dv")
+        for name in COPIED_FOLDERS:
+            shutil.rmtree(folder / name)
     return verdict, detail, elapsed
 
 
@@ -154,7 +157,7 @@ def write_statuses(path, results):
         fields = text.split("\t")
         if not text.startswith("#") and len(fields) == len(COLUMNS) and fields[0] in results:
             verdict = results[fields[0]]
-            if verdict in {"killed", "survived", "no build", "line gone"} and fields[9] != "waived":
+            if verdict in {"killed", "survived", "no build", "line gone"} and fields[9] not in SETTLED:
                 fields[9] = verdict
             text = "\t".join(fields)
         out.append(text)
@@ -201,6 +204,8 @@ def main():
     if len(waived) > MAX_WAIVED:
         problems.append(f"{len(waived)} waived mutants, at most {MAX_WAIVED} are allowed")
     problems += [f"{row['id']} is waived without a reason" for row in waived if not row["note"].strip()]
+    problems += [f"{row['id']} is marked equivalent without its proof" for row in rows
+                 if row["status"] == "equivalent" and not row["note"].strip()]
     if not rows:
         problems.append(f"{args.table.name} holds no mutants")
     if not units:
@@ -263,8 +268,8 @@ def main():
             results[row["id"]] = verdict
             details[row["id"]] = detail
             label = verdict.upper()
-            if verdict == "survived" and row["status"] == "waived":
-                label = "WAIVED"
+            if verdict == "survived" and row["status"] in SETTLED:
+                label = row["status"].upper()
             note = f" ({detail})" if detail else ""
             print(f"[{done}/{len(runnable)}] {label:9} {row['id']} {row['unit']} {row['test']} "
                   f"{row['file']}:{row['line']} {row['operator']} {elapsed:.1f} s{note}")
@@ -273,7 +278,7 @@ def main():
     # Sort the outcomes
     killed = [row for row in selected if results[row["id"]] == "killed"]
     survived = [row for row in selected if results[row["id"]] == "survived"]
-    open_survivors = [row for row in survived if row["status"] != "waived"]
+    open_survivors = [row for row in survived if row["status"] not in SETTLED]
     undecided = [row for row in selected if results[row["id"]] not in {"killed", "survived"}]
     if open_survivors:
         print(f"survived ({len(open_survivors)}), each needs a new test or an equivalence proof:")

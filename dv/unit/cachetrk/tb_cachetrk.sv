@@ -322,6 +322,13 @@ module tb_cachetrk
       if (dat_valid && dat_ready) begin
         seen_dat.push_back('{opcode: dat_msg.hdr.opcode, tag: dat_msg.hdr.tag, id: dat_msg.hdr.id,
                              flag: dat_msg.hdr.flag, at: cycle});
+
+        // Check the whole-line form of Cache Data
+        if (dat_msg.hdr.cls != MC_CACHE_DATA || !dat_msg.full || dat_msg.be_en || dat_msg.be != '1) begin
+          fail($sformatf("Cache Data tag %0d: class %0d full %0b be_en %0b be %h, expected a whole line",
+                         dat_msg.hdr.tag, dat_msg.hdr.cls, dat_msg.full, dat_msg.be_en, dat_msg.be));
+        end
+
         if (dat_msg.hdr.opcode == 4'(OP_D2H_WB_DATA)) begin
           int found;
           found = -1;

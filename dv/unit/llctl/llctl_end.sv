@@ -227,6 +227,7 @@ module llctl_end
   int unsigned all_data_flits = 0;
   int unsigned llcrd_sent = 0;
   int unsigned retry_reqs = 0;
+  int unsigned retry_reqs_rcvd = 0;
   int unsigned retry_timeouts = 0;
   int unsigned crc_errors = 0;
   int unsigned uncorr_seen = 0;
@@ -491,6 +492,7 @@ module llctl_end
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (llr_corr.retry_req_sent) retry_reqs++;
+      if (llr_corr.retry_req_rcvd) retry_reqs_rcvd++;
       if (llr_corr.retry_timeout) retry_timeouts++;
       if (llctl_corr.crc_error) crc_errors++;
       if (ret_llcrd_take) llcrd_sent++;

@@ -101,6 +101,7 @@ module tb_llctl
   int unsigned replay_start = 0;
   int unsigned replay_latency = 0;
   logic [PayloadWidth-1:0] corrupted_payload;
+  logic [FlitWidth-1:0] forged[$];
 
   function automatic logic [FlitWidth-1:0] corrupt(logic [FlitWidth-1:0] flit);
     corrupted++;
@@ -176,6 +177,13 @@ module tb_llctl
         w.flit = tx_flit[e];
         inject(e, w);
         w.due = cycle + WireCycles + extra_delay[e];
+        if (w.due <= last_due[e]) w.due = last_due[e] + 1;
+        last_due[e] = w.due;
+        channel[e].push_back(w);
+      end
+      while (e == 1 && forged.size() != 0) begin
+        w.flit = forged.pop_front();
+        w.due = cycle + WireCycles;
         if (w.due <= last_due[e]) w.due = last_due[e] + 1;
         last_due[e] = w.due;
         channel[e].push_back(w);
@@ -292,6 +300,7 @@ module tb_llctl
   initial begin
     int unsigned msgs;
     int unsigned wait_cycles;
+    int unsigned failures;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
     if (!$value$plusargs("msgs=%d", msgs)) msgs = 300;
     $display("tb_llctl: scenario %s, %0d messages per class, replay buffer %0d", scenario, msgs,
@@ -365,7 +374,11 @@ module tb_llctl
       $fatal(1, "tb_llctl: watchdog after %0d cycles", WatchdogCycles);
     $display("tb_llctl: traffic complete at cycle %0d, settling", cycle);
     repeat (SettleCycles) @(negedge clk);
-    check_results();
+    failures = 0;
+    check_results(failures);
+    if (scenario == "crc_on_ack") check_req_range(failures);
+    if (failures == 0) $display("TEST PASSED");
+    else $error("tb_llctl: %0d failures", failures);
     $finish;
   end
 
@@ -422,8 +435,7 @@ module tb_llctl
     end
   endtask
 
-  task automatic check_results();
-    int unsigned failures = 0;
+  task automatic check_results(ref int unsigned failures);
     $display(
       "tb_llctl: a: %0d protocol and %0d all-data flits received, %0d LLCRD sent, %0d Retry.Req, %0d timeouts",
       end_a.protocol_flits, end_a.all_data_flits, end_a.llcrd_sent, end_a.retry_reqs,
@@ -478,9 +490,71 @@ module tb_llctl
       failures++;
       $error("tb_llctl: expected two Retry.Acks");
     end
+    if (!(scenario inside {"retrain", "reinit", "ll_reset"}) &&
+        (end_a.retry_reqs_rcvd != end_b.retry_reqs || end_b.retry_reqs_rcvd != end_a.retry_reqs)) begin
+      failures++;
+      $error("tb_llctl: Retry.Req received %0d and %0d, sent by the far end %0d and %0d",
+             end_a.retry_reqs_rcvd, end_b.retry_reqs_rcvd, end_b.retry_reqs, end_a.retry_reqs);
+    end
     check_model_case(failures);
-    if (failures == 0) $display("TEST PASSED");
-    else $error("tb_llctl: %0d failures", failures);
+  endtask
+
+  // Build a Retry flit as the far end sends it
+  function automatic logic [FlitWidth-1:0] retry_flit(logic [3:0] subtype, logic [SeqWidth-1:0] eseq);
+    retry_req_slot_t         slot;
+    logic [PayloadWidth-1:0] payload;
+    slot = '0;
+    slot.marker = CtlMarker;
+    slot.ctype = CT_RETRY;
+    slot.ftype = 1'b1;
+    slot.subtype = subtype;
+    if (subtype == RT_REQ) slot.eseq = eseq;
+    payload = PayloadWidth'(slot);
+    return {crc16(payload) ^ RetryCrcMark, payload};
+  endfunction
+
+  // Send end a a Retry.Req outside its unacknowledged range once the link is quiet. The far
+  // end has accepted every flit of end a by then, so its expected sequence number is end a's
+  // write pointer and the acknowledgments it still owes are end a's unacknowledged count.
+  task automatic check_req_range(ref int unsigned failures);
+    logic [SeqWidth-1:0] eseq;
+    logic [SeqWidth-1:0] wr_ptr;
+    logic [SeqWidth-1:0] unacked;
+    logic [31:0]         info;
+    int unsigned         uncorr_before;
+    int unsigned         wait_cycles;
+    wr_ptr = end_b.u_llr.eseq_q;
+    unacked = SeqWidth'(end_b.u_llctl.ack_count_q);
+    eseq = wr_ptr + SeqWidth'(LlrbDepth / 2);
+    info = {8'd0, eseq, wr_ptr, unacked};
+    uncorr_before = end_a.uncorr_seen;
+    $display("tb_llctl: far end sends Retry.Req with Eseq %0d, write pointer %0d, %0d unacknowledged",
+             eseq, wr_ptr, unacked);
+    @(negedge clk);
+    forged.push_back(retry_flit(RT_FRAME, '0));
+    forged.push_back(retry_flit(RT_REQ, eseq));
+
+    // Wait for the event and the link going down
+    wait_cycles = 0;
+    while (!end_a.llr_uncorr.valid && wait_cycles < 4 * WireCycles) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (!end_a.llr_uncorr.valid) begin
+      failures++;
+      $error("tb_llctl: no uncorrectable event for a Retry.Req outside the range");
+      return;
+    end
+    if (end_a.llr_uncorr.cause != UE_REQ_RANGE || end_a.llr_uncorr.info != info) begin
+      failures++;
+      $error("tb_llctl: Retry.Req outside the range gave cause %0d info %h, expected %0d %h",
+             end_a.llr_uncorr.cause, end_a.llr_uncorr.info, UE_REQ_RANGE, info);
+    end
+    repeat (10) @(negedge clk);
+    if (end_a.u_llctl.ll_active_o || end_a.uncorr_seen != uncorr_before + 1) begin
+      failures++;
+      $error("tb_llctl: expected end a down after one uncorrectable event");
+    end
   endtask
 
   // Stop a run that never reaches its end, whatever it waits for

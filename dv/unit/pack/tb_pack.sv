@@ -6,7 +6,8 @@ module tb_pack;
   localparam int unsigned PhaseCycles = 3000;
   localparam int unsigned Phases = 9;
   localparam int unsigned DrainCycles = 3000;
-  localparam int unsigned WatchdogCycles = PhaseCycles * Phases + DrainCycles + 1000;
+  localparam int unsigned FillCycles = 300;
+  localparam int unsigned WatchdogCycles = PhaseCycles * Phases + DrainCycles + FillCycles + 1000;
   localparam int unsigned LlrEntries = 256;
   localparam int unsigned FinishFree = 3;
   localparam int unsigned HeaderFree = 5;
@@ -92,6 +93,8 @@ module tb_pack;
   link_msg_t   stream_q              [         $];
   int unsigned stream_sent;
   int unsigned owed;
+  bit          filling;
+  int unsigned fill_count;
   int unsigned pass_count            [NumClasses];
   int unsigned credit                [NumClasses];
   int unsigned cycle;
@@ -577,6 +580,7 @@ module tb_pack;
         if (tx_valid[c] && tx_ready[c]) begin
           expect_q[c].push_back(tx_msg[c]);
           expect_cycle[c].push_back(cycle);
+          if (filling && c == CiMemReqRsp) fill_count++;
         end
       end
 
@@ -706,6 +710,22 @@ module tb_pack;
         fail($sformatf("class %0d: %0d messages never sent", c, expect_q[c].size()));
     end
     if (owed != 0) fail($sformatf("%0d chunks never sent", owed));
+
+    // Fill one queue with the packer stopped, which must take exactly four messages
+    $display("fill Mem Req_Rsp with go low");
+    phase.go_pct = 0;
+    repeat (4) @(posedge clk);
+    fill_count = 0;
+    filling = 1'b1;
+    phase.valid_pct[CiMemReqRsp] = 100;
+    repeat (20) @(posedge clk);
+    phase.valid_pct[CiMemReqRsp] = 0;
+    repeat (10) @(posedge clk);
+    filling = 1'b0;
+    if (fill_count != 4) fail($sformatf("Mem Req_Rsp queue took %0d messages, expected 4", fill_count));
+    phase.go_pct = 100;
+    repeat (FillCycles - 34) @(posedge clk);
+    if (expect_q[CiMemReqRsp].size() != 0) fail("Mem Req_Rsp queue not drained after the fill");
 
     $display("flits %0d, all-data %0d, four-header flits %0d, starved header slots %0d",
              stat_flits, stat_all_data, stat_full_class_flits, stat_starved_headers);

@@ -52,25 +52,36 @@ You need Verilator, slang, Python 3 and the tools of the flow in
 | `make test` | Runs the tests listed in `dv/tests/tests.txt` in the simulator and prints a pass or fail line for each |
 | `make lint` | Lints each shipped build (default, `CACHE_EN=0`, `SPARE_LANES=0`) with Verilator `-Wall` and slang |
 | `make elab` | Reads the whole design into synthesis and checks for latches, combinational loops and undriven or multiply driven nets |
+| `make formal` | Runs the SymbiYosys proofs in `formal/` |
+| `make coverage` | Runs every test under Verilator and checks line, branch and cover-point coverage |
+| `make mutants` | Runs the one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
+
+Continuous integration (`.ci/run`) runs `make lint elab formal test coverage mutants`.
 
 `make synth` synthesizes and times the full-size design. `make pnr` places and
 routes the layout build, which has a 64-entry replay buffer and 32 entries in
 each tracker (`LLRB_DEPTH=64 MEM_TRACKERS=32 CACHE_TRACKERS=32`). Both need
 `FLOW_HOME` set to an OpenROAD-flow-scripts folder with the ASAP7 platform.
-`make model` runs the rumur models of the retry handshake and the snoop
-conflict.
+`make model` runs the rumur models of the retry handshake, the snoop
+conflict and the snoop compare pipeline. These three run outside CI.
 
 ## Measured results
 
+Each figure is printed by the make target named beside it. The latency and
+bandwidth figures come from the top-level tests, which run two link ends back
+to back over a 40-cycle wire.
+
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Idle transmit latency | at most 5 cycles | not yet measured | `make test` |
-| Receive latency | at most 6 cycles plus the deskew | not yet measured | `make test` |
-| Replay latency after one corrupted flit | at most the round trip plus 20 cycles | not yet measured | `make test` |
-| Read bandwidth, 64-byte lines, 200 ns memory | at least 17.5 GB/s | not yet measured | `make test` |
-| Line and branch coverage | at least 90 % | not yet measured | coverage run, not yet in the Makefile |
-| Full-size design at 400 MHz | no negative slack | not yet measured | `make synth` |
-| Layout build, routed | no DRC violation, no negative setup or hold slack at either corner | not yet measured | `make pnr` |
+| Idle transmit latency | at most 5 cycles | 4 cycles, 5 with 6 cycles of lane skew | `make test` (c2c_latency, c2c_latency_skew) |
+| Receive latency | at most 6 cycles plus the deskew | 5 cycles without skew, 11 with 6 cycles of skew (bound 12) | `make test` (c2c_latency, c2c_latency_skew) |
+| Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 104 cycles (bound 122), 122 with 6 cycles of skew over all gearbox phases (bound 134) | `make test` (c2c_replay, c2c_replay_sweep) |
+| Read bandwidth, 64-byte lines, 200 ns memory | at least 17.5 GB/s | 19.9 GB/s (0.776 lines per cycle) at the host's default credits and 6 cycles of skew | `make test` (c2c_bw_read) |
+| Line and branch coverage | at least 90 % | 98.1 % of lines, 96.5 % of branches | `make coverage` |
+| Formal proofs | every proof passes | all pass | `make formal` |
+| Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass | `make model` |
+| Full-size design at 400 MHz | no negative slack | worst slack -169 ps, not met (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
+| Layout build, routed | no DRC violation, no negative setup or hold slack at either corner | not run | `make pnr` |
 
 ## Known issues
 
