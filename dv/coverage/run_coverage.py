@@ -574,6 +574,11 @@ def main():
             continue
         _, _, build = results[test_name]
         count = count_cover_point(args.build / build.name / "runs" / test_name / "run.log", pattern)
+        if count is None and test_name in known_failed:
+            # A known failure may stop before it prints the count, so the point counts as missed
+            report.append(f"  {description} ({test_name}): not printed, the test is a known failure")
+            missed_covers.append(f"{description} ({test_name})")
+            continue
         if count is None:
             failures.append(f"{where}: no line of the {test_name} log matches its pattern")
             continue
