@@ -1076,11 +1076,11 @@ is taken.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below are from ``make coverage`` on 92 tests in 20 builds. The run
-took 11.3 minutes with ``JOBS=2`` on two cores of a machine that other jobs
-were loading. About 9 minutes of that is compilation, and each of the two
-top-level builds at ``-O1`` takes about 2 minutes. Seven of the tests fail
-under Verilator (see below), and their coverage is missing from the figures.
+The figures below are from ``make coverage`` on 92 tests in 20 builds, run on
+the committed design with eight jobs in 3.3 minutes. An earlier run took 11.3
+minutes with ``JOBS=2`` on two cores of a loaded machine, about 9 minutes of
+it compilation. Three of the tests fail under Verilator and are known issues
+(see below), and their coverage is missing from the figures.
 
 .. list-table::
    :header-rows: 1
@@ -1108,8 +1108,8 @@ under Verilator (see below), and their coverage is missing from the figures.
      - 3 of 3 (100.0 %)
      - 0 of 0 (100.0 %)
    * - ``jy_credit.sv``
-     - 50 of 50 (100.0 %)
-     - 17 of 18 (94.4 %)
+     - 56 of 56 (100.0 %)
+     - 20 of 22 (90.9 %)
    * - ``jy_llctl.sv``
      - 153 of 157 (97.5 %)
      - 55 of 56 (98.2 %)
@@ -1117,20 +1117,20 @@ under Verilator (see below), and their coverage is missing from the figures.
      - 179 of 182 (98.4 %)
      - 65 of 66 (98.5 %)
    * - ``jy_llr.sv``
-     - 210 of 222 (94.6 %)
-     - 54 of 58 (93.1 %)
+     - 214 of 222 (96.4 %)
+     - 55 of 58 (94.8 %)
    * - ``jy_pack.sv``
-     - 151 of 151 (100.0 %)
+     - 152 of 152 (100.0 %)
      - 34 of 34 (100.0 %)
    * - ``jy_pack_assign.sv``
-     - 230 of 230 (100.0 %)
-     - 76 of 78 (97.4 %)
+     - 218 of 218 (100.0 %)
+     - 74 of 76 (97.4 %)
    * - ``jy_pack_build.sv``
      - 36 of 36 (100.0 %)
      - 12 of 12 (100.0 %)
    * - ``jy_rxq.sv``
-     - 63 of 63 (100.0 %)
-     - 18 of 20 (90.0 %)
+     - 91 of 91 (100.0 %)
+     - 24 of 27 (88.9 %)
    * - ``jy_unpack.sv``
      - 31 of 31 (100.0 %)
      - 6 of 6 (100.0 %)
@@ -1144,8 +1144,8 @@ under Verilator (see below), and their coverage is missing from the figures.
      - 81 of 83 (97.6 %)
      - 31 of 34 (91.2 %)
    * - ``jy_lphy_rx.sv``
-     - 44 of 44 (100.0 %)
-     - 14 of 14 (100.0 %)
+     - 49 of 49 (100.0 %)
+     - 18 of 18 (100.0 %)
    * - ``jy_lphy_tx.sv``
      - 75 of 75 (100.0 %)
      - 24 of 24 (100.0 %)
@@ -1165,8 +1165,8 @@ under Verilator (see below), and their coverage is missing from the figures.
      - 14 of 14 (100.0 %)
      - 4 of 4 (100.0 %)
    * - ``jy_cachetrk.sv``
-     - 404 of 413 (97.8 %)
-     - 181 of 184 (98.4 %)
+     - 339 of 350 (96.9 %)
+     - 99 of 100 (99.0 %)
    * - ``jy_memtrk.sv``
      - 81 of 81 (100.0 %)
      - 18 of 18 (100.0 %)
@@ -1174,8 +1174,8 @@ under Verilator (see below), and their coverage is missing from the figures.
      - 40 of 40 (100.0 %)
      - 14 of 14 (100.0 %)
    * - Total
-     - 2,561 of 2,611 (98.1 %)
-     - 857 of 888 (96.5 %)
+     - 2,528 of 2,576 (98.1 %)
+     - 787 of 817 (96.3 %)
 
 .. list-table::
    :header-rows: 1
@@ -1228,8 +1228,8 @@ under Verilator (see below), and their coverage is missing from the figures.
 Every test runs under coverage, and none is dropped. The following tests pass
 in the simulator of ``make test`` but fail under Verilator on the same seed.
 Verilator draws a different random sequence from the same seed, so the
-traffic differs. Each failure counts against ``make coverage`` until the test
-passes under both simulators or is listed in the known issues.
+traffic differs. Each one is listed in ``dv/tests/known_issues.txt`` with a
+``coverage:`` prefix, so it counts as a known failure of the coverage run only.
 
 .. list-table::
    :header-rows: 1
@@ -1237,13 +1237,6 @@ passes under both simulators or is listed in the known issues.
 
    * - Test
      - Failure under Verilator
-   * - ``c2c_ll_reset``, ``c2c_ll_reset_seed2``, ``c2c_ll_reset_seed3``
-     - After LL_Reset a Cache Data message reaches the host end that the
-       model does not expect (``device: class 3 message ... at the host, none
-       expected``).
-   * - ``c2c_ll_reset_flush``
-     - The ``jy_pack`` assertion ``tx_hs_a_hold`` fires for Cache Data as the
-       link goes down, as in ``c2c_error_ll_reset``.
    * - ``c2c_wrap_ack``
      - CORR_STATUS reads 0x2 at the end, not 0x7.
    * - ``c2c_replay_sweep``
@@ -1256,8 +1249,7 @@ The lines and branches that no test reaches are listed per file at the end of
 ``summary.txt``. Most are error paths that need a misbehaving far end or a
 failing PHY:
 
-* ``jy_llr``: a Retry.Req outside the unacknowledged range, the PHY
-  reinitialization limit, and a retrain while a local retry is pending;
+* ``jy_llr``: the PHY reinitialization limit, and a retrain while a local retry is pending;
 * ``jy_llctl`` and ``jy_llctl_rx``: a message without a credit, an early
   protocol flit, more than ``MaxHdrPerClass`` headers of one class, and
   INIT_State showing the credit stall;
