@@ -1,0 +1,93 @@
+/* Jerycho-C2C reference model, host end of the link */
+
+#ifndef JY_HEND_H
+#define JY_HEND_H
+
+#include "jy_model.h"
+
+/* Lanes and flits */
+#define HEND_MAX_LANES 18
+#define HEND_FLIT_BITS 528
+#define HEND_FLIT_WORDS 17
+
+/* One flit, bit i in w[i / 32] bit i % 32, so w[16] holds bits 527:512 */
+typedef struct {
+  uint32_t w[HEND_FLIT_WORDS];
+} hflit_t;
+
+/* Training states as the sideband carries them */
+enum {
+  HT_RESET,
+  HT_HELLO,
+  HT_LOCK,
+  HT_REPORT,
+  HT_MAP,
+  HT_DESKEW,
+  HT_DESKEWED,
+  HT_ACTIVE,
+  HT_FAILED
+};
+
+/*
+ * PHY of the host end (jy_hphy.c): lane words and the sideband on one side,
+ * whole flits on the other. hphy_tick runs once per clock. It reads the words
+ * that arrive at the host end's receive pins in this cycle and returns the words
+ * and sideband level that the host end drives in this cycle.
+ */
+void hphy_start(void);
+void hphy_reset(void);
+void hphy_tick(int64_t cycle, const uint32_t *rx_words, uint32_t rx_lock, int sb_rx, uint32_t *tx_words,
+               int *sb_tx);
+int hphy_up(void);
+int hphy_state(void);
+int hphy_width(void);
+void hphy_retrain(void);
+int64_t hphy_get(const char *name);
+
+/*
+ * Link layer of the host end (jy_hlink.c), with packing, unpacking and the
+ * receive-side checks. The PHY calls the four hlink_phy_* and hlink_*_flit
+ * functions from hphy_tick; hlink_tick runs once per clock after hphy_tick.
+ */
+void hlink_start(void);
+void hlink_reset(void);
+void hlink_tick(int64_t cycle);
+
+/* Fill the flit that the gearbox takes in this cycle; every call must return one */
+void hlink_tx_flit(hflit_t *flit);
+
+/* A flit whose every bit arrived in data words; last_cycle is the cycle of its last word */
+void hlink_rx_flit(const hflit_t *flit, int64_t last_cycle);
+
+/* The PHY entered data mode both ways, or left it for a retrain or a failure */
+void hlink_phy_up(void);
+void hlink_phy_down(void);
+
+/* Fresh flag of this end for the hellos, and the far end's fresh flag rising */
+int hlink_fresh(void);
+void hlink_far_fresh(void);
+
+/* Link layer status for the testbench: "link_up", "init_state", "errors", counters */
+int hlink_up(void);
+int64_t hlink_get(const char *name);
+
+/*
+ * Host end as a whole (jy_hend.c): starts, resets and ticks the PHY, the link
+ * layer and the host agent of jy_host.c, and gives the testbench its DPI entry
+ * points.
+ */
+int64_t hend_get(const char *name);
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+void jy_hend_reset(int in_reset);
+void jy_hend_tick(int64_t cycle, const svBitVecVal *rx_words, int rx_lock, int sb_rx, svBitVecVal *tx_words,
+                  int *sb_tx);
+int jy_hend_link_down(void);
+int64_t jy_hend_get(const char *name);
+#ifdef __cplusplus
+}
+#endif
+
+#endif
