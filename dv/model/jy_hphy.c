@@ -1,0 +1,1062 @@
+/* Jerycho-C2C reference model, PHY of the host end */
+
+#pragma GCC optimize("O2")
+
+#include <stdarg.h>
+#include <stdlib.h>
+#include "jy_hend.h"
+
+/* Training words */
+#define LOCK_MARK 0xB38Fu
+#define LOCK_TAG 0x2Cu
+#define DESKEW_MARK 0xC6A5u
+#define SOD_WORD 0x7E3C4DB2u
+#define IDLE_WORD 0x00000000u
+
+/* Scrambler */
+#define SCRAMBLE_TAPS 0x210125u
+#define SCRAMBLE_MASK 0x7FFFFFu
+#define SCRAMBLE_SEED 0x1DBFBCu
+#define SCRAMBLE_STEP 0x0A1B3u
+
+/* Sideband */
+#define SB_BIT_CYCLES 8
+#define SB_FRAME_BITS 48
+#define SB_STOP_BIT 37
+#define SB_QUIET_BITS 10
+#define SB_CRC_POLY 0x07u
+#define SB_CRC_INIT 0xFFu
+
+/* Training */
+#define LOCK_CYCLES 64
+#define MAP_CYCLES 18
+#define STATE_TIMEOUT 16384
+#define SOD_TIMEOUT 4096
+#define MAX_ATTEMPTS 4
+#define ALIGN_WORDS 4
+#define MIN_LANES 8
+#define UNUSED_LANE 31
+
+/* Deskew */
+#define DESKEW_PERIOD 16
+#define DESKEW_FIRST_WAIT 64
+#define DESKEW_WINDOW 32
+#define DESKEW_SPREAD 7
+#define DELAY_DEPTH 8
+
+/* Gearbox, in 16-bit halves: a flit is 33, a word 32 at x16 and 16 at x8 */
+#define FLIT_HALVES 33
+#define STREAM_HALVES 128
+
+#define RETRY_CRC_MARK 0x5AC3u
+#define CTL_MARKER 0xC35Au
+
+enum { DS_IDLE, DS_FIRST, DS_WINDOW, DS_DONE, DS_FAILED };
+
+typedef struct {
+  uint32_t previous;
+  uint32_t current;
+  unsigned shift;
+  unsigned id;
+  unsigned count;
+  int aligned;
+  unsigned aligned_shift;
+  unsigned aligned_id;
+  int past_sod;
+  int64_t bit_errors;
+} rx_lane_t;
+
+typedef struct {
+  uint16_t halves[STREAM_HALVES];
+  unsigned count;
+} stream_t;
+
+static struct {
+  int lanes;
+  uint32_t disabled;
+
+  /* Training */
+  int state;
+  int64_t cycle;
+  int64_t entered;
+  int sent_in_state;
+  int heard;
+  int far_state;
+  int far_raw;
+  int far_report_valid;
+  uint32_t far_report;
+  int far_x8_valid;
+  int far_x8;
+  int far_fresh;
+  int attempts;
+  int width;
+  int last_width;
+  uint32_t own_report;
+  uint32_t last_own_report;
+  uint32_t last_far_report;
+  int trained_before;
+  int deskew_started;
+  int sod_pending;
+  int up;
+  int far_sod;
+  int64_t sod_wait_start;
+
+  /* Lane maps */
+  int tx_select[HEND_MAX_LANES];
+  int tx_lane_of[16];
+  int rx_map[16];
+  int rx_of_tx[HEND_MAX_LANES];
+
+  /* Receive lanes */
+  rx_lane_t rx[HEND_MAX_LANES];
+  uint32_t aligned_word[HEND_MAX_LANES];
+  uint32_t delay_line[16][DELAY_DEPTH];
+  unsigned delay[16];
+
+  /* Deskew */
+  int deskew_state;
+  int64_t deskew_start;
+  int64_t window_start;
+  unsigned first_seq;
+  int64_t arrival[16];
+
+  /* Data mode */
+  int rx_data;
+  uint32_t rx_lfsr[16];
+  stream_t rx_stream;
+  uint32_t tx_lfsr[16];
+  stream_t tx_stream;
+  int64_t tx_phase;
+  unsigned deskew_count;
+
+  /* Sideband transmitter */
+  uint64_t sb_frame;
+  int sb_bit;
+  int sb_bit_cycle;
+  int64_t sb_frame_start;
+  int sb_busy;
+
+  /* Sideband receiver */
+  int sb_sync[2];
+  int sb_high_run;
+  int sb_receiving;
+  int sb_count;
+  uint64_t sb_bits;
+  int sb_dropped_pending;
+  int sb_prev_raw;
+
+  /* Counters */
+  int64_t trainings;
+  int64_t retrains;
+  int64_t restarts;
+  int64_t failed_attempts;
+  int64_t repairs;
+  int64_t degrades;
+  int64_t frames_sent;
+  int64_t frames_received;
+  int64_t frames_dropped;
+  int64_t violations;
+  int64_t rx_flits;
+  int64_t tx_flits;
+  int64_t tx_filler;
+  int64_t deskew_failures;
+  int64_t train_failures;
+  int64_t training_bit_errors;
+  int64_t far_fresh_rises;
+  int64_t last_up_cycle;
+  unsigned max_delay;
+} phy;
+
+static hflit_t idle_flit;
+
+/* Keystream tables: the scrambler is linear, so 32 steps are a sum over the bytes of the state */
+static uint32_t key_table[3][256];
+static uint32_t next_table[3][256];
+
+static const char *const state_names[] = {"RESET",  "HELLO",    "LOCK",   "REPORT", "MAP",
+                                          "DESKEW", "DESKEWED", "ACTIVE", "FAILED"};
+
+static const int prerequisite[] = {HT_RESET, HT_RESET, HT_RESET,    HT_LOCK, HT_REPORT,
+                                   HT_REPORT, HT_DESKEW, HT_DESKEWED, HT_RESET};
+
+static void violation(const char *rule, const char *format, ...) __attribute__((format(printf, 2, 3)));
+
+static void violation(const char *rule, const char *format, ...) {
+  char text[256];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  phy.violations++;
+  model_error("hphy: %s (Lane PHY and training, %s)", text, rule);
+}
+
+/* Scrambler */
+static uint32_t scramble_seed(int lane) { return (SCRAMBLE_SEED ^ ((uint32_t)lane * SCRAMBLE_STEP)) & SCRAMBLE_MASK; }
+
+static uint32_t keystream_slow(uint32_t *state) {
+  uint32_t word = 0;
+  for (int step = 0; step < 32; step++) {
+    uint32_t out = (*state >> 22) & 1;
+    word |= out << step;
+    *state = (*state << 1) & SCRAMBLE_MASK;
+    if (out) *state ^= SCRAMBLE_TAPS;
+  }
+  return word;
+}
+
+static uint32_t keystream(uint32_t *state) {
+  uint32_t s = *state;
+  uint32_t word = key_table[0][s & 0xff] ^ key_table[1][(s >> 8) & 0xff] ^ key_table[2][(s >> 16) & 0x7f];
+  *state = next_table[0][s & 0xff] ^ next_table[1][(s >> 8) & 0xff] ^ next_table[2][(s >> 16) & 0x7f];
+  return word;
+}
+
+static void build_key_tables(void) {
+  for (int part = 0; part < 3; part++) {
+    for (uint32_t value = 0; value < 256; value++) {
+      uint32_t state = (value << (8 * part)) & SCRAMBLE_MASK;
+      key_table[part][value] = keystream_slow(&state);
+      next_table[part][value] = state;
+    }
+  }
+}
+
+/* Check the scrambler against the keystream check values */
+static void check_keystream(void) {
+  static const int lanes[3] = {0, 1, 15};
+  static const uint32_t expected[3][2] = {{0x9894BD6Cu, 0xCED8C653u}, {0xDA203DECu, 0xBCBEB14Bu},
+                                          {0xDA4AE584u, 0x60779F16u}};
+  for (int i = 0; i < 3; i++) {
+    uint32_t slow = scramble_seed(lanes[i]);
+    uint32_t fast = slow;
+    uint32_t first = keystream_slow(&slow);
+    uint32_t second = keystream_slow(&slow);
+    uint32_t first_fast = keystream(&fast);
+    uint32_t second_fast = keystream(&fast);
+    if (first != expected[i][0] || second != expected[i][1] || first_fast != first || second_fast != second) {
+      model_error("hphy: keystream of lane %d is %08x %08x (table %08x %08x), expected %08x %08x", lanes[i], first,
+                  second, first_fast, second_fast, expected[i][0], expected[i][1]);
+    }
+  }
+}
+
+/* Training words */
+static uint32_t lock_word(unsigned lane) {
+  return (LOCK_MARK << 16) | (LOCK_TAG << 10) | ((~lane & 31u) << 5) | (lane & 31u);
+}
+
+static uint32_t marker_word(unsigned seq, unsigned lane) {
+  return (DESKEW_MARK << 16) | ((seq & 63u) << 10) | ((~lane & 31u) << 5) | (lane & 31u);
+}
+
+static int is_lock(uint32_t word) {
+  return (word >> 16) == LOCK_MARK && ((word >> 10) & 63u) == LOCK_TAG && ((~word >> 5) & 31u) == (word & 31u);
+}
+
+static int is_marker(uint32_t word) { return (word >> 16) == DESKEW_MARK && ((~word >> 5) & 31u) == (word & 31u); }
+
+static int bits_apart(uint32_t a, uint32_t b) { return __builtin_popcount(a ^ b); }
+
+/* CRC-8 of the sideband message, bit 0 first */
+static unsigned sideband_crc(uint32_t message) {
+  unsigned crc = SB_CRC_INIT;
+  for (int bit = 0; bit < 24; bit++) {
+    unsigned feedback = ((crc >> 7) & 1u) ^ ((message >> bit) & 1u);
+    crc = (crc << 1) & 0xffu;
+    if (feedback) crc ^= SB_CRC_POLY;
+  }
+  return crc;
+}
+
+/* Flit CRC over the payload, bit 511 first */
+static unsigned payload_crc(const hflit_t *flit) {
+  unsigned crc = 0xFFFFu;
+  for (int bit = 511; bit >= 0; bit--) {
+    unsigned feedback = ((crc >> 15) & 1u) ^ ((flit->w[bit / 32] >> (bit % 32)) & 1u);
+    crc = (crc << 1) & 0xffffu;
+    if (feedback) crc ^= 0x8BB7u;
+  }
+  return crc;
+}
+
+static int used_lanes(void) { return phy.width; }
+
+static int count_bits(uint32_t mask) { return __builtin_popcount(mask); }
+
+/* Sideband message of this end */
+static uint32_t sideband_message(void) {
+  uint32_t message = (uint32_t)phy.state & 15u;
+  message |= (uint32_t)(hlink_fresh() ? 1 : 0) << 4;
+  if (phy.state >= HT_MAP && phy.state <= HT_ACTIVE) message |= (uint32_t)(phy.width == 8) << 5;
+  if (phy.state >= HT_REPORT && phy.state <= HT_ACTIVE) message |= (phy.own_report & 0x3ffffu) << 6;
+  return message | (sideband_crc(message) << 24);
+}
+
+/* Frame bits in send order: start, four bytes each with a separator, stop, quiet bits */
+static uint64_t sideband_frame(uint32_t message) {
+  uint64_t frame = 0;
+  for (int byte = 0; byte < 4; byte++) {
+    for (int bit = 0; bit < 8; bit++) {
+      frame |= (uint64_t)((message >> (8 * byte + bit)) & 1u) << (1 + 9 * byte + bit);
+    }
+  }
+  for (int bit = SB_STOP_BIT; bit < SB_FRAME_BITS; bit++) frame |= 1ull << bit;
+  return frame;
+}
+
+static void enter_state(int state) {
+  if (state != phy.state) {
+    model_note("hphy: training %s -> %s at cycle %lld", state_names[phy.state], state_names[state],
+               (long long)phy.cycle);
+  }
+  phy.state = state;
+  phy.entered = phy.cycle;
+  phy.sent_in_state = 0;
+}
+
+static void go_down(void) {
+  if (phy.up) {
+    phy.up = 0;
+    hlink_phy_down();
+  }
+}
+
+static void leave_data(void) {
+  phy.rx_data = 0;
+  phy.rx_stream.count = 0;
+  for (int p = 0; p < phy.lanes; p++) phy.rx[p].past_sod = 0;
+}
+
+/* Start training again from HELLO */
+static void restart(const char *why) {
+  model_note("hphy: restart from HELLO at cycle %lld: %s", (long long)phy.cycle, why);
+  go_down();
+  leave_data();
+  enter_state(HT_HELLO);
+  phy.heard = 0;
+  phy.far_state = HT_RESET;
+  phy.far_report_valid = 0;
+  phy.far_x8_valid = 0;
+  phy.deskew_started = 0;
+  phy.deskew_state = DS_IDLE;
+  phy.sod_pending = 0;
+  phy.far_sod = 0;
+  for (int p = 0; p < phy.lanes; p++) {
+    phy.rx[p].count = 0;
+    phy.rx[p].aligned = 0;
+  }
+}
+
+static void fail_attempt(const char *why) {
+  phy.failed_attempts++;
+  phy.attempts++;
+  model_note("hphy: training attempt %d failed in %s at cycle %lld: %s", phy.attempts, state_names[phy.state],
+             (long long)phy.cycle, why);
+  if (phy.attempts >= MAX_ATTEMPTS) {
+    restart(why);
+    enter_state(HT_FAILED);
+    phy.train_failures++;
+    if (!model_setting("hend_train_fail_ok", 0)) model_error("hphy: training failed after %d attempts", phy.attempts);
+    return;
+  }
+  restart(why);
+}
+
+/* Lane maps: logical lanes go to the good transmit lanes in ascending order until the width is filled */
+static void lane_order(uint32_t report, int *order) {
+  int n = 0;
+  for (int t = 0; t < phy.lanes && n < phy.width; t++) {
+    if ((report >> t) & 1u) order[n++] = t;
+  }
+  for (; n < 16; n++) order[n] = -1;
+}
+
+static void build_maps(void) {
+  int order[16];
+  for (int p = 0; p < HEND_MAX_LANES; p++) phy.tx_select[p] = UNUSED_LANE;
+  lane_order(phy.far_report, order);
+  for (int n = 0; n < 16; n++) {
+    phy.tx_lane_of[n] = order[n];
+    if (order[n] >= 0) phy.tx_select[order[n]] = n;
+  }
+  lane_order(phy.own_report, order);
+  for (int n = 0; n < 16; n++) phy.rx_map[n] = order[n] >= 0 ? phy.rx_of_tx[order[n]] : -1;
+}
+
+/* Judge the receive lanes at the end of LOCK */
+static void judge_lanes(void) {
+  phy.own_report = 0;
+  for (int t = 0; t < HEND_MAX_LANES; t++) phy.rx_of_tx[t] = -1;
+  for (int p = 0; p < phy.lanes; p++) {
+    rx_lane_t *lane = &phy.rx[p];
+    unsigned id = lane->aligned_id;
+    if (!lane->aligned || ((phy.disabled >> p) & 1u)) continue;
+    if (id >= (unsigned)phy.lanes) {
+      violation("Training words", "receive lane %d carries lock words with lane number %u, but the far end has %d "
+                "lanes", p, id, phy.lanes);
+      continue;
+    }
+    if (phy.rx_of_tx[id] >= 0) {
+      model_note("hphy: receive lanes %d and %d both carry transmit lane %u, lane %d is used", phy.rx_of_tx[id], p, id,
+                 phy.rx_of_tx[id]);
+      continue;
+    }
+    phy.rx_of_tx[id] = p;
+    phy.own_report |= 1u << id;
+  }
+  model_note("hphy: receive lanes judged at cycle %lld, report %05x (%d lanes)", (long long)phy.cycle,
+             phy.own_report, count_bits(phy.own_report));
+}
+
+/* Width from both reports, or failure */
+static void decide_width(void) {
+  int own = count_bits(phy.own_report);
+  int far = count_bits(phy.far_report);
+  if (own < MIN_LANES || far < MIN_LANES) {
+    phy.train_failures++;
+    model_note("hphy: reports of %d and %d lanes, training fails", own, far);
+    restart("fewer than 8 good lanes");
+    enter_state(HT_FAILED);
+    if (!model_setting("hend_train_fail_ok", 0)) {
+      model_error("hphy: training failed with %d good receive lanes and %d reported by the far end", own, far);
+    }
+    return;
+  }
+  phy.width = (own < 16 || far < 16) ? 8 : 16;
+  enter_state(HT_MAP);
+  build_maps();
+}
+
+/* Sideband frame from the far end */
+static void far_frame(uint32_t message) {
+  int raw = (int)(message & 15u);
+  int far = raw == HT_FAILED ? HT_RESET : raw;
+  int fresh = (int)((message >> 4) & 1u);
+  int x8 = (int)((message >> 5) & 1u);
+  uint32_t report = (message >> 6) & 0x3ffffu;
+
+  phy.frames_received++;
+  if (raw > HT_FAILED) {
+    violation("Sideband", "frame with state %d, which the state table does not have", raw);
+    return;
+  }
+
+  /* Consecutive frames show every state that the far end passed, unless a frame was lost */
+  if (phy.sb_prev_raw >= 0 && !phy.sb_dropped_pending && raw != phy.sb_prev_raw && raw != phy.sb_prev_raw + 1
+      && raw != HT_RESET && raw != HT_HELLO && raw != HT_FAILED) {
+    violation("Training, Sequence", "far end frames went from %s to %s, skipping a state",
+              state_names[phy.sb_prev_raw], state_names[raw]);
+  }
+  if (phy.sb_dropped_pending && raw != HT_RESET) {
+    violation("Sideband", "a frame from the far end was dropped and the next one shows %s, not a restart",
+              state_names[raw]);
+  }
+  phy.sb_dropped_pending = 0;
+  phy.sb_prev_raw = raw;
+
+  /* Fresh flag rising */
+  if (fresh && !phy.far_fresh) {
+    phy.far_fresh_rises++;
+    model_note("hphy: far end link layer fresh at cycle %lld", (long long)phy.cycle);
+    hlink_far_fresh();
+  }
+  phy.far_fresh = fresh;
+
+  if (phy.state == HT_RESET || phy.state == HT_FAILED) return;
+
+  /* A state sent before the far end heard of a restart here */
+  if (prerequisite[raw] > phy.state) return;
+
+  /* The far end restarted */
+  if (far < prerequisite[phy.state]) {
+    phy.restarts++;
+    if (phy.state == HT_ACTIVE) phy.retrains++;
+    restart("the far end restarted");
+    phy.far_state = far;
+    phy.heard = 1;
+    return;
+  }
+
+  phy.far_state = far;
+  if (phy.state == HT_HELLO) phy.heard = 1;
+  if (far >= HT_REPORT) {
+    phy.far_report = report;
+    phy.far_report_valid = 1;
+  }
+  if (far >= HT_MAP) {
+    phy.far_x8 = x8;
+    phy.far_x8_valid = 1;
+    if (phy.state >= HT_MAP && x8 != (phy.width == 8)) {
+      violation("Training, Sequence", "far end chose x%d and this end x%d from the same two reports (%05x, %05x)",
+                x8 ? 8 : 16, phy.width, phy.own_report, phy.far_report);
+      fail_attempt("the far end's width differs");
+    }
+  }
+}
+
+/* Sideband transmitter: frames back to back, each with the state at its start */
+static int sideband_tx(void) {
+  int level;
+  if (!phy.sb_busy) {
+    phy.sb_frame = sideband_frame(sideband_message());
+    phy.sb_frame_start = phy.cycle;
+    phy.sb_bit = 0;
+    phy.sb_bit_cycle = 0;
+    phy.sb_busy = 1;
+  }
+  level = (int)((phy.sb_frame >> phy.sb_bit) & 1u);
+  if (++phy.sb_bit_cycle == SB_BIT_CYCLES) {
+    phy.sb_bit_cycle = 0;
+    if (++phy.sb_bit == SB_FRAME_BITS) {
+      phy.sb_busy = 0;
+      phy.frames_sent++;
+      /* A frame that started in the entry cycle still carries the old state */
+      if (phy.sb_frame_start > phy.entered) phy.sent_in_state = 1;
+    }
+  }
+  return level;
+}
+
+/* Sideband receiver: a start bit after 10 quiet bit times, every bit sampled in its middle */
+static void sideband_rx(int wire) {
+  int line = phy.sb_sync[1];
+  phy.sb_sync[1] = phy.sb_sync[0];
+  phy.sb_sync[0] = wire;
+
+  if (!phy.sb_receiving) {
+    if (!line && phy.sb_high_run >= SB_QUIET_BITS * SB_BIT_CYCLES) {
+      phy.sb_receiving = 1;
+      phy.sb_count = 0;
+      phy.sb_bits = 0;
+    }
+  } else {
+    phy.sb_count++;
+    if (phy.sb_count == SB_BIT_CYCLES / 2) {
+      if (line) phy.sb_receiving = 0;
+    } else if (phy.sb_count > SB_BIT_CYCLES / 2 && (phy.sb_count - SB_BIT_CYCLES / 2) % SB_BIT_CYCLES == 0) {
+      int bit = (phy.sb_count - SB_BIT_CYCLES / 2) / SB_BIT_CYCLES;
+      phy.sb_bits |= (uint64_t)line << bit;
+      if (bit == SB_STOP_BIT) {
+        uint32_t message = 0;
+        int good = (phy.sb_bits >> SB_STOP_BIT) & 1u;
+        for (int byte = 0; byte < 4; byte++) {
+          message |= (uint32_t)((phy.sb_bits >> (1 + 9 * byte)) & 0xffu) << (8 * byte);
+          if ((phy.sb_bits >> (9 + 9 * byte)) & 1u) good = 0;
+        }
+        if (good && (message >> 24) != sideband_crc(message & 0xffffffu)) good = 0;
+        phy.sb_receiving = 0;
+        if (good) {
+          far_frame(message);
+        } else {
+          phy.frames_dropped++;
+          phy.sb_dropped_pending = !model_setting("sideband_errors", 0);
+          model_note("hphy: sideband frame dropped at cycle %lld (bits %012llx)", (long long)phy.cycle,
+                     (unsigned long long)phy.sb_bits);
+        }
+      }
+    }
+  }
+  phy.sb_high_run = line ? phy.sb_high_run + 1 : 0;
+}
+
+/* Word alignment: the word that ends in the current input word, shifted by 1 to 32 bits */
+static uint32_t window_word(const rx_lane_t *lane, unsigned shift) {
+  uint64_t pair = ((uint64_t)lane->current << 32) | lane->previous;
+  return (uint32_t)(pair >> shift);
+}
+
+static void align_lane(rx_lane_t *lane, int locked) {
+  uint32_t word;
+  if (!locked) {
+    lane->count = 0;
+    lane->aligned = 0;
+    return;
+  }
+  word = window_word(lane, lane->shift);
+  if (lane->count && is_lock(word) && (word & 31u) == lane->id) {
+    if (lane->count < ALIGN_WORDS) lane->count++;
+  } else {
+    lane->count = 0;
+    for (unsigned shift = 1; shift <= 32; shift++) {
+      word = window_word(lane, shift);
+      if (is_lock(word)) {
+        lane->shift = shift;
+        lane->id = word & 31u;
+        lane->count = 1;
+        break;
+      }
+    }
+  }
+  if (lane->count >= ALIGN_WORDS) {
+    lane->aligned = 1;
+    lane->aligned_shift = lane->shift;
+    lane->aligned_id = lane->id;
+  }
+}
+
+/* A training word on a good receive lane must be one of the patterns of the far end */
+static void check_training_word(int p, uint32_t word) {
+  rx_lane_t *lane = &phy.rx[p];
+  unsigned id = lane->aligned_id;
+  int logical = -1;
+  if (lane->past_sod) return;
+  if (word == SOD_WORD) {
+    lane->past_sod = 1;
+    return;
+  }
+  for (int n = 0; n < used_lanes(); n++) {
+    if (phy.rx_map[n] == p) logical = n;
+  }
+  if (word == IDLE_WORD || word == lock_word(id)) return;
+  if (is_marker(word) && (phy.state < HT_MAP || (logical >= 0 && (word & 31u) == (unsigned)logical))) return;
+  if (is_marker(word)) {
+    violation("Training words", "receive lane %d (transmit lane %u) shows a deskew marker for logical lane %u, the "
+              "lane maps give %d", p, id, word & 31u, logical);
+    return;
+  }
+
+  /* One flipped bit is a wire error, not the far end's fault */
+  if (bits_apart(word, IDLE_WORD) <= 1 || bits_apart(word, lock_word(id)) <= 1 || bits_apart(word, SOD_WORD) <= 1
+      || ((word >> 16) ^ DESKEW_MARK) == 0 || __builtin_popcount((word >> 16) ^ DESKEW_MARK) == 1) {
+    lane->bit_errors++;
+    phy.training_bit_errors++;
+    return;
+  }
+  violation("Training words", "receive lane %d (transmit lane %u) shows %08x, which is no training word", p, id,
+            word);
+}
+
+/* Deskew on the logical lanes */
+static void deskew_step(const uint32_t *words) {
+  int width = used_lanes();
+  if (phy.deskew_state == DS_FIRST) {
+    for (int n = 0; n < width; n++) {
+      if (is_marker(words[n])) {
+        phy.first_seq = (words[n] >> 10) & 63u;
+        phy.window_start = phy.cycle;
+        phy.deskew_state = DS_WINDOW;
+        for (int k = 0; k < 16; k++) phy.arrival[k] = -1;
+        break;
+      }
+    }
+    if (phy.deskew_state == DS_FIRST && phy.cycle - phy.deskew_start >= DESKEW_FIRST_WAIT) {
+      phy.deskew_state = DS_FAILED;
+      model_note("hphy: no deskew marker within %d cycles", DESKEW_FIRST_WAIT);
+    }
+    return;
+  }
+  if (phy.deskew_state != DS_WINDOW) return;
+
+  {
+    int arrived = 0;
+    int64_t earliest = INT64_MAX;
+    int64_t latest = -1;
+    for (int n = 0; n < width; n++) {
+      uint32_t word = words[n];
+      if (phy.arrival[n] < 0 && is_marker(word) && ((word >> 10) & 63u) == ((phy.first_seq + 1) & 63u)) {
+        if ((word & 31u) != (unsigned)n) {
+          violation("Receive path, Deskew", "logical lane %d got a deskew marker for logical lane %u", n, word & 31u);
+          phy.deskew_state = DS_FAILED;
+          return;
+        }
+        phy.arrival[n] = phy.cycle;
+      }
+      if (phy.arrival[n] >= 0) {
+        arrived++;
+        if (phy.arrival[n] < earliest) earliest = phy.arrival[n];
+        if (phy.arrival[n] > latest) latest = phy.arrival[n];
+      }
+    }
+    if (arrived < width) {
+      if (phy.cycle - phy.window_start >= DESKEW_WINDOW) {
+        phy.deskew_state = DS_FAILED;
+        model_note("hphy: %d of %d lanes missed deskew marker %u", width - arrived, width, (phy.first_seq + 1) & 63u);
+      }
+      return;
+    }
+    if (latest - earliest > DESKEW_SPREAD) {
+      phy.deskew_state = DS_FAILED;
+      model_note("hphy: deskew markers spread over %lld cycles", (long long)(latest - earliest));
+      return;
+    }
+    for (int n = 0; n < width; n++) {
+      phy.delay[n] = (unsigned)(latest - phy.arrival[n]);
+      if (phy.delay[n] > phy.max_delay) phy.max_delay = phy.delay[n];
+    }
+    phy.deskew_state = DS_DONE;
+    model_note("hphy: deskewed at cycle %lld, spread %lld cycles", (long long)phy.cycle,
+               (long long)(latest - earliest));
+  }
+}
+
+/* Receive flits whose every bit arrived in data words */
+static void receive_data(const uint32_t *words) {
+  int width = used_lanes();
+  stream_t *stream = &phy.rx_stream;
+  for (int n = 0; n < width; n++) {
+    uint32_t word = words[n] ^ keystream(&phy.rx_lfsr[n]);
+    stream->halves[stream->count + 2 * n] = (uint16_t)word;
+    stream->halves[stream->count + 2 * n + 1] = (uint16_t)(word >> 16);
+  }
+  stream->count += 2 * (unsigned)width;
+  while (stream->count >= FLIT_HALVES) {
+    hflit_t flit;
+    for (int k = 0; k < 16; k++) flit.w[k] = (uint32_t)stream->halves[2 * k] | ((uint32_t)stream->halves[2 * k + 1] << 16);
+    flit.w[16] = stream->halves[32];
+    stream->count -= FLIT_HALVES;
+    memmove(stream->halves, stream->halves + FLIT_HALVES, stream->count * sizeof stream->halves[0]);
+    phy.rx_flits++;
+    hlink_rx_flit(&flit, phy.cycle);
+  }
+}
+
+static void receive(const uint32_t *rx_words, uint32_t rx_lock) {
+  int width = used_lanes();
+  int align = phy.state == HT_HELLO || phy.state == HT_LOCK;
+  uint32_t words[16];
+
+  /* Aligned word of every lane */
+  for (int p = 0; p < phy.lanes; p++) {
+    rx_lane_t *lane = &phy.rx[p];
+    int locked = (int)((rx_lock >> p) & 1u);
+    lane->previous = lane->current;
+    lane->current = rx_words[p];
+    if (align) align_lane(lane, locked);
+    else if (!locked) lane->aligned = 0;
+    phy.aligned_word[p] = window_word(lane, lane->aligned_shift);
+  }
+  if (align || phy.state < HT_REPORT || phy.state == HT_FAILED) return;
+
+  /* Training words on the good lanes while the far end is not sending data */
+  for (int p = 0; p < phy.lanes && !phy.rx_data; p++) {
+    unsigned id = phy.rx[p].aligned_id;
+    if (id < HEND_MAX_LANES && phy.rx_of_tx[id] == p) check_training_word(p, phy.aligned_word[p]);
+  }
+  if (phy.state < HT_DESKEW) return;
+
+  /* Logical lanes through the delay line */
+  for (int n = 0; n < width; n++) {
+    unsigned slot = (unsigned)(phy.cycle & (DELAY_DEPTH - 1));
+    phy.delay_line[n][slot] = phy.rx_map[n] >= 0 ? phy.aligned_word[phy.rx_map[n]] : 0;
+    words[n] = phy.delay_line[n][(phy.cycle - phy.delay[n]) & (DELAY_DEPTH - 1)];
+  }
+
+  if (phy.deskew_state == DS_FIRST || phy.deskew_state == DS_WINDOW) {
+    for (int n = 0; n < width; n++) words[n] = phy.delay_line[n][phy.cycle & (DELAY_DEPTH - 1)];
+    deskew_step(words);
+    return;
+  }
+  if (phy.deskew_state != DS_DONE) return;
+
+  if (!phy.rx_data) {
+    int sod = 0;
+    for (int n = 0; n < width; n++) sod += words[n] == SOD_WORD;
+    if (sod == width) {
+      phy.rx_data = 1;
+      phy.far_sod = 1;
+      phy.rx_stream.count = 0;
+      for (int n = 0; n < width; n++) phy.rx_lfsr[n] = scramble_seed(n);
+      for (int p = 0; p < phy.lanes; p++) phy.rx[p].past_sod = 1;
+      model_note("hphy: start of data from the far end at cycle %lld", (long long)phy.cycle);
+    } else if (sod) {
+      int near = 0;
+      for (int n = 0; n < width; n++) near += bits_apart(words[n], SOD_WORD) <= 1;
+      if (near < width) {
+        violation("Receive path, Start of data and data mode", "start of data on %d of %d deskewed lanes at once",
+                  sod, width);
+      }
+    }
+    return;
+  }
+
+  /* The far end stopped: every used lane shows a lock or idle word */
+  {
+    int training = 1;
+    for (int n = 0; n < width && training; n++) {
+      if (words[n] != IDLE_WORD && !is_lock(words[n])) training = 0;
+    }
+    if (training) {
+      model_note("hphy: far end left data mode at cycle %lld, %u halves of a flit dropped", (long long)phy.cycle,
+                 phy.rx_stream.count);
+      go_down();
+      leave_data();
+      phy.far_sod = 0;
+      phy.sod_wait_start = phy.cycle;
+      return;
+    }
+  }
+  receive_data(words);
+}
+
+/* Transmit: training patterns, or the gearbox with the scrambler */
+static void transmit(uint32_t *tx_words) {
+  int width = used_lanes();
+  int word_halves = 2 * width;
+  stream_t *stream = &phy.tx_stream;
+
+  for (int p = 0; p < phy.lanes; p++) tx_words[p] = IDLE_WORD;
+  switch (phy.state) {
+    case HT_HELLO:
+    case HT_LOCK:
+    case HT_REPORT:
+    case HT_MAP:
+      for (int p = 0; p < phy.lanes; p++) tx_words[p] = lock_word((unsigned)p);
+      phy.deskew_count = 0;
+      return;
+    case HT_DESKEW:
+    case HT_DESKEWED:
+      for (int p = 0; p < phy.lanes; p++) {
+        int logical = phy.tx_select[p];
+        if (logical >= width) continue;
+        tx_words[p] = phy.deskew_count % DESKEW_PERIOD == 0
+                          ? marker_word(phy.deskew_count / DESKEW_PERIOD, (unsigned)logical)
+                          : lock_word((unsigned)p);
+      }
+      phy.deskew_count++;
+      return;
+    case HT_ACTIVE:
+      break;
+    default:
+      return;
+  }
+
+  if (phy.sod_pending) {
+    phy.sod_pending = 0;
+    for (int n = 0; n < width; n++) tx_words[phy.tx_lane_of[n]] = SOD_WORD;
+    for (int n = 0; n < width; n++) phy.tx_lfsr[n] = scramble_seed(n);
+    stream->count = 0;
+    phy.tx_phase = 0;
+    return;
+  }
+
+  /* Take a flit when the residue is shorter than a word */
+  if (stream->count < (unsigned)word_halves) {
+    hflit_t flit;
+    if (phy.up) {
+      hlink_tx_flit(&flit);
+      phy.tx_flits++;
+    } else {
+      flit = idle_flit;
+      phy.tx_filler++;
+    }
+    for (int k = 0; k < 16; k++) {
+      stream->halves[stream->count + 2 * k] = (uint16_t)flit.w[k];
+      stream->halves[stream->count + 2 * k + 1] = (uint16_t)(flit.w[k] >> 16);
+    }
+    stream->halves[stream->count + 32] = (uint16_t)flit.w[16];
+    stream->count += FLIT_HALVES;
+  }
+  for (int n = 0; n < width; n++) {
+    uint32_t word = (uint32_t)stream->halves[2 * n] | ((uint32_t)stream->halves[2 * n + 1] << 16);
+    tx_words[phy.tx_lane_of[n]] = word ^ keystream(&phy.tx_lfsr[n]);
+  }
+  stream->count -= (unsigned)word_halves;
+  memmove(stream->halves, stream->halves + word_halves, stream->count * sizeof stream->halves[0]);
+  phy.tx_phase++;
+}
+
+/* Training ends: count repair and degrade */
+static void training_done(void) {
+  int spare_in_use = 0;
+  for (int n = 0; n < 16; n++) {
+    if (phy.tx_lane_of[n] >= 16 || (phy.rx_map[n] >= 0 && phy.rx[phy.rx_map[n]].aligned_id >= 16)) spare_in_use = 1;
+  }
+  phy.trainings++;
+  phy.attempts = 0;
+  if (phy.width == 16 && spare_in_use && phy.trained_before
+      && (phy.own_report != phy.last_own_report || phy.far_report != phy.last_far_report)) {
+    phy.repairs++;
+  }
+  if (phy.width == 8 && (!phy.trained_before || phy.last_width == 16)) phy.degrades++;
+  phy.trained_before = 1;
+  phy.last_width = phy.width;
+  phy.last_own_report = phy.own_report;
+  phy.last_far_report = phy.far_report;
+  phy.last_up_cycle = phy.cycle;
+  model_note("hphy: link up at x%d at cycle %lld, receive report %05x, far report %05x", phy.width,
+             (long long)phy.cycle, phy.own_report, phy.far_report);
+}
+
+/* Training state machine, after the frame and lane inputs of this cycle */
+static void train(uint32_t rx_lock) {
+  int64_t in_state = phy.cycle - phy.entered;
+  switch (phy.state) {
+    case HT_RESET:
+      if (phy.sent_in_state) {
+        enter_state(HT_HELLO);
+        phy.heard = 0;
+      }
+      break;
+    case HT_HELLO:
+      if (phy.heard && phy.sent_in_state) enter_state(HT_LOCK);
+      break;
+    case HT_LOCK:
+      if (phy.far_state >= HT_LOCK && in_state >= LOCK_CYCLES && phy.sent_in_state) {
+        judge_lanes();
+        enter_state(HT_REPORT);
+      } else if (in_state >= STATE_TIMEOUT) {
+        fail_attempt("LOCK timed out");
+      }
+      break;
+    case HT_REPORT:
+      if (phy.far_report_valid && phy.sent_in_state) decide_width();
+      else if (in_state >= STATE_TIMEOUT) fail_attempt("REPORT timed out");
+      break;
+    case HT_MAP:
+      if (in_state >= MAP_CYCLES && phy.sent_in_state) enter_state(HT_DESKEW);
+      break;
+    case HT_DESKEW:
+      if (!phy.deskew_started && phy.far_state >= HT_DESKEW) {
+        phy.deskew_started = 1;
+        phy.deskew_state = DS_FIRST;
+        phy.deskew_start = phy.cycle;
+        leave_data();
+      }
+      if (phy.deskew_state == DS_FAILED) {
+        phy.deskew_failures++;
+        fail_attempt("deskew failed");
+      } else if (phy.deskew_state == DS_DONE && phy.sent_in_state) {
+        enter_state(HT_DESKEWED);
+      } else if (in_state >= STATE_TIMEOUT) {
+        fail_attempt("DESKEW timed out");
+      }
+      break;
+    case HT_DESKEWED:
+      if (phy.far_state >= HT_DESKEWED && phy.sent_in_state) {
+        enter_state(HT_ACTIVE);
+        phy.sod_pending = 1;
+        phy.sod_wait_start = phy.cycle;
+      } else if (in_state >= STATE_TIMEOUT) {
+        fail_attempt("DESKEWED timed out");
+      }
+      break;
+    case HT_ACTIVE:
+      for (int n = 0; n < used_lanes(); n++) {
+        int p = phy.rx_map[n];
+        if (p >= 0 && !((rx_lock >> p) & 1u)) {
+          phy.retrains++;
+          restart("a mapped receive lane lost lock");
+          return;
+        }
+      }
+      if (!phy.up && phy.far_sod && !phy.sod_pending) {
+        phy.up = 1;
+        training_done();
+        hlink_phy_up();
+      } else if (!phy.far_sod && phy.cycle - phy.sod_wait_start >= SOD_TIMEOUT) {
+        fail_attempt("no start of data from the far end");
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+void hphy_reset(void) {
+  int lanes = phy.lanes;
+  memset(&phy, 0, sizeof phy);
+  phy.lanes = lanes;
+  phy.disabled = (uint32_t)model_setting("hend_lane_disable", 0);
+  phy.state = HT_RESET;
+  phy.width = 16;
+  phy.far_fresh = 1;
+  phy.sb_prev_raw = -1;
+  phy.sb_sync[0] = 1;
+  phy.sb_sync[1] = 1;
+  for (int p = 0; p < HEND_MAX_LANES; p++) {
+    phy.tx_select[p] = p < 16 ? p : UNUSED_LANE;
+    phy.rx_of_tx[p] = -1;
+    phy.rx[p].aligned_shift = 32;
+  }
+  for (int n = 0; n < 16; n++) {
+    phy.tx_lane_of[n] = n;
+    phy.rx_map[n] = -1;
+  }
+}
+
+void hphy_start(void) {
+  phy.lanes = 16 + (int)model_setting("spare_lanes", 2);
+  if (phy.lanes > HEND_MAX_LANES) phy.lanes = HEND_MAX_LANES;
+  build_key_tables();
+  check_keystream();
+  if (sideband_crc(0x000012u) != 0xFCu) {
+    model_error("hphy: sideband CRC of LOCK with the fresh flag is %02x, expected fc", sideband_crc(0x000012u));
+  }
+
+  /* Retry.Idle filler with the retry CRC mark */
+  memset(&idle_flit, 0, sizeof idle_flit);
+  idle_flit.w[0] = 1u | (1u << 4);
+  idle_flit.w[3] = CTL_MARKER << 16;
+  idle_flit.w[16] = payload_crc(&idle_flit) ^ RETRY_CRC_MARK;
+  hphy_reset();
+}
+
+void hphy_tick(int64_t cycle, const uint32_t *rx_words, uint32_t rx_lock, int sb_rx, uint32_t *tx_words, int *sb_tx) {
+  phy.cycle = cycle;
+  *sb_tx = sideband_tx();
+  sideband_rx(sb_rx);
+  receive(rx_words, rx_lock);
+  train(rx_lock);
+  transmit(tx_words);
+}
+
+int hphy_up(void) { return phy.up; }
+
+int hphy_state(void) { return phy.state; }
+
+int hphy_width(void) { return phy.width; }
+
+/* Retrain on a PHY reinitialization request, also the way out of FAILED */
+void hphy_retrain(void) {
+  if (phy.state != HT_ACTIVE && phy.state != HT_FAILED) return;
+  model_note("hphy: retrain requested in %s at cycle %lld", state_names[phy.state], (long long)phy.cycle);
+  if (phy.state == HT_ACTIVE) phy.retrains++;
+  phy.attempts = 0;
+  restart("retrain requested");
+}
+
+int64_t hphy_get(const char *name) {
+  static const struct {
+    const char *name;
+    int64_t *value;
+  } counters[] = {{"trainings", &phy.trainings},
+                  {"retrains", &phy.retrains},
+                  {"restarts", &phy.restarts},
+                  {"failed_attempts", &phy.failed_attempts},
+                  {"train_failures", &phy.train_failures},
+                  {"repairs", &phy.repairs},
+                  {"degrades", &phy.degrades},
+                  {"frames_sent", &phy.frames_sent},
+                  {"frames_received", &phy.frames_received},
+                  {"frames_dropped", &phy.frames_dropped},
+                  {"violations", &phy.violations},
+                  {"rx_flits", &phy.rx_flits},
+                  {"tx_flits", &phy.tx_flits},
+                  {"tx_filler", &phy.tx_filler},
+                  {"deskew_failures", &phy.deskew_failures},
+                  {"training_bit_errors", &phy.training_bit_errors},
+                  {"far_fresh_rises", &phy.far_fresh_rises},
+                  {"last_up_cycle", &phy.last_up_cycle}};
+  for (unsigned i = 0; i < sizeof counters / sizeof counters[0]; i++) {
+    if (strcmp(name, counters[i].name) == 0) return *counters[i].value;
+  }
+  if (strcmp(name, "up") == 0) return phy.up;
+  if (strcmp(name, "state") == 0) return phy.state;
+  if (strcmp(name, "width") == 0) return phy.width;
+  if (strcmp(name, "own_report") == 0) return phy.own_report;
+  if (strcmp(name, "far_report") == 0) return phy.far_report;
+  if (strcmp(name, "far_state") == 0) return phy.far_state;
+  if (strcmp(name, "max_delay") == 0) return phy.max_delay;
+  if (strcmp(name, "rx_data") == 0) return phy.rx_data;
+  if (strncmp(name, "rx_map_", 7) == 0) {
+    int n = atoi(name + 7);
+    return n >= 0 && n < 16 ? phy.rx_map[n] : -1;
+  }
+  if (strncmp(name, "tx_select_", 10) == 0) {
+    int p = atoi(name + 10);
+    return p >= 0 && p < HEND_MAX_LANES ? phy.tx_select[p] : -1;
+  }
+  model_error("hphy: no status named %s", name);
+  return -1;
+}
