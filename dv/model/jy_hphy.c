@@ -94,7 +94,6 @@ static struct {
   uint32_t own_report;
   uint32_t last_own_report;
   uint32_t last_far_report;
-  int trained_before;
   int deskew_started;
   int sod_pending;
   int up;
@@ -448,7 +447,8 @@ static void far_frame(uint32_t message) {
     violation("Training, Sequence", "far end frames went from %s to %s, skipping a state",
               state_names[phy.sb_prev_raw], state_names[raw]);
   }
-  if (phy.sb_dropped_pending && raw != HT_RESET) {
+  /* On a clean wire only a reset of the far end cuts a frame */
+  if (phy.sb_dropped_pending && raw != HT_RESET && raw != HT_HELLO) {
     violation("Sideband", "a frame from the far end was dropped and the next one shows %s, not a restart",
               state_names[raw]);
   }
@@ -864,12 +864,11 @@ static void training_done(void) {
   }
   phy.trainings++;
   phy.attempts = 0;
-  if (phy.width == 16 && spare_in_use && phy.trained_before
+  if (phy.width == 16 && spare_in_use
       && (phy.own_report != phy.last_own_report || phy.far_report != phy.last_far_report)) {
     phy.repairs++;
   }
-  if (phy.width == 8 && (!phy.trained_before || phy.last_width == 16)) phy.degrades++;
-  phy.trained_before = 1;
+  if (phy.width == 8 && phy.last_width == 16) phy.degrades++;
   phy.last_width = phy.width;
   phy.last_own_report = phy.own_report;
   phy.last_far_report = phy.far_report;
@@ -964,6 +963,11 @@ void hphy_reset(void) {
   phy.sb_prev_raw = -1;
   phy.sb_sync[0] = 1;
   phy.sb_sync[1] = 1;
+
+  /* After reset the previous training counts as x16 on every lane */
+  phy.last_width = 16;
+  phy.last_own_report = (1u << phy.lanes) - 1;
+  phy.last_far_report = phy.last_own_report;
   for (int p = 0; p < HEND_MAX_LANES; p++) {
     phy.tx_select[p] = p < 16 ? p : UNUSED_LANE;
     phy.rx_of_tx[p] = -1;
