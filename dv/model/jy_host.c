@@ -49,6 +49,12 @@ typedef struct {
   unsigned line;
 } snoop_entry_t;
 
+/* What the device owes for each host line, kept apart from the home state to check the agent */
+typedef struct {
+  int go_owed;
+  int snoops_open;
+} duty_t;
+
 typedef struct {
   int used;
   unsigned line;
@@ -96,6 +102,7 @@ static struct {
   mem_line_t *mem;
   tag_entry_t tags[MAX_TAGS];
   home_line_t *home;
+  duty_t *duty;
   snoop_entry_t snoop_tags[256];
   id_entry_t ids[256];
   fifo_t tx[NUM_CLASSES];
@@ -219,6 +226,7 @@ void host_start(const char *test, const char *case_name) {
   }
   host.home = (home_line_t *)calloc(host.host_lines ? host.host_lines : 1, sizeof *host.home);
   for (unsigned i = 0; i < host.host_lines; i++) line_random(&host.home[i].data);
+  host.duty = (duty_t *)calloc(host.host_lines ? host.host_lines : 1, sizeof *host.duty);
   for (int c = 0; c < NUM_CLASSES; c++) fifo_init(&host.tx[c], sizeof(port_msg_t));
   fifo_init(&host.steps, sizeof(case_step_t));
   if (case_name && case_name[0]) load_case(case_name);
@@ -255,7 +263,7 @@ static int alloc_id(void) {
   return -1;
 }
 
-static void queue_message(int index, uint64_t hdr, int full, int be_en, uint64_t be, const line_t *data) {
+static port_msg_t *queue_message(int index, uint64_t hdr, int full, int be_en, uint64_t be, const line_t *data) {
   port_msg_t msg;
   memset(&msg, 0, sizeof msg);
   msg.hdr = hdr;
@@ -264,6 +272,7 @@ static void queue_message(int index, uint64_t hdr, int full, int be_en, uint64_t
   msg.be = be;
   if (data) msg.data = *data;
   fifo_push(&host.tx[index], &msg);
+  return (port_msg_t *)fifo_at(&host.tx[index], host.tx[index].count - 1);
 }
 
 /* Build one memory request */
@@ -408,7 +417,8 @@ static void home_request(unsigned line, unsigned op, unsigned device_tag) {
     case OP_RD_SHARED:
     case OP_RD_OWN: {
       unsigned go = op == OP_RD_OWN ? OP_GO_E : OP_GO_S;
-      queue_message(CI_CACHE_RSP, msg_make(CI_CACHE_RSP, go, device_tag, (unsigned)id, 0, 0, 0), 0, 0, 0, NULL);
+      queue_message(CI_CACHE_RSP, msg_make(CI_CACHE_RSP, go, device_tag, (unsigned)id, 0, 0, 0), 0, 0, 0, NULL)
+          ->home_line = line;
       queue_message(CI_CACHE_DATA, msg_make(CI_CACHE_DATA, OP_H2D_DATA, device_tag, 0, 0, 0, 0), 1, 0, 0,
                     &home->data);
       device_expect_read_completion(addr, op == OP_RD_OWN ? CS_E : CS_S, 0, &home->data, (unsigned)id, 0);
@@ -421,14 +431,16 @@ static void home_request(unsigned line, unsigned op, unsigned device_tag) {
     case OP_DIRTY_EVICT:
       if (op == OP_CLEAN_EVICT && model_below(2)) {
         queue_message(CI_CACHE_RSP, msg_make(CI_CACHE_RSP, OP_GO_I, device_tag, (unsigned)id, 0, 0, 0), 0, 0, 0,
-                      NULL);
+                      NULL)
+            ->home_line = line;
         device_expect_eviction(addr, device_tag, (unsigned)id, 0, 0);
         home->dev_state = CS_I;
         host.ids[id].used = 0;
         break;
       }
       queue_message(CI_CACHE_RSP, msg_make(CI_CACHE_RSP, OP_GO_WRITEPULL, device_tag, (unsigned)id, 0, 0, 0), 0, 0, 0,
-                    NULL);
+                    NULL)
+          ->home_line = line;
 
       /* A snoop that took the line after the request left makes the data bogus */
       home->bogus_expected = home->dev_state == CS_I;
@@ -500,6 +512,41 @@ int host_next(int index, port_msg_t *msg) {
   return 1;
 }
 
+/* Check that a snoop leaves only once the device has answered the last GO of its line */
+static void duty_snoop_sent(uint64_t line) {
+  if (line >= host.host_lines) {
+    model_error("host: snoop of line %llx outside the host window", (unsigned long long)(HOST_BASE_LINE + line));
+    return;
+  }
+  if (host.duty[line].go_owed) {
+    model_error("host: snoop of host line %llx sent before the CompAck or write-back data of its GO",
+                (unsigned long long)(HOST_BASE_LINE + line));
+  }
+  host.duty[line].snoops_open++;
+}
+
+/* Check that a request is served only once every snoop of its line has its response */
+static void duty_go_sent(unsigned line, unsigned op) {
+  if (line >= host.host_lines) return;
+  if (host.duty[line].snoops_open) {
+    model_error("host: GO %u for host line %llx sent while %d snoop(s) of the line have no response", op,
+                (unsigned long long)(HOST_BASE_LINE + line), host.duty[line].snoops_open);
+  }
+  if (host.duty[line].go_owed) {
+    model_error("host: GO %u for host line %llx sent before the device answered the previous one", op,
+                (unsigned long long)(HOST_BASE_LINE + line));
+  }
+  host.duty[line].go_owed = op != OP_GO_I;
+}
+
+static void duty_answered(unsigned line, const char *what) {
+  if (line >= host.host_lines) return;
+  if (!host.duty[line].go_owed) {
+    model_error("host: %s for host line %llx with no GO outstanding", what, (unsigned long long)(HOST_BASE_LINE + line));
+  }
+  host.duty[line].go_owed = 0;
+}
+
 /* A message left the host: register what the device must do with it */
 void host_sent(int index) {
   port_msg_t msg;
@@ -528,7 +575,10 @@ void host_sent(int index) {
     else strobe = ~0ull;
     device_expect_write(tag, msg_addr(msg.hdr) << 6, &msg.data, strobe, (int)msg_poison(msg.hdr));
   } else if (index == CI_CACHE_REQ) {
+    duty_snoop_sent(msg_addr(msg.hdr) - HOST_BASE_LINE);
     device_expect_snoop(msg_op(msg.hdr), tag, msg_addr(msg.hdr));
+  } else if (index == CI_CACHE_RSP) {
+    duty_go_sent(msg.home_line, msg_op(msg.hdr));
   }
 }
 
@@ -591,6 +641,7 @@ void host_receive(int index, const port_msg_t *msg) {
         return;
       }
       host.ids[id].used = 0;
+      duty_answered(host.ids[id].line, "CompAck");
       home_release(host.ids[id].line);
     } else {
       home_line_t *home;
@@ -598,6 +649,7 @@ void host_receive(int index, const port_msg_t *msg) {
         model_error("host: snoop response with tag %u, which has no snoop in flight", tag);
         return;
       }
+      if (host.duty[host.snoop_tags[tag].line].snoops_open > 0) host.duty[host.snoop_tags[tag].line].snoops_open--;
       home = &host.home[host.snoop_tags[tag].line];
       if ((op == OP_RSP_I_FWD_M || op == OP_RSP_S_FWD_M) && home->dev_state != CS_E) {
         model_error("host: snoop response %u forwards dirty data for a line the device never owned", op);
@@ -637,6 +689,7 @@ void host_receive(int index, const port_msg_t *msg) {
       }
       if (!msg_flag(msg->hdr)) home->data = msg->data;
       host.ids[id].used = 0;
+      duty_answered(host.ids[id].line, "write-back data");
       home_release(host.ids[id].line);
     }
   }
@@ -685,6 +738,8 @@ void host_link_down(void) {
   /* The cache is flushed or reset, so the device holds no host line */
   for (unsigned line = 0; line < host.host_lines; line++) {
     home_line_t *home = &host.home[line];
+    host.duty[line].go_owed = 0;
+    host.duty[line].snoops_open = 0;
     home->dev_state = CS_I;
     home->deferred = 0;
     home->busy = HOME_IDLE;

@@ -45,6 +45,7 @@ typedef struct {
   uint64_t be;
   line_t data;
   int stale;
+  unsigned home_line;
 } port_msg_t;
 
 /* Message header fields */
