@@ -168,19 +168,21 @@ module tb;
   logic [ApbDataWidth-1:0] register_value;
 
   // Far end
+  logic                       far_link_down;
+`ifdef JY_FAR_RTL
   logic      [NumClasses-1:0] far_tx_valid;
   logic      [NumClasses-1:0] far_tx_ready;
   link_msg_t [NumClasses-1:0] far_tx_msg;
   logic      [NumClasses-1:0] far_rx_valid;
   logic      [NumClasses-1:0] far_rx_ready;
   link_msg_t [NumClasses-1:0] far_rx_msg;
-  logic                       far_link_down;
   csr_ctrl_t                  far_ctrl;
   ll_status_t                 far_ll_status;
   phy_status_t                far_phy_status;
   corr_events_t               far_corr_events;
   uncorr_event_t              far_uncorr_event;
   logic                       far_class_absent;
+`endif
 
   // Device under test
   jy_c2c #(
@@ -259,7 +261,8 @@ module tb;
     .irq_o             (irq)
   );
 
-  // Host end of the link
+  // Host end of the link, the host-role RTL instance where the file list asks for it
+`ifdef JY_FAR_RTL
   jy_c2c_link #(
     .Role      (ROLE_HOST),
     .CacheEn   (FarCacheEn),
@@ -289,6 +292,21 @@ module tb;
     .uncorr_event_o(far_uncorr_event),
     .class_absent_o(far_class_absent)
   );
+`else
+  tb_hend #(
+    .PhyLanes(PhyLanes)
+  ) far_end (
+    .clk_i      (clk),
+    .rst_ni     (far_rst_n),
+    .cycle_i    (cycle),
+    .lane_data_i(far_lane_rx),
+    .lane_lock_i(far_lane_lock),
+    .lane_data_o(far_lane_tx),
+    .sb_rx_i    (sb_to_far[WireCycles-1]),
+    .sb_tx_o    (far_sb_tx),
+    .link_down_o(far_link_down)
+  );
+`endif
 
   // Wires each way
   tb_lane_channel #(
@@ -397,6 +415,7 @@ module tb;
       else $error("cache port active in a build without the cache channels");
   end
 
+`ifdef JY_FAR_RTL
   tb_host_agent host (
     .clk_i      (clk),
     .rst_ni     (far_rst_n),
@@ -409,6 +428,7 @@ module tb;
     .rx_ready_o (far_rx_ready),
     .rx_msg_i   (far_rx_msg)
   );
+`endif
 
   // Register defaults at the far end
   function automatic logic [CreditWidth-1:0] advertised(int unsigned index);
@@ -435,12 +455,14 @@ module tb;
     return advertised(index);
   endfunction
 
+`ifdef JY_FAR_RTL
   always_comb begin
     far_ctrl = '0;
     for (int c = 0; c < NumClasses; c++) far_ctrl.rx_credits[c] = far_credits[c];
     far_ctrl.ack_force_threshold = far_ack_timer[7:0];
     far_ctrl.flush_timer = far_ack_timer[17:8];
   end
+`endif
 
   // Lane taps for the flit monitors
   always @(posedge clk) begin
@@ -449,12 +471,20 @@ module tb;
   end
 
   // Credit bound at the far end: the device advertises its register defaults
+  function automatic longint far_tx_credit(int unsigned index);
+`ifdef JY_FAR_RTL
+    return longint'(far_ll_status.tx_credit[index]);
+`else
+    return jy_hend_get($sformatf("tx_credit_%0d", index));
+`endif
+  endfunction
+
   always @(posedge clk) begin
     if (far_rst_n && !far_link_down) begin
       for (int c = 0; c < NumClasses; c++) begin
-        if (far_ll_status.tx_credit[c] > advertised(c)) begin
+        if (far_tx_credit(c) > longint'(advertised(c))) begin
           $error("credit: host transmit counter of class %0d is %0d, above the %0d advertised", c,
-                 far_ll_status.tx_credit[c], advertised(c));
+                 far_tx_credit(c), advertised(c));
         end
       end
     end
@@ -465,12 +495,33 @@ module tb;
   bit event_fired = 1'b0;
   bit event_resets_device = 1'b0;
 
+  function automatic bit far_error_allowed(uncorr_cause_e cause);
+    return expect_link_error || (cause == UE_FAR_RESET && event_fired && event_resets_device);
+  endfunction
+
+`ifdef JY_FAR_RTL
   always @(posedge clk) begin
-    if (far_rst_n && far_uncorr_event.valid && !expect_link_error
-        && !(far_uncorr_event.cause == UE_FAR_RESET && event_fired && event_resets_device)) begin
+    if (far_rst_n && far_uncorr_event.valid && !far_error_allowed(far_uncorr_event.cause)) begin
       $error("far end: uncorrectable event, cause %0d, info %h", far_uncorr_event.cause, far_uncorr_event.info);
     end
   end
+`else
+  // The C host end counts its uncorrectable events from its own reset and keeps the last cause
+  longint far_uncorr_seen = 0;
+
+  always @(posedge clk) begin
+    longint count;
+    uncorr_cause_e cause;
+    count = jy_hend_get("uncorr_events");
+    if (count != far_uncorr_seen) begin
+      cause = uncorr_cause_e'(jy_hend_get("uncorr_cause"));
+      if (far_rst_n && count > far_uncorr_seen && !far_error_allowed(cause)) begin
+        $error("far end: %0d uncorrectable event(s), last cause %0d", count - far_uncorr_seen, cause);
+      end
+      far_uncorr_seen = count;
+    end
+  end
+`endif
 
   // Outputs hold their reset values during power-on reset
   always @(posedge clk) begin
@@ -804,8 +855,12 @@ module tb;
       jy_model_set($sformatf("far_credits_%0d", c), longint'(far_credits[c]));
     end
 
-    // Model settings
+    // Model settings, with the host end's link layer controls
     jy_model_set("cache_en", longint'(CacheEn));
+    jy_model_set("far_cache_en", longint'(FarCacheEn));
+    jy_model_set("far_llrb_depth", longint'(LlrbDepth));
+    jy_model_set("far_ack_force_threshold", longint'(far_ack_timer[7:0]));
+    jy_model_set("far_flush_timer", longint'(far_ack_timer[17:8]));
     jy_model_set("spare_lanes", longint'(SpareLanes));
     jy_model_set("seed", longint'($urandom()));
     if ($value$plusargs("model_seed=%d", value)) jy_model_set("seed", longint'(value));

@@ -115,4 +115,17 @@ package tb_model_pkg;
     output int bit_index
   );
 
+  // Host end of the link in C
+  import "DPI-C" function void jy_hend_reset(input int in_reset);
+  import "DPI-C" function void jy_hend_tick(
+    input  longint     cycle,
+    input  bit [575:0] rx_words,
+    input  int         rx_lock,
+    input  int         sb_rx,
+    output bit [575:0] tx_words,
+    output int         sb_tx
+  );
+  import "DPI-C" function int jy_hend_link_down();
+  import "DPI-C" function longint jy_hend_get(input string name);
+
 endpackage
