@@ -4,17 +4,9 @@
 
 #include <stdlib.h>
 #include "jy_model.h"
+#include "jy_flit.h"
 
-#define FLIT_WORDS 17
-#define CRC_POLY 0x8BB7u
-#define CRC_INIT 0xFFFFu
-#define RETRY_CRC_MARK 0x5AC3u
-#define CTL_MARKER 0xC35Au
 #define MAX_OWED 64
-
-enum { SF_EMPTY, SF_MSG, SF_DATA, SF_BE };
-enum { CT_LLCRD, CT_RETRY, CT_INIT };
-enum { RT_IDLE, RT_REQ, RT_ACK, RT_FRAME };
 
 /* A data message still owed chunks */
 typedef struct {
@@ -116,38 +108,6 @@ static int64_t acks_sent_by(int side, int64_t cycle) {
 /* Replay buffer entries in use at a transmitter, counting only acknowledgments a wire delay old */
 static int64_t occupancy(int side) {
   return sides[side].retryable - acks_sent_by(!side, current_arrival[32] - model_setting("wire_cycles", 40));
-}
-
-/* Bits of a flit held as 32-bit words, word k = bits 32k+31..32k */
-static unsigned flit_bits(const uint32_t *flit, unsigned low, unsigned width) {
-  uint64_t value = 0;
-  for (unsigned i = 0; i < width; i++) {
-    unsigned bit = low + i;
-    value |= (uint64_t)((flit[bit / 32] >> (bit % 32)) & 1) << i;
-  }
-  return (unsigned)value;
-}
-
-static uint64_t flit_bits64(const uint32_t *flit, unsigned low) {
-  return (uint64_t)flit_bits(flit, low, 32) | ((uint64_t)flit_bits(flit, low + 32, 32) << 32);
-}
-
-static int slot_is_zero(const uint32_t *flit, unsigned slot) {
-  for (unsigned k = 4 * slot; k < 4 * slot + 4; k++) {
-    if (flit[k]) return 0;
-  }
-  return 1;
-}
-
-/* CRC over the payload, bit 511 first */
-static unsigned flit_crc(const uint32_t *flit) {
-  unsigned crc = CRC_INIT;
-  for (int bit = 511; bit >= 0; bit--) {
-    unsigned feedback = ((crc >> 15) & 1) ^ ((flit[bit / 32] >> (bit % 32)) & 1);
-    crc = (crc << 1) & 0xffff;
-    if (feedback) crc ^= CRC_POLY;
-  }
-  return crc;
 }
 
 void lanes_start(void) {
