@@ -72,6 +72,13 @@ int hlink_up(void);
 int64_t hlink_get(const char *name);
 
 /*
+ * Planned faults of the host end's link layer, "kind.N.action[=value]" entries
+ * separated by commas, and the final check that each one fired.
+ */
+void hlink_plan(const char *text);
+int hlink_final(void);
+
+/*
  * Host end as a whole (jy_hend.c): starts, resets and ticks the PHY, the link
  * layer and the host agent of jy_host.c, and gives the testbench its DPI entry
  * points.
@@ -86,6 +93,7 @@ void jy_hend_tick(int64_t cycle, const svBitVecVal *rx_words, int rx_lock, int s
                   int *sb_tx);
 int jy_hend_link_down(void);
 int64_t jy_hend_get(const char *name);
+void jy_hlink_plan(const char *text);
 #ifdef __cplusplus
 }
 #endif

@@ -1,0 +1,1322 @@
+/* Jerycho-C2C reference model, link layer of the host end */
+
+#pragma GCC optimize("O2")
+
+#include <stddef.h>
+#include <stdlib.h>
+#include "jy_hend.h"
+#include "jy_flit.h"
+
+#define LLRB_MAX 256
+#define RETRY_FRAMES 4
+#define RETRY_TIMEOUT 512
+#define RETRY_LIMIT 8
+#define REINIT_LIMIT 4
+#define DEFAULT_WRAP 9
+#define LINK_VERSION 1
+#define TX_QUEUE_DEPTH 4
+#define OWED_RING 16
+#define RX_PIPE 8
+#define RX_QUEUE_DEPTH 1024
+#define REQ_HISTORY 4
+#define CREDIT_MAX 1023
+
+/*
+ * Pipeline delays of the host end, matching the stage budgets of the device.
+ * A message taken from the host agent in cycle t is assigned to slots in t+1,
+ * built with its CRC into the flit register in t+2 and taken by the gearbox
+ * into the lane register in t+3 at the earliest.
+ */
+#define TX_TAKE_DELAY 3
+/* A flit out of the gearbox in cycle c is CRC-checked and sequenced in c+1 */
+#define RX_CHECK_DELAY 1
+/* Its messages are slot-decoded in the next cycle and pass a two-cycle port register */
+#define RX_DELIVER_DELAY 3
+
+enum { LL_DOWN, LL_INIT, LL_ACTIVE, LL_ERROR };
+enum { LR_NORMAL, LR_REQ, LR_WAIT };
+enum { SEQ_NONE, SEQ_REQ, SEQ_ACK };
+enum { INIT_NOT_RDY, INIT_PARAM_EX, INIT_CRD_STALL, INIT_DONE };
+
+/* Uncorrectable causes, numbered as in the error status register */
+enum {
+  UE_NONE, UE_EARLY_PROTO, UE_SECOND_INIT, UE_UNKNOWN_CTL, UE_NO_CREDIT, UE_MALFORMED, UE_REQ_RANGE,
+  UE_REINIT_LIMIT, UE_TRAIN_FAIL, UE_FAR_RESET
+};
+
+/* Kinds of flit a planned fault waits for, counted at this end's transmitter */
+enum { HK_INIT, HK_PROTO, HK_ALLDATA, HK_LLCRD, HK_FRAME, HK_REQ, HK_ACK, HK_IDLE, HK_REPLAY, NUM_HKINDS };
+static const char *const hkind_names[NUM_HKINDS] = {"init", "proto", "alldata", "llcrd", "frame",
+                                                    "req",  "ack",   "idle",    "replay"};
+enum { HA_CRC, HA_ACK, HA_ECHO, HA_FREEBUF, HA_WRPTR, HA_WRAP, HA_DROP };
+static const char *const haction_names[] = {"crc", "ack", "echo", "freebuf", "wrptr", "wrap", "drop"};
+
+#define MAX_HFAULTS 16
+
+typedef struct {
+  int kind;
+  int64_t occurrence;
+  int action;
+  int64_t value;
+  int has_value;
+  int64_t seen;
+  int64_t fired_cycle;
+} hfault_t;
+
+/* A message waiting in a transmit class queue */
+typedef struct {
+  port_msg_t msg;
+  int64_t taken;
+} tx_entry_t;
+
+/* A data message whose chunks are still owed */
+typedef struct {
+  port_msg_t msg;
+  int next;
+  int data_chunks;
+  int be_chunk;
+} tx_owed_t;
+
+/* A data message being gathered on receive */
+typedef struct {
+  port_msg_t msg;
+  int got;
+  int data_chunks;
+  int be_chunk;
+} rx_owed_t;
+
+/* A message waiting for its port */
+typedef struct {
+  port_msg_t msg;
+  int64_t due;
+} rx_entry_t;
+
+typedef struct {
+  hflit_t flit;
+  int64_t cycle;
+} rx_pipe_t;
+
+typedef struct {
+  /* Settings */
+  int cache_en;
+  int far_cache_en;
+  unsigned wrap;
+  int64_t advertised[NUM_CLASSES];
+  int64_t device_advertised[NUM_CLASSES];
+  unsigned ack_threshold;
+  unsigned flush_time;
+  unsigned expect_far_wrap;
+
+  /* Link layer state */
+  int64_t cycle;
+  int state;
+  int phy_up;
+  int fresh;
+  int init_sent;
+  int init_received;
+  int init_due;
+  int good_flits;
+  int64_t session;
+  int ue_cause;
+  int64_t uncorrectable;
+
+  /* Transmit: replay buffer and sequence numbers */
+  hflit_t replay[LLRB_MAX];
+  unsigned wr_seq;
+  unsigned unacked;
+
+  /* Transmit: Retry sequences, replay and the local retry state machine */
+  int sequence;
+  int frames_sent;
+  int ack_due;
+  unsigned ack_echo;
+  unsigned ack_num_retry;
+  int replaying;
+  unsigned replay_seq;
+  unsigned replay_end;
+  int local;
+  int req_due;
+  unsigned num_retry;
+  unsigned num_phy_reinit;
+  int64_t timer;
+  unsigned req_eseq[REQ_HISTORY];
+  unsigned req_retry[REQ_HISTORY];
+  unsigned req_count;
+
+  /* Transmit: class queues, credits and owed chunks */
+  tx_entry_t tx_queue[NUM_CLASSES][TX_QUEUE_DEPTH];
+  int tx_head[NUM_CLASSES];
+  int tx_count[NUM_CLASSES];
+  int64_t tx_credit[NUM_CLASSES];
+  tx_owed_t tx_owed[OWED_RING];
+  int tx_owed_head;
+  int tx_owed_count;
+  int tx_owed_chunks;
+
+  /* Transmit: acknowledgments and credits to return */
+  unsigned ack_pending;
+  int64_t rx_return[NUM_CLASSES];
+  int64_t flush_count;
+
+  /* Receive: sequence numbers and retry */
+  unsigned far_wrap;
+  unsigned eseq;
+  unsigned discard;
+  int after_frame;
+  hflit_t rx_copy[LLRB_MAX];
+  rx_pipe_t rx_pipe[RX_PIPE];
+  int rx_pipe_head;
+  int rx_pipe_count;
+
+  /* Receive: owed chunks, queues and credits */
+  rx_owed_t rx_owed[OWED_RING];
+  int rx_owed_head;
+  int rx_owed_count;
+  int rx_owed_chunks;
+  rx_entry_t rx_queue[NUM_CLASSES][RX_QUEUE_DEPTH];
+  int rx_head[NUM_CLASSES];
+  int rx_count[NUM_CLASSES];
+
+  /* Session counts for the credit checks */
+  int64_t credits_granted[NUM_CLASSES];
+  int64_t messages_received[NUM_CLASSES];
+  int64_t messages_sent[NUM_CLASSES];
+  int64_t credits_received[NUM_CLASSES];
+
+  /* Statistics */
+  int64_t flits_sent;
+  int64_t flits_received;
+  int64_t crc_errors;
+  int64_t retries;
+  int64_t timeouts;
+  int64_t phy_reinits;
+  int64_t reqs_received;
+  int64_t acks_received;
+  int64_t replayed;
+  int64_t discarded;
+  int64_t far_resets;
+  int64_t llcrds_sent;
+  int64_t delivered[NUM_CLASSES];
+  int64_t kind_sent[NUM_HKINDS];
+
+  /* Planned faults */
+  hfault_t faults[MAX_HFAULTS];
+  int fault_count;
+} hlink_t;
+
+static hlink_t hlink_state;
+static hlink_t *hl = &hlink_state;
+
+static const char *const class_names[NUM_CLASSES] = {"Cache Req", "Cache Rsp", "Cache Data", "Mem Req_Rsp",
+                                                     "Mem Data"};
+
+/* Sequence arithmetic */
+static unsigned seq_next(unsigned seq, unsigned wrap) { return seq >= wrap ? 0 : seq + 1; }
+
+static unsigned seq_distance(unsigned to, unsigned from, unsigned wrap) {
+  return to >= from ? to - from : to + wrap + 1 - from;
+}
+
+static unsigned oldest_unacked(void) { return (hl->wr_seq + hl->wrap + 1 - hl->unacked) % (hl->wrap + 1); }
+
+static unsigned free_entries(void) { return hl->wrap + 1 - hl->unacked; }
+
+static int is_data_class(int index) { return index == CI_CACHE_DATA || index == CI_MEM_DATA; }
+
+static int message_chunks(int full, int be_en) { return (full ? 4 : 2) + (be_en ? 1 : 0); }
+
+/* Uncorrectable event at this end */
+static void go_error(int cause, const char *rule) {
+  hl->uncorrectable++;
+  if (!hl->ue_cause) hl->ue_cause = cause;
+  model_error("hlink: uncorrectable event %d, %s", cause, rule);
+  hl->state = LL_ERROR;
+}
+
+/* Clear everything a link-layer session holds */
+static void clear_session(void) {
+  hl->init_sent = 0;
+  hl->init_received = 0;
+  hl->init_due = 0;
+  hl->good_flits = 0;
+  hl->wr_seq = 0;
+  hl->unacked = 0;
+  hl->sequence = SEQ_NONE;
+  hl->frames_sent = 0;
+  hl->ack_due = 0;
+  hl->replaying = 0;
+  hl->local = LR_NORMAL;
+  hl->req_due = 0;
+  hl->num_retry = 0;
+  hl->num_phy_reinit = 0;
+  hl->timer = 0;
+  hl->req_count = 0;
+  memset(hl->tx_head, 0, sizeof hl->tx_head);
+  memset(hl->tx_count, 0, sizeof hl->tx_count);
+  memset(hl->tx_credit, 0, sizeof hl->tx_credit);
+  hl->tx_owed_head = 0;
+  hl->tx_owed_count = 0;
+  hl->tx_owed_chunks = 0;
+  hl->ack_pending = 0;
+  memset(hl->rx_return, 0, sizeof hl->rx_return);
+  hl->flush_count = 0;
+  hl->far_wrap = DEFAULT_WRAP;
+  hl->eseq = 0;
+  hl->discard = 0;
+  hl->after_frame = 0;
+  hl->rx_owed_head = 0;
+  hl->rx_owed_count = 0;
+  hl->rx_owed_chunks = 0;
+  memset(hl->rx_head, 0, sizeof hl->rx_head);
+  memset(hl->rx_count, 0, sizeof hl->rx_count);
+  memset(hl->credits_granted, 0, sizeof hl->credits_granted);
+  memset(hl->messages_received, 0, sizeof hl->messages_received);
+  memset(hl->messages_sent, 0, sizeof hl->messages_sent);
+  memset(hl->credits_received, 0, sizeof hl->credits_received);
+  hl->session++;
+}
+
+static void enter_down(void) {
+  clear_session();
+  hl->state = LL_DOWN;
+  hl->fresh = 1;
+}
+
+void hlink_start(void) {
+  static const int64_t defaults[NUM_CLASSES] = {32, 64, 64, 128, 128};
+  int64_t depth;
+  hfault_t faults[MAX_HFAULTS];
+  int fault_count = hl->fault_count;
+
+  /* Keep a plan read before the start */
+  memcpy(faults, hl->faults, sizeof faults);
+  memset(hl, 0, sizeof *hl);
+  memcpy(hl->faults, faults, sizeof faults);
+  hl->fault_count = fault_count;
+
+  hl->cache_en = (int)model_setting("cache_en", 1);
+  hl->far_cache_en = (int)model_setting("far_cache_en", hl->cache_en);
+  depth = model_setting("far_llrb_depth", LLRB_MAX);
+  if (depth < 2 || depth > LLRB_MAX) {
+    model_error("hlink: replay buffer depth %lld outside 2 to %d", (long long)depth, LLRB_MAX);
+    depth = LLRB_MAX;
+  }
+  hl->wrap = (unsigned)depth - 1;
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    char name[32];
+    int cache = c <= CI_CACHE_DATA;
+    snprintf(name, sizeof name, "far_credits_%d", c);
+    hl->advertised[c] = model_setting(name, cache && !hl->far_cache_en ? 0 : defaults[c]);
+    if (hl->advertised[c] > CREDIT_MAX) hl->advertised[c] = CREDIT_MAX;
+    if (hl->advertised[c] > RX_QUEUE_DEPTH) hl->advertised[c] = RX_QUEUE_DEPTH;
+    snprintf(name, sizeof name, "credits_%d", c);
+    hl->device_advertised[c] = model_setting(name, cache && !hl->cache_en ? 0 : defaults[c]);
+  }
+  hl->ack_threshold = (unsigned)model_setting("far_ack_force_threshold", 0x10);
+  hl->flush_time = (unsigned)model_setting("far_flush_timer", 0x20);
+  hl->expect_far_wrap = (unsigned)model_setting("llrb_depth", 0);
+  if (hl->expect_far_wrap) hl->expect_far_wrap--;
+  model_note("hlink: host end with %u replay entries, credits %lld %lld %lld %lld %lld, Ack Force Threshold %u, "
+             "flush timer %u", hl->wrap + 1, (long long)hl->advertised[0], (long long)hl->advertised[1],
+             (long long)hl->advertised[2], (long long)hl->advertised[3], (long long)hl->advertised[4],
+             hl->ack_threshold, hl->flush_time);
+  hlink_reset();
+}
+
+void hlink_reset(void) {
+  hl->phy_up = 0;
+  hl->rx_pipe_count = 0;
+  hl->ue_cause = UE_NONE;
+  enter_down();
+}
+
+/* Planned faults: entries "kind.occurrence.action[=value]" separated by commas */
+void hlink_plan(const char *text) {
+  char copy[512];
+  char *entry;
+  char *rest;
+  snprintf(copy, sizeof copy, "%s", text);
+  for (entry = strtok_r(copy, ",", &rest); entry; entry = strtok_r(NULL, ",", &rest)) {
+    char kind[16] = "";
+    char action[16] = "";
+    long long occurrence = 0;
+    long long value = 0;
+    int fields = sscanf(entry, " %15[a-z].%lld.%15[a-z]=%lli", kind, &occurrence, action, &value);
+    hfault_t *fault;
+    if (hl->fault_count == MAX_HFAULTS) {
+      model_error("hlink: more than %d planned faults", MAX_HFAULTS);
+      return;
+    }
+    fault = &hl->faults[hl->fault_count];
+    memset(fault, 0, sizeof *fault);
+    fault->kind = -1;
+    fault->action = -1;
+    fault->fired_cycle = -1;
+    fault->occurrence = occurrence;
+    fault->value = value;
+    fault->has_value = fields == 4;
+    for (int k = 0; k < NUM_HKINDS; k++) {
+      if (strcmp(kind, hkind_names[k]) == 0) fault->kind = k;
+    }
+    for (int a = 0; a < (int)(sizeof haction_names / sizeof haction_names[0]); a++) {
+      if (strcmp(action, haction_names[a]) == 0) fault->action = a;
+    }
+    if (fields < 3 || occurrence < 1 || fault->kind < 0 || fault->action < 0) {
+      model_error("hlink: cannot read planned fault '%s'", entry);
+      continue;
+    }
+    model_note("hlink: planned fault %s at host %s %lld", action, kind, occurrence);
+    hl->fault_count++;
+  }
+}
+
+void jy_hlink_plan(const char *text) { hlink_plan(text); }
+
+/* Find the fault planned for this flit, if any, and count the flit */
+static hfault_t *fault_for(int kind) {
+  hfault_t *found = NULL;
+  hl->kind_sent[kind]++;
+  for (int i = 0; i < hl->fault_count; i++) {
+    hfault_t *fault = &hl->faults[i];
+    if (fault->kind != kind || fault->fired_cycle >= 0) continue;
+    if (++fault->seen < fault->occurrence) continue;
+    fault->fired_cycle = hl->cycle + 1;
+    model_note("hlink: fault %s at host %s %lld, cycle %lld", haction_names[fault->action], hkind_names[kind],
+               (long long)fault->occurrence, (long long)fault->fired_cycle);
+    if (!found) found = fault;
+  }
+  return found;
+}
+
+/* Control flits */
+static void control_header(hflit_t *flit, unsigned type, unsigned subtype) {
+  memset(flit, 0, sizeof *flit);
+  flit_set_bits(flit->w, 0, 1, 1);
+  flit_set_bits(flit->w, 4, 4, type);
+  flit_set_bits(flit->w, 8, 4, subtype);
+  flit_set_bits(flit->w, 112, 16, CTL_MARKER);
+}
+
+static void seal(hflit_t *flit, int retry) {
+  unsigned crc = flit_crc(flit->w);
+  flit->w[16] = retry ? crc ^ RETRY_CRC_MARK : crc;
+}
+
+/* Write a retryable flit to the replay buffer as it is sent */
+static void store(const hflit_t *flit) {
+  if (hl->unacked >= hl->wrap) {
+    model_error("hlink: replay buffer overrun, %u flits unacknowledged with wrap value %u", hl->unacked, hl->wrap);
+  }
+  hl->replay[hl->wr_seq] = *flit;
+  hl->wr_seq = seq_next(hl->wr_seq, hl->wrap);
+  hl->unacked++;
+}
+
+static void corrupt_crc(hflit_t *flit) { flit->w[16] ^= 1; }
+
+static void send_retry(hflit_t *flit, unsigned subtype) {
+  static const int kinds[] = {HK_IDLE, HK_REQ, HK_ACK, HK_FRAME};
+  hfault_t *fault;
+  control_header(flit, CT_RETRY, subtype);
+  if (subtype == RT_REQ) {
+    unsigned slot = hl->req_count++ % REQ_HISTORY;
+    hl->req_eseq[slot] = hl->eseq;
+    hl->req_retry[slot] = hl->num_retry;
+    flit_set_bits(flit->w, 16, 8, hl->eseq);
+    flit_set_bits(flit->w, 24, 5, hl->num_retry);
+    flit_set_bits(flit->w, 29, 5, hl->num_phy_reinit);
+  } else if (subtype == RT_ACK) {
+    flit_set_bits(flit->w, 16, 8, hl->wr_seq);
+    flit_set_bits(flit->w, 24, 8, hl->ack_echo);
+    flit_set_bits(flit->w, 32, 8, hl->wrap - hl->unacked);
+    flit_set_bits(flit->w, 40, 5, hl->ack_num_retry);
+  }
+  fault = fault_for(kinds[subtype]);
+  if (fault && fault->action == HA_ECHO && subtype == RT_ACK) flit_set_bits(flit->w, 24, 8, (uint64_t)fault->value);
+  if (fault && fault->action == HA_FREEBUF && subtype == RT_ACK) flit_set_bits(flit->w, 32, 8, (uint64_t)fault->value);
+  if (fault && fault->action == HA_WRPTR && subtype == RT_ACK) flit_set_bits(flit->w, 16, 8, (uint64_t)fault->value);
+  seal(flit, 1);
+  if (fault && fault->action == HA_CRC) corrupt_crc(flit);
+  if (fault && fault->action == HA_DROP) {
+    control_header(flit, CT_RETRY, RT_IDLE);
+    seal(flit, 1);
+  }
+}
+
+/* INIT.Param with sequence number 0 */
+static void send_init(hflit_t *flit) {
+  hfault_t *fault;
+  control_header(flit, CT_INIT, 1);
+  flit_set_bits(flit->w, 16, 4, LINK_VERSION);
+  flit_set_bits(flit->w, 20, 8, hl->wrap);
+  fault = fault_for(HK_INIT);
+  if (fault && fault->action == HA_WRAP) flit_set_bits(flit->w, 20, 8, (uint64_t)fault->value);
+  seal(flit, 0);
+  store(flit);
+  if (fault && fault->action == HA_CRC) corrupt_crc(flit);
+  hl->init_sent = 1;
+  hl->init_due = 0;
+  hl->fresh = 0;
+}
+
+/* LLCRD with every pending acknowledgment and credit */
+static void send_llcrd(hflit_t *flit) {
+  unsigned full_ack = hl->ack_pending > 255 ? 255 : hl->ack_pending;
+  hfault_t *fault;
+  control_header(flit, CT_LLCRD, 0);
+  fault = fault_for(HK_LLCRD);
+  if (fault && fault->action == HA_ACK) full_ack = (unsigned)fault->value & 255;
+  else hl->ack_pending -= full_ack;
+  flit_set_bits(flit->w, 1, 1, (full_ack >> 3) & 1);
+  flit_set_bits(flit->w, 16, 8, full_ack & 0xf7);
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    int64_t credits = hl->rx_return[c] > CREDIT_MAX ? CREDIT_MAX : hl->rx_return[c];
+    flit_set_bits(flit->w, 24 + 10 * c, 10, (uint64_t)credits);
+    hl->rx_return[c] -= credits;
+    hl->credits_granted[c] += credits;
+  }
+  seal(flit, 0);
+  store(flit);
+  if (fault && fault->action == HA_CRC) corrupt_crc(flit);
+  hl->flush_count = 0;
+  hl->llcrds_sent++;
+}
+
+/* Transmit class queues */
+static tx_entry_t *tx_at(int index, int position) {
+  return &hl->tx_queue[index][(hl->tx_head[index] + position) % TX_QUEUE_DEPTH];
+}
+
+static void tx_pop(int index) {
+  hl->tx_head[index] = (hl->tx_head[index] + 1) % TX_QUEUE_DEPTH;
+  hl->tx_count[index]--;
+}
+
+/* Next owed chunk, taken from the oldest data message */
+static void take_chunk(hflit_t *flit, unsigned slot, int all_data) {
+  tx_owed_t *owed = &hl->tx_owed[hl->tx_owed_head];
+  uint32_t *words = &flit->w[4 * slot];
+  if (owed->next < owed->data_chunks) {
+    unsigned first = owed->msg.full ? 4u * (unsigned)owed->next
+                                    : 8u * msg_flag(owed->msg.hdr) + 4u * (unsigned)owed->next;
+    memcpy(words, &owed->msg.data.w[first], 4 * sizeof(uint32_t));
+    if (!all_data) flit_set_bits(flit->w, 4 + 3 * slot, 3, SF_DATA);
+  } else {
+    words[0] = (uint32_t)owed->msg.be;
+    words[1] = (uint32_t)(owed->msg.be >> 32);
+    words[2] = 0;
+    words[3] = 0;
+    if (!all_data) flit_set_bits(flit->w, 4 + 3 * slot, 3, SF_BE);
+  }
+  owed->next++;
+  hl->tx_owed_chunks--;
+  if (owed->next == owed->data_chunks + owed->be_chunk) {
+    hl->tx_owed_head = (hl->tx_owed_head + 1) % OWED_RING;
+    hl->tx_owed_count--;
+  }
+}
+
+static void owe(const port_msg_t *msg) {
+  tx_owed_t *owed;
+  if (hl->tx_owed_count == OWED_RING) {
+    model_error("hlink: more than %d data messages owed on transmit", OWED_RING);
+    return;
+  }
+  owed = &hl->tx_owed[(hl->tx_owed_head + hl->tx_owed_count) % OWED_RING];
+  hl->tx_owed_count++;
+  owed->msg = *msg;
+  owed->next = 0;
+  owed->data_chunks = msg->full ? 4 : 2;
+  owed->be_chunk = msg->be_en ? 1 : 0;
+  hl->tx_owed_chunks += owed->data_chunks + owed->be_chunk;
+}
+
+/* Oldest message that may join this flit, or -1 */
+static int pick_class(int64_t ready_by, const int *placed, int data_set, int sz, int be, int *blocked,
+                      int room_data) {
+  int best = -1;
+  int64_t best_taken = 0;
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    tx_entry_t *entry;
+    if (blocked[c] || placed[c] >= hl->tx_count[c] || placed[c] == 4 || hl->tx_credit[c] <= placed[c]) continue;
+    entry = tx_at(c, placed[c]);
+    if (entry->taken > ready_by) continue;
+    if (is_data_class(c)) {
+      if (!room_data) continue;
+      if (data_set && (entry->msg.full != sz || entry->msg.be_en != be)) {
+        blocked[c] = 1;
+        continue;
+      }
+    }
+    if (best < 0 || entry->taken < best_taken) {
+      best = c;
+      best_taken = entry->taken;
+    }
+  }
+  return best;
+}
+
+/* Build a protocol or all-data flit from the class queues; 0 when there is nothing to carry */
+static int build_protocol(hflit_t *flit) {
+  int64_t ready_by = hl->cycle + 1 - TX_TAKE_DELAY;
+  int placed[NUM_CLASSES] = {0};
+  int blocked[NUM_CLASSES] = {0};
+  int data_set = 0, sz = 0, be = 0, messages = 0;
+  unsigned free = free_entries();
+  int room_messages = free >= 4;
+  int room_data = free >= 7;
+  int owed = hl->tx_owed_chunks;
+  int chunks_at_start = hl->tx_owed_chunks;
+  unsigned slot = 0;
+  int half = 0;
+  int adds = 0;
+  hfault_t *fault;
+
+  memset(flit, 0, sizeof *flit);
+
+  /* All-data flit */
+  if (hl->tx_owed_chunks >= 4) {
+    if (free < 2) return 0;
+    for (unsigned s = 0; s < 4; s++) take_chunk(flit, s, 1);
+    fault = fault_for(HK_ALLDATA);
+    seal(flit, 0);
+    store(flit);
+    if (fault && fault->action == HA_CRC) corrupt_crc(flit);
+    return 1;
+  }
+
+  /* Assign messages to positions, oldest first; chunks owed go into generic slots first */
+  for (;;) {
+    int c;
+    tx_entry_t *entry;
+    while (slot >= 1 && slot <= 3 && half == 0 && owed > 0) {
+      take_chunk(flit, slot, 0);
+      owed--;
+      slot++;
+    }
+    if (slot > 3 || !room_messages) break;
+    c = pick_class(ready_by, placed, data_set, sz, be, blocked, room_data);
+    if (c < 0) break;
+    entry = tx_at(c, placed[c]);
+    placed[c]++;
+    messages++;
+    if (is_data_class(c) && !data_set) {
+      data_set = 1;
+      sz = entry->msg.full;
+      be = entry->msg.be_en;
+    }
+    flit_set_bits64(flit->w, 128 * slot + (slot == 0 ? 64 : 64 * (unsigned)half), entry->msg.hdr);
+    flit_set_bits(flit->w, 4 + 3 * slot, 3, SF_MSG);
+    if (is_data_class(c)) {
+      owe(&entry->msg);
+      if (slot == 0) owed += message_chunks(sz, be);
+      else adds += message_chunks(sz, be);
+    }
+    if (slot == 0) {
+      slot = 1;
+    } else if (half == 0) {
+      half = 1;
+    } else {
+      half = 0;
+      slot++;
+      owed += adds;
+      adds = 0;
+    }
+  }
+  if (slot == 0) slot = 1;
+  if (half) {
+    slot++;
+    owed += adds;
+  }
+  while (slot >= 1 && slot <= 3 && owed > 0) {
+    take_chunk(flit, slot, 0);
+    owed--;
+    slot++;
+  }
+  if (messages == 0 && chunks_at_start == 0) return 0;
+
+  /* Check the replay room against the exact rule */
+  if (messages && free < 4 + (unsigned)(owed + 3) / 4) {
+    model_error("hlink: protocol flit with %d chunks owed after it sent with %u replay entries free", owed, free);
+  }
+
+  /* Header fields, acknowledgment and credits */
+  flit_set_bits(flit->w, 2, 1, (uint64_t)be);
+  flit_set_bits(flit->w, 3, 1, (uint64_t)sz);
+  if (hl->ack_pending >= 8) {
+    flit_set_bits(flit->w, 1, 1, 1);
+    hl->ack_pending -= 8;
+  }
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    int64_t credits = hl->rx_return[c] > 15 ? 15 : hl->rx_return[c];
+    flit_set_bits(flit->w, 16 + 4 * c, 4, (uint64_t)credits);
+    hl->rx_return[c] -= credits;
+    hl->credits_granted[c] += credits;
+  }
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    for (int i = 0; i < placed[c]; i++) tx_pop(c);
+    hl->tx_credit[c] -= placed[c];
+    hl->messages_sent[c] += placed[c];
+  }
+  fault = fault_for(HK_PROTO);
+  seal(flit, 0);
+  store(flit);
+  if (fault && fault->action == HA_CRC) corrupt_crc(flit);
+  hl->flush_count = 0;
+  return 1;
+}
+
+static int credits_pending(void) {
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    if (hl->rx_return[c]) return 1;
+  }
+  return 0;
+}
+
+void hlink_tx_flit(hflit_t *flit) {
+  hl->flits_sent++;
+
+  /* Nothing but filler outside a session or with the PHY down */
+  if (!hl->phy_up || hl->state == LL_DOWN || hl->state == LL_ERROR) {
+    send_retry(flit, RT_IDLE);
+    return;
+  }
+
+  /* Start a Retry sequence; the remote one first, since its replay holds new flits back */
+  if (hl->sequence == SEQ_NONE) {
+    if (hl->ack_due) hl->sequence = SEQ_ACK;
+    else if (hl->req_due) hl->sequence = SEQ_REQ;
+    hl->frames_sent = 0;
+  }
+  if (hl->sequence != SEQ_NONE) {
+    if (hl->frames_sent < RETRY_FRAMES) {
+      hl->frames_sent++;
+      send_retry(flit, RT_FRAME);
+      return;
+    }
+    if (hl->sequence == SEQ_ACK) {
+      send_retry(flit, RT_ACK);
+      hl->ack_due = 0;
+      hl->replaying = hl->ack_echo != hl->wr_seq;
+      hl->replay_seq = hl->ack_echo;
+      hl->replay_end = hl->wr_seq;
+    } else {
+      send_retry(flit, RT_REQ);
+      hl->req_due = 0;
+      hl->local = LR_WAIT;
+      hl->timer = 0;
+      hl->retries++;
+    }
+    hl->sequence = SEQ_NONE;
+    return;
+  }
+
+  /* Replay, with the CRC each flit was stored with */
+  if (hl->replaying) {
+    hfault_t *fault = fault_for(HK_REPLAY);
+    *flit = hl->replay[hl->replay_seq];
+    if (fault && fault->action == HA_CRC) corrupt_crc(flit);
+    hl->replay_seq = seq_next(hl->replay_seq, hl->wrap);
+    hl->replaying = hl->replay_seq != hl->replay_end;
+    hl->replayed++;
+    return;
+  }
+
+  /* No new flit while a Retry.Ack and its replay are owed */
+  if (hl->ack_due) {
+    send_retry(flit, RT_IDLE);
+    return;
+  }
+
+  if (hl->state == LL_INIT) {
+    if (hl->init_due && !hl->init_sent && free_entries() >= 4) {
+      send_init(flit);
+      return;
+    }
+    send_retry(flit, RT_IDLE);
+    return;
+  }
+
+  /* Active: the packer first, then LLCRD on its two triggers */
+  if (build_protocol(flit)) return;
+  if (hl->tx_owed_chunks == 0) {
+    int force = hl->ack_pending >= hl->ack_threshold && hl->ack_pending > 0;
+    int flush = hl->flush_count >= hl->flush_time;
+    unsigned need = hl->ack_pending ? 2 : 4;
+    if ((force || flush) && free_entries() >= need) {
+      send_llcrd(flit);
+      return;
+    }
+  }
+  send_retry(flit, RT_IDLE);
+}
+
+/* Receive: a data message has all its chunks */
+static void rx_deliver(int index, const port_msg_t *msg) {
+  rx_entry_t *entry;
+  hl->messages_received[index]++;
+  if (hl->messages_received[index] > hl->credits_granted[index]) {
+    model_error("hlink: device sent %s message %lld with %lld credits returned to it (a message needs a credit, "
+                "link layer Credits)", class_names[index], (long long)hl->messages_received[index],
+                (long long)hl->credits_granted[index]);
+    hl->credits_granted[index] = hl->messages_received[index];
+  }
+  if (hl->rx_count[index] == RX_QUEUE_DEPTH) {
+    model_error("hlink: %s receive queue overflow", class_names[index]);
+    return;
+  }
+  entry = &hl->rx_queue[index][(hl->rx_head[index] + hl->rx_count[index]) % RX_QUEUE_DEPTH];
+  hl->rx_count[index]++;
+  entry->msg = *msg;
+  entry->due = hl->cycle + RX_DELIVER_DELAY;
+}
+
+/* Receive: opcodes that the device may send */
+static int opcode_known(int index, unsigned op) {
+  static const unsigned limits[NUM_CLASSES] = {OP_DIRTY_EVICT, OP_COMP_ACK, OP_D2H_WB_DATA, OP_CMP_INV, OP_RD_DATA};
+  return op <= limits[index];
+}
+
+static int rx_header(uint64_t hdr, int sz, int be, int *per_class) {
+  unsigned cls = msg_cls(hdr);
+  int index = (int)cls - 1;
+  if (cls < 1 || cls > NUM_CLASSES) {
+    go_error(UE_MALFORMED, "message with class field outside 1 to 5 (Flits and messages, Messages)");
+    return -1;
+  }
+  if (++per_class[index] > 4) {
+    go_error(UE_MALFORMED, "more than four messages of one class in a flit (Flits and messages, Protocol flits)");
+    return -1;
+  }
+  if (!opcode_known(index, msg_op(hdr))) {
+    model_error("hlink: device sent %s opcode %u, which the device-to-host messages do not define", class_names[index],
+                msg_op(hdr));
+  }
+  if (index <= CI_CACHE_DATA && !hl->cache_en) {
+    model_error("hlink: device without the cache classes sent a %s message", class_names[index]);
+  }
+  if (is_data_class(index)) {
+    rx_owed_t *owed;
+    if (hl->rx_owed_count == OWED_RING) {
+      go_error(UE_MALFORMED, "too many data messages owed");
+      return -1;
+    }
+    owed = &hl->rx_owed[(hl->rx_owed_head + hl->rx_owed_count) % OWED_RING];
+    hl->rx_owed_count++;
+    memset(&owed->msg, 0, sizeof owed->msg);
+    owed->msg.hdr = hdr;
+    owed->msg.full = sz;
+    owed->msg.be_en = be;
+    owed->got = 0;
+    owed->data_chunks = sz ? 4 : 2;
+    owed->be_chunk = be;
+    return message_chunks(sz, be);
+  }
+  {
+    port_msg_t msg;
+    memset(&msg, 0, sizeof msg);
+    msg.hdr = hdr;
+    rx_deliver(index, &msg);
+  }
+  return 0;
+}
+
+static void rx_chunk(const uint32_t *words, int is_be) {
+  rx_owed_t *owed = &hl->rx_owed[hl->rx_owed_head];
+  int index = (int)msg_cls(owed->msg.hdr) - 1;
+  if (owed->got < owed->data_chunks) {
+    unsigned first = owed->msg.full ? 4u * (unsigned)owed->got
+                                    : 8u * msg_flag(owed->msg.hdr) + 4u * (unsigned)owed->got;
+    if (is_be) go_error(UE_MALFORMED, "byte-enable chunk where a data chunk is owed (Flits and messages, Data)");
+    memcpy(&owed->msg.data.w[first], words, 4 * sizeof(uint32_t));
+  } else {
+    if (!is_be) go_error(UE_MALFORMED, "data chunk where the byte-enable chunk is owed (Flits and messages, Data)");
+    if (words[2] || words[3]) go_error(UE_MALFORMED, "byte-enable chunk with bits 127:64 set (Slot formats)");
+    owed->msg.be = (uint64_t)words[0] | ((uint64_t)words[1] << 32);
+  }
+  owed->got++;
+  hl->rx_owed_chunks--;
+  if (owed->got < owed->data_chunks + owed->be_chunk) return;
+
+  /* Byte enables: the carried bytes, narrowed by a byte-enable chunk */
+  {
+    uint64_t carried = owed->msg.full ? ~0ull : (msg_flag(owed->msg.hdr) ? 0xffffffff00000000ull : 0xffffffffull);
+    owed->msg.be = owed->be_chunk ? owed->msg.be & carried : carried;
+  }
+  rx_deliver(index, &owed->msg);
+  hl->rx_owed_head = (hl->rx_owed_head + 1) % OWED_RING;
+  hl->rx_owed_count--;
+}
+
+/* Acknowledgments and credits carried by an accepted flit */
+static void rx_acks(unsigned count) {
+  if (count > hl->unacked) {
+    model_error("hlink: device acknowledged %u flits with only %u unacknowledged (link layer Acknowledgments and "
+                "LLCRD)", count, hl->unacked);
+    count = hl->unacked;
+  }
+  hl->unacked -= count;
+}
+
+static void rx_credits(int index, unsigned credits) {
+  if (!credits) return;
+  if (index <= CI_CACHE_DATA && !hl->cache_en) {
+    model_error("hlink: device without the cache classes returned %u %s credits (link layer Credits)", credits,
+                class_names[index]);
+    return;
+  }
+  hl->credits_received[index] += credits;
+  if (hl->credits_received[index] > hl->device_advertised[index] + hl->messages_sent[index]) {
+    model_error("hlink: device returned %lld %s credits for %lld messages and %lld advertised (no counter exceeds "
+                "its advertised value)", (long long)hl->credits_received[index], class_names[index],
+                (long long)hl->messages_sent[index], (long long)hl->device_advertised[index]);
+  }
+  hl->tx_credit[index] += credits;
+  if (hl->tx_credit[index] > CREDIT_MAX) hl->tx_credit[index] = CREDIT_MAX;
+}
+
+/* Fixed fields of a control slot; returns 0 and names the rule when one is wrong */
+static const char *control_fault(const uint32_t *w, int retry) {
+  unsigned type = ctl_type(w), subtype = ctl_subtype(w);
+  if (flit_bits(w, 112, 16) != CTL_MARKER) return "control marker is not C35A";
+  if (!slot_is_zero(w, 1) || !slot_is_zero(w, 2) || !slot_is_zero(w, 3)) return "control flit slots 1 to 3 not zero";
+  if (flit_bits(w, 2, 2) || flit_bits(w, 12, 4)) return "control slot bits 3:2 or 15:12 not zero";
+  if (type != CT_LLCRD && flit_bits(w, 1, 1)) return "ak set in a control flit other than LLCRD";
+  if (retry != (type == CT_RETRY)) return retry ? "Retry CRC on a control type other than Retry" : "Retry slot with the plain CRC";
+  switch (type) {
+    case CT_RETRY:
+      if (subtype == RT_REQ) return flit_bits64(w, 34) || flit_bits(w, 98, 14) ? "Retry.Req unused payload bits set" : NULL;
+      if (subtype == RT_ACK) return flit_bits64(w, 45) || flit_bits(w, 109, 3) ? "Retry.Ack unused payload bits set" : NULL;
+      if (subtype == RT_IDLE || subtype == RT_FRAME) {
+        return flit_bits64(w, 16) || flit_bits64(w, 80) & 0xffffffffull ? "Retry.Idle or Frame payload not zero" : NULL;
+      }
+      return "unknown Retry subtype";
+    case CT_LLCRD:
+      if (subtype != 0) return "unknown LLCRD subtype";
+      if (flit_bits(w, 19, 1)) return "LLCRD Acknowledge bit 3 set";
+      return flit_bits64(w, 74) & ((1ull << 38) - 1) ? "LLCRD unused payload bits set" : NULL;
+    case CT_INIT:
+      if (subtype != 1) return "unknown INIT subtype";
+      return flit_bits64(w, 28) || flit_bits64(w, 92) & 0xfffff ? "INIT.Param unused payload bits set" : NULL;
+    default: return "unknown control type";
+  }
+}
+
+/* Retry flit that passed the marked CRC and its checks */
+static void rx_retry(const uint32_t *w) {
+  unsigned subtype = ctl_subtype(w);
+  int after_frame = hl->after_frame;
+  hl->after_frame = subtype == RT_FRAME;
+  if (!after_frame || hl->state == LL_ERROR) return;
+
+  if (subtype == RT_REQ) {
+    unsigned eseq = flit_bits(w, 16, 8);
+    if (hl->state == LL_DOWN) return;
+    hl->reqs_received++;
+    if (seq_distance(eseq, oldest_unacked(), hl->wrap) > hl->unacked) {
+      go_error(UE_REQ_RANGE, "Retry.Req Eseq outside the unacknowledged range (link layer Remote retry)");
+      return;
+    }
+    hl->ack_due = 1;
+    hl->ack_echo = eseq;
+    hl->ack_num_retry = flit_bits(w, 24, 5);
+    hl->replaying = 0;
+    return;
+  }
+
+  if (subtype == RT_ACK) {
+    unsigned wr_ptr = flit_bits(w, 16, 8);
+    unsigned echo = flit_bits(w, 24, 8);
+    unsigned free_buf = flit_bits(w, 32, 8);
+    unsigned num_retry = flit_bits(w, 40, 5);
+    int asked = 0;
+    hl->acks_received++;
+    for (unsigned i = 0; i < REQ_HISTORY && i < hl->req_count; i++) {
+      unsigned slot = (hl->req_count - 1 - i) % REQ_HISTORY;
+      if (hl->req_eseq[slot] == echo && hl->req_retry[slot] == num_retry) asked = 1;
+    }
+    if (!asked) {
+      model_error("hlink: Retry.Ack with Echo_Eseq %u and Num_Retry %u answers no Retry.Req sent (link layer Retry.Ack "
+                  "fields)", echo, num_retry);
+    }
+    if (!hl->init_received) {
+      /* The device's wrap value is not known yet */
+    } else if (echo > hl->far_wrap || wr_ptr > hl->far_wrap || free_buf > hl->far_wrap) {
+      model_error("hlink: Retry.Ack Wr_Ptr %u, Echo_Eseq %u, Num_Free_Buf %u above the wrap value %u", wr_ptr, echo,
+                  free_buf, hl->far_wrap);
+    } else if (free_buf + seq_distance(wr_ptr, echo, hl->far_wrap) > hl->far_wrap) {
+      model_error("hlink: Retry.Ack replays %u flits from %u with %u buffers free, more than the wrap value %u",
+                  seq_distance(wr_ptr, echo, hl->far_wrap), echo, free_buf, hl->far_wrap);
+    }
+    hl->discard = seq_distance(hl->eseq, echo, hl->far_wrap);
+    hl->local = LR_NORMAL;
+    hl->req_due = 0;
+    hl->num_retry = 0;
+    hl->num_phy_reinit = 0;
+    hl->timer = 0;
+  }
+}
+
+/* Control flit that passed the plain CRC and was accepted */
+static void rx_control(const uint32_t *w) {
+  unsigned type = ctl_type(w);
+  const char *fault = control_fault(w, 0);
+  if (fault) {
+    char rule[128];
+    snprintf(rule, sizeof rule, "%s (Flits and messages, Control flits)", fault);
+    go_error(type > CT_INIT || strstr(fault, "unknown") ? UE_UNKNOWN_CTL : UE_MALFORMED, rule);
+    return;
+  }
+  if (hl->rx_owed_chunks) {
+    go_error(UE_MALFORMED, "LLCRD or INIT.Param with data owed (Flits and messages)");
+    return;
+  }
+  if (type == CT_INIT) {
+    unsigned version = flit_bits(w, 16, 4);
+    unsigned wrap = flit_bits(w, 20, 8);
+    if (hl->init_received) {
+      go_error(UE_SECOND_INIT, "second INIT.Param in one session (link layer Initialization)");
+      return;
+    }
+    if (version != LINK_VERSION) model_error("hlink: INIT.Param link version %u, expected %u", version, LINK_VERSION);
+    if (hl->expect_far_wrap && wrap != hl->expect_far_wrap) {
+      model_error("hlink: INIT.Param wrap value %u, expected LLRB_DEPTH - 1 = %u", wrap, hl->expect_far_wrap);
+    }
+    hl->init_received = 1;
+    hl->far_wrap = wrap;
+    return;
+  }
+  if (!hl->init_received) {
+    go_error(UE_EARLY_PROTO, "retryable flit before INIT.Param (link layer Initialization)");
+    return;
+  }
+  {
+    unsigned full_ack = (flit_bits(w, 16, 8) & 0xf7) | (flit_bits(w, 1, 1) << 3);
+    rx_acks(full_ack);
+    for (int c = 0; c < NUM_CLASSES; c++) rx_credits(c, flit_bits(w, 24 + 10 * c, 10));
+  }
+}
+
+/* Protocol flit that passed the plain CRC and was accepted */
+static void rx_protocol(const uint32_t *w) {
+  int ak = (int)flit_bits(w, 1, 1);
+  int be = (int)flit_bits(w, 2, 1);
+  int sz = (int)flit_bits(w, 3, 1);
+  int per_class[NUM_CLASSES] = {0};
+  int adds = 0;
+  unsigned format0 = flit_bits(w, 4, 3);
+  if (!hl->init_received) {
+    go_error(UE_EARLY_PROTO, "protocol flit before INIT.Param (link layer Initialization)");
+    return;
+  }
+  if (flit_bits(w, 36, 28)) {
+    go_error(UE_MALFORMED, "flit header reserved bits 63:36 set (Flits and messages, Protocol flits)");
+    return;
+  }
+  if (ak) rx_acks(8);
+  for (int c = 0; c < NUM_CLASSES; c++) rx_credits(c, flit_bits(w, 16 + 4 * c, 4));
+
+  if (format0 == SF_MSG) {
+    uint64_t hdr = flit_bits64(w, 64);
+    int chunks = rx_header(hdr, sz, be, per_class);
+    if (chunks < 0) return;
+    hl->rx_owed_chunks += chunks;
+  } else if (format0 != SF_EMPTY || flit_bits64(w, 64)) {
+    go_error(UE_MALFORMED, "header slot neither SF_MSG nor an all-zero SF_EMPTY (Slot formats)");
+    return;
+  }
+  for (unsigned slot = 1; slot < 4 && hl->state != LL_ERROR; slot++) {
+    unsigned format = flit_bits(w, 4 + 3 * slot, 3);
+    if (hl->rx_owed_chunks) {
+      rx_owed_t *oldest = &hl->rx_owed[hl->rx_owed_head];
+      int be_next = oldest->got >= oldest->data_chunks;
+      if (format != (be_next ? SF_BE : SF_DATA)) {
+        go_error(UE_MALFORMED, "generic slot with chunks owed is not the owed chunk (Data and the owed count)");
+        return;
+      }
+      rx_chunk(&w[4 * slot], format == SF_BE);
+      continue;
+    }
+    if (format == SF_EMPTY) {
+      if (!slot_is_zero(w, slot)) go_error(UE_MALFORMED, "SF_EMPTY slot not zero (Slot formats)");
+      continue;
+    }
+    if (format != SF_MSG) {
+      go_error(UE_MALFORMED, "generic slot with nothing owed has a chunk or an unknown format (Slot formats)");
+      return;
+    }
+    adds = 0;
+    if (msg_cls(flit_bits64(w, 128 * slot)) == 0 && msg_cls(flit_bits64(w, 128 * slot + 64)) == 0) {
+      go_error(UE_MALFORMED, "SF_MSG slot with no message (Slot formats)");
+      return;
+    }
+    for (unsigned half = 0; half < 2; half++) {
+      uint64_t hdr = flit_bits64(w, 128 * slot + 64 * half);
+      int chunks;
+      if (msg_cls(hdr) == 0) {
+        if (hdr) go_error(UE_MALFORMED, "empty half of an SF_MSG slot not zero (Slot formats)");
+        continue;
+      }
+      chunks = rx_header(hdr, sz, be, per_class);
+      if (chunks < 0) return;
+      adds += chunks;
+    }
+    hl->rx_owed_chunks += adds;
+  }
+}
+
+/* One flit that arrived, after the CRC check stage */
+static void rx_flit(const hflit_t *flit) {
+  const uint32_t *w = flit->w;
+  unsigned crc = flit_crc(w);
+  unsigned received = w[16] & 0xffff;
+  int retryable = received == crc;
+  hl->flits_received++;
+  if (w[16] >> 16) model_error("hlink: flit word 16 has bits above the CRC set");
+
+  /* Retry flit: marked CRC and a legal Retry slot */
+  if (!retryable && received == (crc ^ RETRY_CRC_MARK)) {
+    const char *fault = control_fault(w, 1);
+    if (fault) {
+      model_error("hlink: device sent a flit with the Retry CRC and %s (Flits and messages, Control flits)", fault);
+    } else {
+      hl->good_flits++;
+      rx_retry(w);
+      return;
+    }
+  }
+
+  /* CRC error */
+  if (!retryable) {
+    hl->crc_errors++;
+    hl->after_frame = 0;
+    if (hl->local == LR_NORMAL && hl->state != LL_ERROR) {
+      hl->local = LR_REQ;
+      hl->req_due = 1;
+    }
+    return;
+  }
+
+  hl->good_flits++;
+  hl->after_frame = 0;
+  if (hl->state == LL_ERROR) return;
+
+  /* Before this end's session starts only INIT.Param is taken */
+  if (hl->state == LL_DOWN && !(hl->rx_owed_chunks < 4 && flit_bits(w, 0, 1) && ctl_type(w) == CT_INIT)) return;
+
+  if (hl->local != LR_NORMAL) return;
+
+  /* Replayed flits that were already accepted must repeat the first copy */
+  if (hl->discard) {
+    unsigned seq = (hl->eseq + hl->far_wrap + 1 - hl->discard) % (hl->far_wrap + 1);
+    if (memcmp(hl->rx_copy[seq].w, w, sizeof flit->w) != 0) {
+      model_error("hlink: replayed flit %u differs from the copy accepted first (link layer Remote retry)", seq);
+    }
+    hl->discard--;
+    hl->discarded++;
+    return;
+  }
+
+  /* Accept */
+  hl->rx_copy[hl->eseq] = *flit;
+  hl->eseq = seq_next(hl->eseq, hl->far_wrap);
+  hl->ack_pending++;
+  if (hl->rx_owed_chunks >= 4) {
+    if (!hl->init_received) {
+      go_error(UE_EARLY_PROTO, "all-data flit before INIT.Param (link layer Initialization)");
+      return;
+    }
+    for (unsigned slot = 0; slot < 4; slot++) {
+      rx_owed_t *oldest = &hl->rx_owed[hl->rx_owed_head];
+      rx_chunk(&w[4 * slot], oldest->got >= oldest->data_chunks);
+    }
+  } else if (flit_bits(w, 0, 1)) {
+    rx_control(w);
+  } else {
+    rx_protocol(w);
+  }
+  if (hl->ack_pending > hl->far_wrap) {
+    model_error("hlink: %u acknowledgments pending, above the device's wrap value %u", hl->ack_pending, hl->far_wrap);
+  }
+}
+
+void hlink_rx_flit(const hflit_t *flit, int64_t last_cycle) {
+  rx_pipe_t *entry;
+  (void)last_cycle;
+  if (hl->rx_pipe_count == RX_PIPE) {
+    model_error("hlink: receive pipe overflow");
+    return;
+  }
+  entry = &hl->rx_pipe[(hl->rx_pipe_head + hl->rx_pipe_count) % RX_PIPE];
+  hl->rx_pipe_count++;
+  entry->flit = *flit;
+  entry->cycle = hl->cycle + 1 + RX_CHECK_DELAY;
+}
+
+void hlink_phy_up(void) { hl->phy_up = 1; }
+
+/* Flits in flight are lost, so the local state machine asks again once the PHY is back */
+void hlink_phy_down(void) {
+  hl->phy_up = 0;
+  hl->after_frame = 0;
+  hl->sequence = SEQ_NONE;
+  hl->frames_sent = 0;
+  hl->ack_due = 0;
+  hl->replaying = 0;
+  if ((hl->state == LL_INIT || hl->state == LL_ACTIVE) && hl->local != LR_REQ) {
+    hl->local = LR_REQ;
+    hl->req_due = 1;
+  }
+}
+
+int hlink_fresh(void) { return hl->fresh; }
+
+void hlink_far_fresh(void) {
+  if (hl->state != LL_INIT && hl->state != LL_ACTIVE) return;
+  hl->far_resets++;
+  model_note("hlink: the device announced a fresh link layer at cycle %lld; restarting", (long long)hl->cycle);
+  if (!hl->ue_cause) hl->ue_cause = UE_FAR_RESET;
+  enter_down();
+}
+
+/* Pull messages from the host agent for which a credit is free */
+static void take_messages(void) {
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    tx_entry_t *entry;
+    if (hl->tx_count[c] == TX_QUEUE_DEPTH || hl->tx_credit[c] <= hl->tx_count[c]) continue;
+    entry = &hl->tx_queue[c][(hl->tx_head[c] + hl->tx_count[c]) % TX_QUEUE_DEPTH];
+    if (!host_next(c, &entry->msg)) continue;
+    entry->taken = hl->cycle;
+    hl->tx_count[c]++;
+    host_sent(c);
+  }
+}
+
+/* Hand due messages to the host agent, one per class per cycle */
+static void deliver_messages(void) {
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    rx_entry_t *entry;
+    if (!hl->rx_count[c]) continue;
+    entry = &hl->rx_queue[c][hl->rx_head[c]];
+    if (entry->due > hl->cycle || host_rx_stall(c)) continue;
+    hl->rx_head[c] = (hl->rx_head[c] + 1) % RX_QUEUE_DEPTH;
+    hl->rx_count[c]--;
+    hl->delivered[c]++;
+    if (hl->state == LL_ACTIVE) hl->rx_return[c]++;
+    host_receive(c, &entry->msg);
+  }
+}
+
+void hlink_tick(int64_t cycle) {
+  hl->cycle = cycle;
+
+  /* CRC check and sequencing of arrived flits */
+  while (hl->rx_pipe_count && hl->rx_pipe[hl->rx_pipe_head].cycle <= cycle) {
+    rx_flit(&hl->rx_pipe[hl->rx_pipe_head].flit);
+    hl->rx_pipe_head = (hl->rx_pipe_head + 1) % RX_PIPE;
+    hl->rx_pipe_count--;
+  }
+
+  deliver_messages();
+
+  switch (hl->state) {
+    case LL_DOWN:
+      if (hl->phy_up) hl->state = LL_INIT;
+      break;
+    case LL_INIT:
+      if (hl->good_flits && !hl->init_sent) hl->init_due = 1;
+      if (hl->init_sent && hl->init_received) {
+        hl->state = LL_ACTIVE;
+        for (int c = 0; c < NUM_CLASSES; c++) hl->rx_return[c] += hl->advertised[c];
+        model_note("hlink: link layer active at cycle %lld, device wrap value %u", (long long)cycle, hl->far_wrap);
+      }
+      break;
+    case LL_ACTIVE:
+      take_messages();
+      if ((hl->ack_pending > 1 || credits_pending()) && hl->tx_owed_chunks == 0) hl->flush_count++;
+      else hl->flush_count = 0;
+      break;
+    default: break;
+  }
+
+  /* Retry timeout and escalation, counted only while the PHY is up */
+  if (hl->local == LR_WAIT && hl->phy_up && hl->state != LL_ERROR && ++hl->timer >= RETRY_TIMEOUT) {
+    hl->timeouts++;
+    hl->timer = 0;
+    if (hl->num_retry < RETRY_LIMIT) {
+      hl->num_retry++;
+      hl->local = LR_REQ;
+      hl->req_due = 1;
+    } else if (hl->num_phy_reinit >= REINIT_LIMIT) {
+      go_error(UE_REINIT_LIMIT, "retry and reinitialization limits reached (link layer Local retry)");
+    } else {
+      hl->num_retry = 0;
+      hl->num_phy_reinit++;
+      hl->phy_reinits++;
+      model_note("hlink: retry limit reached at cycle %lld, asking the PHY to retrain", (long long)cycle);
+      hphy_retrain();
+    }
+  }
+}
+
+int hlink_up(void) { return hl->state == LL_ACTIVE; }
+
+static int init_state(void) {
+  if (!hl->init_sent) return INIT_NOT_RDY;
+  if (!hl->init_received) return INIT_PARAM_EX;
+  return INIT_DONE;
+}
+
+int64_t hlink_get(const char *name) {
+  static const struct {
+    const char *name;
+    size_t offset;
+  } counters[] = {
+      {"crc_errors", offsetof(hlink_t, crc_errors)},   {"retries", offsetof(hlink_t, retries)},
+      {"timeouts", offsetof(hlink_t, timeouts)},       {"phy_reinits", offsetof(hlink_t, phy_reinits)},
+      {"reqs_received", offsetof(hlink_t, reqs_received)}, {"acks_received", offsetof(hlink_t, acks_received)},
+      {"replayed", offsetof(hlink_t, replayed)},       {"discarded", offsetof(hlink_t, discarded)},
+      {"uncorrectable", offsetof(hlink_t, uncorrectable)}, {"far_resets", offsetof(hlink_t, far_resets)},
+      {"flits_sent", offsetof(hlink_t, flits_sent)},   {"flits_received", offsetof(hlink_t, flits_received)},
+      {"llcrds_sent", offsetof(hlink_t, llcrds_sent)}, {"session", offsetof(hlink_t, session)},
+  };
+  int index;
+  if (strcmp(name, "link_up") == 0) return hlink_up();
+  if (strcmp(name, "ll_state") == 0) return hl->state;
+  if (strcmp(name, "init_state") == 0) return init_state();
+  if (strcmp(name, "ue_cause") == 0) return hl->ue_cause;
+  if (strcmp(name, "errors") == 0) return hl->uncorrectable;
+  if (strcmp(name, "unacked") == 0) return hl->unacked;
+  if (strcmp(name, "far_wrap") == 0) return hl->far_wrap;
+  if (strcmp(name, "local_state") == 0) return hl->local;
+  if (strcmp(name, "fresh") == 0) return hl->fresh;
+  if (sscanf(name, "tx_credit_%d", &index) == 1 && index >= 0 && index < NUM_CLASSES) return hl->tx_credit[index];
+  if (sscanf(name, "rx_credit_%d", &index) == 1 && index >= 0 && index < NUM_CLASSES) return hl->rx_return[index];
+  if (sscanf(name, "delivered_%d", &index) == 1 && index >= 0 && index < NUM_CLASSES) return hl->delivered[index];
+  if (sscanf(name, "sent_%d", &index) == 1 && index >= 0 && index < NUM_CLASSES) return hl->messages_sent[index];
+  for (size_t i = 0; i < sizeof counters / sizeof counters[0]; i++) {
+    if (strcmp(name, counters[i].name) == 0) return *(const int64_t *)((const char *)hl + counters[i].offset);
+  }
+  return -1;
+}
+
+/* Planned faults that never fired, and a summary */
+int hlink_final(void) {
+  int failed = 0;
+  model_note("hlink: sent %lld flits (%lld protocol, %lld all-data, %lld LLCRD, %lld replayed), received %lld; %lld "
+             "CRC errors, %lld Retry.Req sent, %lld timeouts, %lld PHY reinitializations, %lld Retry.Req and %lld "
+             "Retry.Ack received, %lld flits discarded", (long long)hl->flits_sent, (long long)hl->kind_sent[HK_PROTO],
+             (long long)hl->kind_sent[HK_ALLDATA], (long long)hl->kind_sent[HK_LLCRD], (long long)hl->replayed,
+             (long long)hl->flits_received, (long long)hl->crc_errors, (long long)hl->retries, (long long)hl->timeouts,
+             (long long)hl->phy_reinits, (long long)hl->reqs_received, (long long)hl->acks_received,
+             (long long)hl->discarded);
+  for (int i = 0; i < hl->fault_count; i++) {
+    if (hl->faults[i].fired_cycle < 0) {
+      model_error("hlink: planned fault %s at host %s %lld never fired (%lld seen)",
+                  haction_names[hl->faults[i].action], hkind_names[hl->faults[i].kind],
+                  (long long)hl->faults[i].occurrence, (long long)hl->faults[i].seen);
+      failed = 1;
+    }
+  }
+  return failed;
+}
