@@ -5,7 +5,7 @@
 
 #include <stdarg.h>
 #include <stdlib.h>
-#include "jy_model.h"
+#include "jy_hend.h"
 
 int64_t model_cycle;
 int model_link_up;
@@ -211,6 +211,7 @@ int jy_model_final(void) {
   lanes_final();
   failed |= lanes_check_plan();
   failed |= measure_final();
+  if (model_setting("c_host", 0)) failed |= hlink_final();
   model_note("%d error(s) in all", errors_total);
   errors_new = 0;
   return failed || errors_total != 0;

@@ -4,4 +4,5 @@ ${JY_ROOT}/dv/tb/tb_lane_channel.sv
 ${JY_ROOT}/dv/tb/tb_axi_mem.sv
 ${JY_ROOT}/dv/tb/tb_cache.sv
 ${JY_ROOT}/dv/tb/tb_host_agent.sv
+${JY_ROOT}/dv/tb/tb_hend.sv
 ${JY_ROOT}/dv/tb/tb_c2c.sv

@@ -150,6 +150,7 @@ module tb;
   int     flip_spacing = 1537;
   bit     flip_exact = 1'b0;
   string  fault_plan;
+  string  host_fault_plan;
   int     outage_cycles = 400;
   int     outage_ppm = 300_000;
   int     error_ppm = 0;
@@ -475,7 +476,7 @@ module tb;
 `ifdef JY_FAR_RTL
     return longint'(far_ll_status.tx_credit[index]);
 `else
-    return jy_hend_get($sformatf("tx_credit_%0d", index));
+    return jy_hend_get($sformatf("link.tx_credit_%0d", index));
 `endif
   endfunction
 
@@ -506,20 +507,23 @@ module tb;
     end
   end
 `else
-  // The C host end counts its uncorrectable events from its own reset and keeps the last cause
+  // The C host end counts uncorrectable events and far resets apart, each from its own start
   longint far_uncorr_seen = 0;
+  longint far_resets_seen = 0;
 
   always @(posedge clk) begin
     longint count;
-    uncorr_cause_e cause;
-    count = jy_hend_get("uncorr_events");
-    if (count != far_uncorr_seen) begin
-      cause = uncorr_cause_e'(jy_hend_get("uncorr_cause"));
-      if (far_rst_n && count > far_uncorr_seen && !far_error_allowed(cause)) begin
-        $error("far end: %0d uncorrectable event(s), last cause %0d", count - far_uncorr_seen, cause);
-      end
-      far_uncorr_seen = count;
+    count = jy_hend_get("link.uncorrectable");
+    if (far_rst_n && count > far_uncorr_seen && !far_error_allowed(UE_NONE)) begin
+      $error("far end: %0d uncorrectable event(s), first cause %0d", count - far_uncorr_seen,
+             jy_hend_get("link.ue_cause"));
     end
+    far_uncorr_seen = count;
+    count = jy_hend_get("link.far_resets");
+    if (far_rst_n && count > far_resets_seen && !far_error_allowed(UE_FAR_RESET)) begin
+      $error("far end: the device's link layer restarted without a device reset");
+    end
+    far_resets_seen = count;
   end
 `endif
 
@@ -861,6 +865,15 @@ module tb;
     jy_model_set("far_llrb_depth", longint'(LlrbDepth));
     jy_model_set("far_ack_force_threshold", longint'(far_ack_timer[7:0]));
     jy_model_set("far_flush_timer", longint'(far_ack_timer[17:8]));
+    jy_model_set("llrb_depth", longint'(LlrbDepth));
+    for (int c = 0; c < NumClasses; c++) jy_model_set($sformatf("credits_%0d", c), longint'(advertised(c)));
+`ifndef JY_FAR_RTL
+    jy_model_set("c_host", 1);
+
+    // The device leaves MAP before a whole frame was sent in it, which only +strict_training fails on
+    jy_model_set("waive_skipped_state", longint'(!$test$plusargs("strict_training")));
+    if ($value$plusargs("host_faults=%s", host_fault_plan)) jy_hlink_plan(host_fault_plan);
+`endif
     jy_model_set("spare_lanes", longint'(SpareLanes));
     jy_model_set("seed", longint'($urandom()));
     if ($value$plusargs("model_seed=%d", value)) jy_model_set("seed", longint'(value));

@@ -127,5 +127,6 @@ package tb_model_pkg;
   );
   import "DPI-C" function int jy_hend_link_down();
   import "DPI-C" function longint jy_hend_get(input string name);
+  import "DPI-C" function void jy_hlink_plan(input string text);
 
 endpackage
