@@ -118,6 +118,7 @@ typedef struct {
   int good_flits;
   int64_t session;
   int ue_cause;
+  int last_cause;
   int64_t uncorrectable;
 
   /* Transmit: replay buffer and sequence numbers */
@@ -228,6 +229,7 @@ static int message_chunks(int full, int be_en) { return (full ? 4 : 2) + (be_en 
 /* Uncorrectable event at this end */
 static void go_error(int cause, const char *rule) {
   hl->uncorrectable++;
+  hl->last_cause = cause;
   if (!hl->ue_cause) hl->ue_cause = cause;
   model_error("hlink: uncorrectable event %d, %s", cause, rule);
   hl->state = LL_ERROR;
@@ -1175,6 +1177,7 @@ void hlink_far_fresh(void) {
   if (hl->state != LL_INIT && hl->state != LL_ACTIVE) return;
   hl->far_resets++;
   model_note("hlink: the device announced a fresh link layer at cycle %lld; restarting", (long long)hl->cycle);
+  hl->last_cause = UE_FAR_RESET;
   if (!hl->ue_cause) hl->ue_cause = UE_FAR_RESET;
   enter_down();
 }
@@ -1286,6 +1289,8 @@ int64_t hlink_get(const char *name) {
   if (strcmp(name, "init_state") == 0) return init_state();
   if (strcmp(name, "ue_cause") == 0) return hl->ue_cause;
   if (strcmp(name, "errors") == 0) return hl->uncorrectable;
+  if (strcmp(name, "uncorr_events") == 0) return hl->uncorrectable + hl->far_resets;
+  if (strcmp(name, "uncorr_cause") == 0) return hl->last_cause;
   if (strcmp(name, "unacked") == 0) return hl->unacked;
   if (strcmp(name, "far_wrap") == 0) return hl->far_wrap;
   if (strcmp(name, "local_state") == 0) return hl->local;
@@ -1297,6 +1302,7 @@ int64_t hlink_get(const char *name) {
   for (size_t i = 0; i < sizeof counters / sizeof counters[0]; i++) {
     if (strcmp(name, counters[i].name) == 0) return *(const int64_t *)((const char *)hl + counters[i].offset);
   }
+  model_error("hlink: no status named %s", name);
   return -1;
 }
 
