@@ -31,8 +31,7 @@ int64_t hend_get(const char *name) {
   if (strncmp(name, "phy.", 4) == 0) return hphy_get(name + 4);
   if (strncmp(name, "link.", 5) == 0) return hlink_get(name + 5);
   if (strncmp(name, "host.", 5) == 0) return host_get(name + 5);
-  model_error("hend: no status named %s", name);
-  return -1;
+  return hlink_get(name);
 }
 
 /* DPI entry points */

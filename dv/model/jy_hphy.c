@@ -161,6 +161,7 @@ static struct {
   int64_t deskew_failures;
   int64_t train_failures;
   int64_t training_bit_errors;
+  int64_t skipped_states;
   int64_t far_fresh_rises;
   int64_t last_up_cycle;
   unsigned max_delay;
@@ -444,8 +445,16 @@ static void far_frame(uint32_t message) {
   /* Consecutive frames show every state that the far end passed, unless a frame was lost */
   if (phy.sb_prev_raw >= 0 && !phy.sb_dropped_pending && raw != phy.sb_prev_raw && raw != phy.sb_prev_raw + 1
       && raw != HT_RESET && raw != HT_HELLO && raw != HT_FAILED) {
-    violation("Training, Sequence", "far end frames went from %s to %s, skipping a state",
-              state_names[phy.sb_prev_raw], state_names[raw]);
+    int unheard_map = phy.sb_prev_raw == HT_REPORT && raw == HT_DESKEW;
+    int unheard_hello = raw == HT_LOCK;
+    if ((unheard_map || unheard_hello) && model_setting("waive_skipped_state", 0)) {
+      phy.skipped_states++;
+      model_note("hphy: far end frames went from %s to %s, skipping a state, waived by waive_skipped_state",
+                 state_names[phy.sb_prev_raw], state_names[raw]);
+    } else {
+      violation("Training, Sequence", "far end frames went from %s to %s, skipping a state",
+                state_names[phy.sb_prev_raw], state_names[raw]);
+    }
   }
   /* On a clean wire only a reset of the far end cuts a frame */
   if (phy.sb_dropped_pending && raw != HT_RESET && raw != HT_HELLO) {
@@ -1040,6 +1049,7 @@ int64_t hphy_get(const char *name) {
                   {"tx_filler", &phy.tx_filler},
                   {"deskew_failures", &phy.deskew_failures},
                   {"training_bit_errors", &phy.training_bit_errors},
+                  {"skipped_states", &phy.skipped_states},
                   {"far_fresh_rises", &phy.far_fresh_rises},
                   {"last_up_cycle", &phy.last_up_cycle}};
   for (unsigned i = 0; i < sizeof counters / sizeof counters[0]; i++) {
