@@ -393,6 +393,19 @@ static void directed_memory(void) {
   fifo_pop(&host.steps, NULL);
 }
 
+/* Check that a request is served only once every snoop of its line, sent or queued, has its response */
+static void duty_serve(unsigned line, unsigned op) {
+  int queued = 0;
+  for (size_t i = 0; i < host.tx[CI_CACHE_REQ].count; i++) {
+    port_msg_t *msg = (port_msg_t *)fifo_at(&host.tx[CI_CACHE_REQ], i);
+    if (msg_addr(msg->hdr) == HOST_BASE_LINE + line) queued++;
+  }
+  if (host.duty[line].snoops_open || queued) {
+    model_error("host: request %u for host line %llx served while %d snoop(s) of the line have no response", op,
+                (unsigned long long)(HOST_BASE_LINE + line), host.duty[line].snoops_open + queued);
+  }
+}
+
 /* Home agent: answer a device request */
 static void home_request(unsigned line, unsigned op, unsigned device_tag) {
   home_line_t *home = &host.home[line];
@@ -405,6 +418,7 @@ static void home_request(unsigned line, unsigned op, unsigned device_tag) {
     home->deferred_tag = device_tag;
     return;
   }
+  duty_serve(line, op);
   id = alloc_id();
   if (id < 0) {
     model_error("host: out of completion ids");
@@ -525,13 +539,9 @@ static void duty_snoop_sent(uint64_t line) {
   host.duty[line].snoops_open++;
 }
 
-/* Check that a request is served only once every snoop of its line has its response */
+/* Check that a GO leaves only once the device has answered the previous one */
 static void duty_go_sent(unsigned line, unsigned op) {
   if (line >= host.host_lines) return;
-  if (host.duty[line].snoops_open) {
-    model_error("host: GO %u for host line %llx sent while %d snoop(s) of the line have no response", op,
-                (unsigned long long)(HOST_BASE_LINE + line), host.duty[line].snoops_open);
-  }
   if (host.duty[line].go_owed) {
     model_error("host: GO %u for host line %llx sent before the device answered the previous one", op,
                 (unsigned long long)(HOST_BASE_LINE + line));
