@@ -24,6 +24,8 @@ static struct {
   int64_t rx_excess;
   int64_t replay_worst;
   int64_t replay_samples;
+  int64_t replay_side_worst[2];
+  int64_t replay_side_samples[2];
 } measure;
 
 /* A corrupted flit's replay reached the lanes this many cycles after the first copy */
@@ -38,6 +40,8 @@ void measure_replay(int side, int64_t first_last, int first_lane, int64_t replay
   model_note("measure: replay toward side %d's receiver after %lld cycles", !side, (long long)cycles);
   if (cycles > measure.replay_worst) measure.replay_worst = cycles;
   measure.replay_samples++;
+  if (cycles > measure.replay_side_worst[side & 1]) measure.replay_side_worst[side & 1] = cycles;
+  measure.replay_side_samples[side & 1]++;
 }
 
 void measure_read_sent(unsigned tag, int64_t cycle) { measure.read_sent[tag & 255] = cycle; }
@@ -164,6 +168,10 @@ int measure_final(void) {
                  "plus 20): %s",
                  (long long)measure.replay_worst, (long long)measure.replay_samples, (long long)bound,
                  pass ? "PASS" : "FAIL");
+      model_note("measure: replays sent by the device reach the host end after at most %lld cycles (%lld flits), "
+                 "replays sent by the host end reach the device after at most %lld cycles (%lld flits)",
+                 (long long)measure.replay_side_worst[0], (long long)measure.replay_side_samples[0],
+                 (long long)measure.replay_side_worst[1], (long long)measure.replay_side_samples[1]);
       if (!pass) {
         model_error("measure: replay latency %lld cycles exceeds %lld", (long long)measure.replay_worst,
                     (long long)bound);
