@@ -1,3 +1,5 @@
+.. _design-review:
+
 Design review
 =============
 
@@ -82,7 +84,7 @@ the test or run that covers it.
        registered reserve flag. The slot muxes and header encode move to
        cycle 2 with the CRC.
      - Synthesis and timing of the full-size design
-     - Run in ``make synth``: worst negative slack -169 ps at 400 MHz, not met; the remaining paths are in doc/timing.rst and the known issues
+     - Run in ``make synth``: worst negative slack -169 ps at 400 MHz, not met; the remaining paths are in :ref:`timing-closure` and the known issues
    * - DR7
      - A snoop takes a line whose DirtyEvict is still held on REQ because
        all tracker entries are in use. The eviction is not marked, so the
@@ -180,7 +182,7 @@ the test or run that covers it.
        only 0.56 to 0.63 lines per cycle, below the 0.684 target.
      - medium
      - The Mem Data receive queues are 128 deep at both ends, and
-       interface.rst states the host credits that the read target needs.
+       :ref:`interface` states the host credits that the read target needs.
      - Bandwidth test with the host at its default credits and full skew
      - Passed in ``make test``: c2c_bw_read (0.776 lines per cycle at the default host credits and 6 cycles of skew)
    * - SR5

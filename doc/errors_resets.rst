@@ -1,3 +1,5 @@
+.. _errors-and-resets:
+
 Errors and resets
 =================
 
@@ -6,14 +8,14 @@ recovered by the link itself, by replay or by retraining, and are counted.
 Uncorrectable events take the link down and log the first error's details.
 Protocol errors at the trackers drop the offending message and keep the link
 up. Each group sets status bits in the registers and has an interrupt enable
-for ``irq_o``, as does a change of link state. registers.rst gives the fields
+for ``irq_o``, as does a change of link state. The :ref:`register-map` gives the fields
 and marks which of them are sticky.
 
 Correctable events
 ------------------
 
-link_layer.rst and phy.rst give the retry and training rules, with their
-timeouts and limits.
+The retry rules are given in :ref:`link-layer` and the training rules in
+:ref:`lane-phy`, with their timeouts and limits.
 
 .. list-table::
    :header-rows: 1
@@ -57,6 +59,8 @@ timeouts and limits.
 No correctable event loses or repeats a message, and none is visible at the
 AXI4 or cache ports except as delay.
 
+.. _uncorrectable-events:
+
 Uncorrectable events
 --------------------
 
@@ -86,7 +90,7 @@ event does not overwrite them and sets a flag for multiple errors instead.
        credit.
      - LL_Reset or reset
    * - ``UE_MALFORMED``
-     - A flit breaks the slot format or data-owed rules of flit.rst.
+     - A flit breaks the slot format or data-owed rules of :ref:`flits-and-messages`.
      - LL_Reset or reset
    * - ``UE_REQ_RANGE``
      - A Retry.Req asks for a sequence number outside the unacknowledged
@@ -112,7 +116,7 @@ The trackers check the messages they receive and the requests of the cache. A
 host message that fails a check is dropped and its credit is returned, and a
 second cache request to one line is completed with an error. In both cases the
 link stays up and a bit in the protocol error status register is set.
-interface.rst gives the outcome at the ports.
+The outcome at the ports is given in :ref:`interface`.
 
 .. list-table::
    :header-rows: 1
@@ -136,7 +140,9 @@ interface.rst gives the outcome at the ports.
      - The cache presented a second request for a line with one pending.
 
 Poison and AXI response errors are not errors of the block. They pass through
-as interface.rst describes.
+as :ref:`interface` describes.
+
+.. _link-down-and-restart:
 
 Link down and restart
 ---------------------
@@ -150,7 +156,8 @@ When the link goes down, the flit stream stops carrying protocol flits and the
 link layer is cleared, which empties the replay buffer, the sequence numbers,
 the credits and the class queues. The trackers then complete or drop
 everything outstanding, the AXI4 manager drains, and the accelerator cache is
-flushed. interface.rst gives what each port does during this time. The link
+flushed. What each port does during this time is given in
+:ref:`interface`. The link
 layer restarts initialization only once the drain and the flush are complete,
 and the link status register shows the drain while it runs.
 

@@ -1,3 +1,5 @@
+.. _flits-and-messages:
+
 Flits and messages
 ==================
 
@@ -90,6 +92,8 @@ Codes 4 to 7 are malformed. The messages of a flit are ordered slot 0, slot 1
 low, slot 1 high, slot 2 low, slot 2 high, slot 3 low and slot 3 high, and the
 receiver delivers them in that order within each class. A flit carries at most
 four messages of one class.
+
+.. _messages:
 
 Messages
 --------
@@ -244,6 +248,8 @@ line and carries a 32-byte write without byte enables, so ``sz`` and ``be`` are
 
 This flit completes two data messages of one class, and the receive queue
 takes both in the same cycle.
+
+.. _control-flits:
 
 Control flits
 -------------

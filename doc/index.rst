@@ -1,3 +1,5 @@
+.. _overview:
+
 Jerycho-C2C
 ===========
 
@@ -48,47 +50,47 @@ Units
    * - ``jy_lphy_rx``
      - Receive lane words: word alignment, deskew, lane reversal and
        spare-lane remap, descrambler and the 512-to-528 gearbox
-     - phy.rst
+     - :ref:`lane-phy`
    * - ``jy_lphy_tx``
      - Transmit lane words: 528-to-512 gearbox, scrambler, striping, lane
        remap and training patterns
-     - phy.rst
+     - :ref:`lane-phy`
    * - ``jy_train``
      - Training over the lanes and the 2-wire sideband, lane repair, x8
        degrade and retrain
-     - phy.rst
+     - :ref:`lane-phy`
    * - ``jy_llctl``
      - Link initialization, CRC, flit kind decode, control flits,
        acknowledgments and LLCRD injection
-     - link_layer.rst
+     - :ref:`link-layer`
    * - ``jy_llr``
      - Replay buffer, sequence numbers, both retry state machines, timeout
        and escalation
-     - link_layer.rst
+     - :ref:`link-layer`
    * - ``jy_credit``
      - Transmit credit counters and receive credit return for the five
        classes
-     - link_layer.rst
+     - :ref:`link-layer`
    * - ``jy_pack``
      - Latency-first flit packer with per-class queues and a starvation bound
-     - flit.rst
+     - :ref:`flits-and-messages`
    * - ``jy_unpack``
      - Slot decode into per-class receive queues, byte-enable regeneration
        and poison passing
-     - flit.rst
+     - :ref:`flits-and-messages`
    * - ``jy_memtrk``
      - Host accesses to accelerator memory over the AXI4 manager
-     - trackers.rst
+     - :ref:`trackers`
    * - ``jy_cachetrk``
      - Accelerator cache requests and host snoops, with the snoop-conflict
        rule
-     - trackers.rst
+     - :ref:`trackers`
    * - ``jy_csr``
      - Registers, lane status, error logs and the interrupt over APB4
-     - interface.rst
+     - :ref:`interface`
    * - ``jy_rst_ctrl``
      - Sequencing of ``por_rst_ni`` and ``rst_ni``
-     - errors_resets.rst
+     - :ref:`errors-and-resets`
 
 Clocking
 --------

@@ -1,3 +1,5 @@
+.. _interface:
+
 Interface
 =========
 
@@ -19,6 +21,8 @@ Ports
 
 The "Reset" column gives the value of each output while the block is in reset.
 Payload outputs are undefined while their valid is low.
+
+.. _clock-and-reset:
 
 Clock and reset
 ~~~~~~~~~~~~~~~
@@ -48,15 +52,15 @@ Clock and reset
      - 1
      -
      - Functional reset, active low. It is sampled by two flops and resets
-       everything except sticky register fields. errors_resets.rst gives the
-       sequence.
+       everything except sticky register fields. The sequence is given in
+       :ref:`errors-and-resets`.
 
 Lanes and sideband
 ~~~~~~~~~~~~~~~~~~
 
 ``P`` is the number of physical lanes, 16 + ``SPARE_LANES``. Element ``n`` of a
-lane array is physical lane ``n``. phy.rst gives the bit order, the training
-patterns and the sideband messages.
+lane array is physical lane ``n``. The bit order, the training patterns and the
+sideband messages are given in :ref:`lane-phy`.
 
 .. list-table::
    :header-rows: 1
@@ -570,7 +574,7 @@ Memory requests
 ---------------
 
 The host reads and writes accelerator memory with messages of the Mem Req_Rsp
-and Mem Data classes. flit.rst gives their fields.
+and Mem Data classes. Their fields are given in :ref:`messages`.
 
 .. list-table::
    :header-rows: 1
@@ -643,7 +647,7 @@ Snoops
 ------
 
 The block passes each host snoop to SNP with the host's tag as soon as it
-arrives. A snoop waits only while the snoop table of trackers.rst is full of
+arrives. A snoop waits only while the snoop table (:ref:`tracker-snoops`) is full of
 snoops that the cache has not yet answered. The cache answers each snoop with
 one response on SRSP and, for a forwarding response, one ``DK_SNOOP`` on DAT
 with the same tag. The response and its data can be presented in either order.
@@ -705,7 +709,7 @@ Mem Data credit returns after one credit loop of L = 2 × (wire + 5 + 6 + skew)
 cycles, so the host must advertise at least 0.684 × L credits. With a 40-cycle
 wire this is 70 credits without skew and 78 at 6 cycles of skew. The host also
 needs 0.684 × (L + memory latency) reads in flight, about 135 tags with a
-200 ns memory. The default credits of registers.rst, which the host end of
+200 ns memory. The default credits of the :ref:`register-map`, which the host end of
 the testbench uses as well, and the 256 tags of the default build meet both.
 The layout build, with 32 trackers, does not reach the target.
 
@@ -716,7 +720,7 @@ While ``por_rst_ni`` is low, the outputs hold their reset values, which they
 take asynchronously. When ``rst_ni`` falls, the AXI4 and cache ports close at
 once, two rising edges before the functional reset asserts, and they reopen
 when it ends.
-errors_resets.rst gives the edges. While the ports are closed, the valid and
+The edges are given in :ref:`errors-and-resets`. While the ports are closed, the valid and
 ready outputs of the AXI4 and cache ports are low, and while the functional
 reset is asserted all outputs hold their reset values. APB accesses are refused
 from the same edge, as Registers describes. A transfer or APB access can
@@ -731,8 +735,8 @@ Link down at the ports
 ----------------------
 
 The link goes down after an uncorrectable error, on LL_Reset, and when the far
-end announces a fresh link layer. errors_resets.rst lists the causes and how
-the link restarts. While the link is down, the ports behave as follows.
+end announces a fresh link layer. The causes and the restart are given in
+:ref:`link-down-and-restart`. While the link is down, the ports behave as follows.
 
 .. list-table::
    :header-rows: 1
@@ -760,8 +764,8 @@ the link restarts. While the link is down, the ports behave as follows.
    * - AXI R and B
      - Ready stays high. Beats are taken and dropped.
    * - Lanes and sideband
-     - No protocol flit is sent or accepted. phy.rst gives what the lanes and
-       the sideband carry.
+     - No protocol flit is sent or accepted. What the lanes and the sideband
+       carry is given in :ref:`lane-phy`.
    * - APB and ``irq_o``
      - Unchanged. The link status register shows the link down and the drain.
 
@@ -843,7 +847,9 @@ tag, entry or register field, or states that the order is free.
        the bit.
    * - An APB write and a hardware update of a sticky field, from the first
        edge that samples ``rst_ni`` low
-     - Neither takes effect (errors_resets.rst).
+     - Neither takes effect (:ref:`errors-and-resets`).
+
+.. _registers:
 
 Registers
 ---------

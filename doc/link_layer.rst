@@ -1,3 +1,5 @@
+.. _link-layer:
+
 Link layer
 ==========
 
@@ -17,8 +19,8 @@ the work:
 * ``jy_credit`` owns the transmit credit counters and the receive credit
   returns.
 
-flit.rst defines the flit formats, the control slot fields and the CRC
-polynomial. This document gives the behaviour that uses them.
+The flit formats, the control slot fields and the CRC polynomial are defined
+in :ref:`flits-and-messages`. This document gives the behaviour that uses them.
 
 Transmit path
 -------------
@@ -77,7 +79,7 @@ flits advance the expected sequence number, count toward acknowledgments,
 update the chunks owed and reach the unpacker. The flit kind comes from the
 count of chunks owed at the start of the flit, which is registered from the
 previous accepted flit, so an all-data flit is known on arrival. The receiver
-then checks every rule of flit.rst that a flit can break:
+then checks every rule of :ref:`flits-and-messages` that a flit can break:
 
 * fixed and reserved bits of control slots, and zero slots 1 to 3;
 * the control type and subtype;
@@ -329,7 +331,7 @@ Constants
 CRC example
 -----------
 
-Both paths compute the CRC of flit.rst with one parallel XOR tree per CRC bit,
+Both paths compute the CRC defined in :ref:`control-flits` with one parallel XOR tree per CRC bit,
 built from the serial definition at elaboration. For an all-zero payload the
 RTL gives these values:
 
@@ -369,8 +371,8 @@ Link down and restart
 The link goes down on any uncorrectable event from the link layer, the PHY or
 the unpacker (a message without a credit is ``UE_NO_CREDIT``). The link layer
 then enters ERROR, clears the packer, unpacker, credits and replay buffer, and
-stays there until you write LL_Reset or reset the block. errors_resets.rst gives
-the list of causes.
+stays there until you write LL_Reset or reset the block. The list of causes is given in
+:ref:`uncorrectable-events`.
 
 LL_Reset and a far end that announces a fresh link layer both take the link
 layer to DOWN, which clears it and restarts initialization by itself once the
@@ -415,7 +417,7 @@ other end sent.
    * - ``llctl_crc_on_ack``
      - The Retry.Ack is corrupted. Once the traffic has drained, the far end
        sends a Retry.Req outside the unacknowledged range, which must raise
-       ``UE_REQ_RANGE`` with the ERR_INFO of registers.rst and take the link
+       ``UE_REQ_RANGE`` with the ERR_INFO of the :ref:`block-registers` and take the link
        down.
    * - ``llctl_late_ack``
      - The Retry.Ack arrives after the timeout, and the second Retry.Ack reaches

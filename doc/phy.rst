@@ -1,3 +1,5 @@
+.. _lane-phy:
+
 Lane PHY and training
 =====================
 

@@ -1,3 +1,5 @@
+.. _protocol-models:
+
 Protocol models
 ===============
 

@@ -37,6 +37,8 @@ Access types
      - Self-clearing. Writing 1 starts an action and the bit returns to 0 by
        itself. Writing 0 has no effect.
 
+.. _register-map:
+
 Register map
 ~~~~~~~~~~~~
 
@@ -295,6 +297,8 @@ and that have not been used.
      - Disables several data headers in one flit. The value takes effect
        when the next reset ends (LINK_STATUS.MDH_DISABLED shows the value in
        effect). Program both ends alike.
+
+.. _block-registers:
 
 Block registers
 ~~~~~~~~~~~~~~~

@@ -1,3 +1,5 @@
+.. _timing-closure:
+
 Timing closure
 ==============
 

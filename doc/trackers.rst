@@ -1,3 +1,5 @@
+.. _trackers:
+
 Trackers
 ========
 
@@ -152,6 +154,8 @@ freed once the transaction's last message has been sent, which is
 ``COMP_ACK`` for a read and ``CK_EVICT`` for an eviction. A GO or read data
 for an entry that does not wait for it is dropped and logged as
 ``CACHE_UNKNOWN_TAG``.
+
+.. _tracker-snoops:
 
 Snoops
 ~~~~~~
