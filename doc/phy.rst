@@ -352,7 +352,8 @@ forward one state at a time, as follows.
        FAILED. Otherwise the width is x8 when either report has fewer than 16
        lanes, and x16 when both have 16 or more.
    * - MAP
-     - the maps are built, in 18 cycles.
+     - the maps are built, in 18 cycles, and a whole frame has been sent in
+       MAP.
    * - DESKEW
      - the receiver reports ``deskew_done_o``. ``deskew_start_o`` is pulsed once
        the far end is in DESKEW or later, so that its markers are on the wire.

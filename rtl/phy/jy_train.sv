@@ -246,7 +246,7 @@ module jy_train
           end
         end
       end
-      TS_MAP: if (map_index_q == LaneIdWidth'(PhyLanes - 1)) state_d = TS_DESKEW;
+      TS_MAP: if (announced_q && map_index_q == LaneIdWidth'(PhyLanes)) state_d = TS_DESKEW;
       TS_DESKEW: begin
         if (deskew_started_q && deskew_fail_i) begin
           failure = 1'b1;
@@ -355,7 +355,7 @@ module jy_train
         rx_next_q <= '0;
         rx_map_q <= '1;
       end
-      if (state_q == TS_MAP) begin
+      if (state_q == TS_MAP && map_index_q != LaneIdWidth'(PhyLanes)) begin
         map_index_q <= map_index_q + 1'b1;
         if (far_good_q[map_slot] && tx_next_q < width_lanes) begin
           tx_select_q[map_slot] <= tx_next_q;
