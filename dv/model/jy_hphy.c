@@ -64,6 +64,9 @@ typedef struct {
   unsigned aligned_id;
   int past_sod;
   int64_t bit_errors;
+  int marker_valid;
+  int64_t marker_cycle;
+  unsigned marker_seq;
 } rx_lane_t;
 
 typedef struct {
@@ -345,6 +348,7 @@ static void restart(const char *why) {
   for (int p = 0; p < phy.lanes; p++) {
     phy.rx[p].count = 0;
     phy.rx[p].aligned = 0;
+    phy.rx[p].marker_valid = 0;
   }
 }
 
@@ -604,6 +608,31 @@ static void align_lane(rx_lane_t *lane, int locked) {
   }
 }
 
+/* Markers come every 16 cycles and count up by one from 0. A sequence number one bit off is a wire error. */
+static void check_marker_sequence(int p, uint32_t word) {
+  rx_lane_t *lane = &phy.rx[p];
+  unsigned seq = (word >> 10) & 63u;
+  unsigned expected = 0;
+  if (lane->marker_valid) {
+    int64_t apart = phy.cycle - lane->marker_cycle;
+    if (apart % DESKEW_PERIOD != 0) {
+      violation("Training words", "receive lane %d shows deskew markers %lld cycles apart", p, (long long)apart);
+    }
+    expected = (lane->marker_seq + (unsigned)(apart / DESKEW_PERIOD)) & 63u;
+  }
+  if (seq != expected) {
+    if (bits_apart(seq, expected) > 1) {
+      violation("Training words", "receive lane %d shows deskew marker %u where %u is due", p, seq, expected);
+    } else {
+      lane->bit_errors++;
+      phy.training_bit_errors++;
+    }
+  }
+  lane->marker_valid = 1;
+  lane->marker_cycle = phy.cycle;
+  lane->marker_seq = seq;
+}
+
 /* A training word on a good receive lane must be one of the patterns of the far end */
 static void check_training_word(int p, uint32_t word) {
   rx_lane_t *lane = &phy.rx[p];
@@ -612,13 +641,18 @@ static void check_training_word(int p, uint32_t word) {
   if (lane->past_sod) return;
   if (word == SOD_WORD) {
     lane->past_sod = 1;
+    lane->marker_valid = 0;
     return;
   }
   for (int n = 0; n < used_lanes(); n++) {
     if (phy.rx_map[n] == p) logical = n;
   }
+  if (word == IDLE_WORD) lane->marker_valid = 0;
   if (word == IDLE_WORD || word == lock_word(id)) return;
-  if (is_marker(word) && (phy.state < HT_MAP || (logical >= 0 && (word & 31u) == (unsigned)logical))) return;
+  if (is_marker(word) && (phy.state < HT_MAP || (logical >= 0 && (word & 31u) == (unsigned)logical))) {
+    check_marker_sequence(p, word);
+    return;
+  }
   if (is_marker(word)) {
     violation("Training words", "receive lane %d (transmit lane %u) shows a deskew marker for logical lane %u, the "
               "lane maps give %d", p, id, word & 31u, logical);
@@ -758,6 +792,14 @@ static void receive(const uint32_t *rx_words, uint32_t rx_lock) {
   }
   if (phy.deskew_state != DS_DONE) return;
 
+  if (phy.rx_data == 1) {
+    int sod = 0;
+    phy.rx_data = 2;
+    for (int n = 0; n < width; n++) sod += words[n] == SOD_WORD;
+    if (sod == width) {
+      violation("Transmit patterns", "start of data on every used lane for a second cycle");
+    }
+  }
   if (!phy.rx_data) {
     int sod = 0;
     for (int n = 0; n < width; n++) sod += words[n] == SOD_WORD;
@@ -993,6 +1035,13 @@ void hphy_start(void) {
   if (phy.lanes > HEND_MAX_LANES) phy.lanes = HEND_MAX_LANES;
   build_key_tables();
   check_keystream();
+  /* A lane sending lock words must align at one offset only */
+  for (unsigned lane = 0; lane < HEND_MAX_LANES; lane++) {
+    uint64_t pair = ((uint64_t)lock_word(lane) << 32) | lock_word(lane);
+    for (unsigned shift = 1; shift < 32; shift++) {
+      if (is_lock((uint32_t)(pair >> shift))) model_error("hphy: lock word of lane %u rotated by %u passes", lane, shift);
+    }
+  }
   if (sideband_crc(0x000012u) != 0xFCu) {
     model_error("hphy: sideband CRC of LOCK with the fresh flag is %02x, expected fc", sideband_crc(0x000012u));
   }
