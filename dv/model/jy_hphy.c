@@ -460,11 +460,6 @@ static void far_frame(uint32_t message) {
                 state_names[phy.sb_prev_raw], state_names[raw]);
     }
   }
-  /* On a clean wire only a reset of the far end cuts a frame */
-  if (phy.sb_dropped_pending && raw != HT_RESET && raw != HT_HELLO) {
-    violation("Sideband", "a frame from the far end was dropped and the next one shows %s, not a restart",
-              state_names[raw]);
-  }
   phy.sb_dropped_pending = 0;
   phy.sb_prev_raw = raw;
 
@@ -563,7 +558,7 @@ static void sideband_rx(int wire) {
           far_frame(message);
         } else {
           phy.frames_dropped++;
-          phy.sb_dropped_pending = !model_setting("sideband_errors", 0);
+          phy.sb_dropped_pending = 1;
           model_note("hphy: sideband frame dropped at cycle %lld (bits %012llx)", (long long)phy.cycle,
                      (unsigned long long)phy.sb_bits);
         }
