@@ -65,6 +65,7 @@ typedef struct {
   int past_sod;
   int64_t bit_errors;
   int marker_valid;
+  int marker_suspects;
   int64_t marker_cycle;
   unsigned marker_seq;
 } rx_lane_t;
@@ -190,8 +191,8 @@ static void violation(const char *rule, const char *format, ...) {
   va_start(args, format);
   vsnprintf(text, sizeof text, format, args);
   va_end(args);
-  phy.violations++;
-  model_error("hphy: %s (Lane PHY and training, %s)", text, rule);
+  /* Print the first few only, because a broken pattern repeats every cycle */
+  if (++phy.violations <= 20) model_error("hphy: %s (Lane PHY and training, %s)", text, rule);
 }
 
 /* Scrambler */
@@ -349,6 +350,7 @@ static void restart(const char *why) {
     phy.rx[p].count = 0;
     phy.rx[p].aligned = 0;
     phy.rx[p].marker_valid = 0;
+    phy.rx[p].marker_suspects = 0;
   }
 }
 
@@ -603,24 +605,24 @@ static void align_lane(rx_lane_t *lane, int locked) {
   }
 }
 
-/* Markers come every 16 cycles and count up by one from 0. A sequence number one bit off is a wire error. */
+/* Markers come every 16 cycles and count up by one. A wire error upsets at most two comparisons with the
+   marker before, so only three in a row count. */
 static void check_marker_sequence(int p, uint32_t word) {
   rx_lane_t *lane = &phy.rx[p];
   unsigned seq = (word >> 10) & 63u;
-  unsigned expected = 0;
   if (lane->marker_valid) {
     int64_t apart = phy.cycle - lane->marker_cycle;
     if (apart % DESKEW_PERIOD != 0) {
       violation("Training words", "receive lane %d shows deskew markers %lld cycles apart", p, (long long)apart);
-    }
-    expected = (lane->marker_seq + (unsigned)(apart / DESKEW_PERIOD)) & 63u;
-  }
-  if (seq != expected) {
-    if (bits_apart(seq, expected) > 1) {
-      violation("Training words", "receive lane %d shows deskew marker %u where %u is due", p, seq, expected);
-    } else {
+    } else if (((lane->marker_seq + (unsigned)(apart / DESKEW_PERIOD)) & 63u) != seq) {
       lane->bit_errors++;
       phy.training_bit_errors++;
+      if (++lane->marker_suspects == 3) {
+        violation("Training words", "receive lane %d shows deskew marker %u %lld cycles after marker %u", p, seq,
+                  (long long)apart, lane->marker_seq);
+      }
+    } else {
+      lane->marker_suspects = 0;
     }
   }
   lane->marker_valid = 1;
@@ -637,13 +639,22 @@ static void check_training_word(int p, uint32_t word) {
   if (word == SOD_WORD) {
     lane->past_sod = 1;
     lane->marker_valid = 0;
+    lane->marker_suspects = 0;
     return;
   }
   for (int n = 0; n < used_lanes(); n++) {
     if (phy.rx_map[n] == p) logical = n;
   }
-  if (word == IDLE_WORD) lane->marker_valid = 0;
+  if (word == IDLE_WORD) {
+    lane->marker_valid = 0;
+    lane->marker_suspects = 0;
+  }
   if (word == IDLE_WORD || word == lock_word(id)) return;
+  if (is_lock(word) && bits_apart(word, lock_word(id)) > 1) {
+    violation("Training words", "receive lane %d shows lock words with lane number %u after aligning to %u", p,
+              word & 31u, id);
+    return;
+  }
   if (is_marker(word) && (phy.state < HT_MAP || (logical >= 0 && (word & 31u) == (unsigned)logical))) {
     check_marker_sequence(p, word);
     return;
