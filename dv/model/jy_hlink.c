@@ -332,6 +332,16 @@ void hlink_reset(void) {
   enter_down();
 }
 
+static int action_fits(int action, int kind) {
+  switch (action) {
+    case HA_CRC: return 1;
+    case HA_ACK: return kind == HK_LLCRD;
+    case HA_WRAP: return kind == HK_INIT;
+    case HA_DROP: return kind == HK_FRAME || kind == HK_REQ || kind == HK_ACK || kind == HK_IDLE;
+    default: return kind == HK_ACK;
+  }
+}
+
 /* Planned faults: entries "kind.occurrence.action[=value]" separated by commas */
 void hlink_plan(const char *text) {
   char copy[512];
@@ -365,6 +375,19 @@ void hlink_plan(const char *text) {
     }
     if (fields < 3 || occurrence < 1 || fault->kind < 0 || fault->action < 0) {
       model_error("hlink: cannot read planned fault '%s'", entry);
+      continue;
+    }
+
+    if (!action_fits(fault->action, fault->kind)) {
+      model_error("hlink: planned fault '%s' names an action that flit kind does not carry", entry);
+      continue;
+    }
+
+    /* Corrupt on the wire, so that the flit monitor sees a good CRC leave this end */
+    if (fault->action == HA_CRC) {
+      char wire[48];
+      snprintf(wire, sizeof wire, "1.%s.%lld", kind, occurrence);
+      jy_lane_plan(wire);
       continue;
     }
     model_note("hlink: planned fault %s at host %s %lld", action, kind, occurrence);
@@ -414,8 +437,6 @@ static void store(const hflit_t *flit) {
   hl->unacked++;
 }
 
-static void corrupt_crc(hflit_t *flit) { flit->w[16] ^= 1; }
-
 static void send_retry(hflit_t *flit, unsigned subtype) {
   static const int kinds[] = {HK_IDLE, HK_REQ, HK_ACK, HK_FRAME};
   hfault_t *fault;
@@ -438,7 +459,6 @@ static void send_retry(hflit_t *flit, unsigned subtype) {
   if (fault && fault->action == HA_FREEBUF && subtype == RT_ACK) flit_set_bits(flit->w, 32, 8, (uint64_t)fault->value);
   if (fault && fault->action == HA_WRPTR && subtype == RT_ACK) flit_set_bits(flit->w, 16, 8, (uint64_t)fault->value);
   seal(flit, 1);
-  if (fault && fault->action == HA_CRC) corrupt_crc(flit);
   if (fault && fault->action == HA_DROP) {
     control_header(flit, CT_RETRY, RT_IDLE);
     seal(flit, 1);
@@ -455,7 +475,6 @@ static void send_init(hflit_t *flit) {
   if (fault && fault->action == HA_WRAP) flit_set_bits(flit->w, 20, 8, (uint64_t)fault->value);
   seal(flit, 0);
   store(flit);
-  if (fault && fault->action == HA_CRC) corrupt_crc(flit);
   hl->init_sent = 1;
   hl->init_due = 0;
   hl->fresh = 0;
@@ -479,7 +498,6 @@ static void send_llcrd(hflit_t *flit) {
   }
   seal(flit, 0);
   store(flit);
-  if (fault && fault->action == HA_CRC) corrupt_crc(flit);
   hl->flush_count = 0;
   hl->llcrds_sent++;
 }
@@ -572,7 +590,6 @@ static int build_protocol(hflit_t *flit) {
   unsigned slot = 0;
   int half = 0;
   int adds = 0;
-  hfault_t *fault;
 
   memset(flit, 0, sizeof *flit);
 
@@ -580,10 +597,9 @@ static int build_protocol(hflit_t *flit) {
   if (hl->tx_owed_chunks >= 4) {
     if (free < 2) return 0;
     for (unsigned s = 0; s < 4; s++) take_chunk(flit, s, 1);
-    fault = fault_for(HK_ALLDATA);
+    (void)fault_for(HK_ALLDATA);
     seal(flit, 0);
     store(flit);
-    if (fault && fault->action == HA_CRC) corrupt_crc(flit);
     return 1;
   }
 
@@ -660,10 +676,9 @@ static int build_protocol(hflit_t *flit) {
     hl->tx_credit[c] -= placed[c];
     hl->messages_sent[c] += placed[c];
   }
-  fault = fault_for(HK_PROTO);
+  (void)fault_for(HK_PROTO);
   seal(flit, 0);
   store(flit);
-  if (fault && fault->action == HA_CRC) corrupt_crc(flit);
   hl->flush_count = 0;
   return 1;
 }
@@ -715,9 +730,8 @@ void hlink_tx_flit(hflit_t *flit) {
 
   /* Replay, with the CRC each flit was stored with */
   if (hl->replaying) {
-    hfault_t *fault = fault_for(HK_REPLAY);
+    (void)fault_for(HK_REPLAY);
     *flit = hl->replay[hl->replay_seq];
-    if (fault && fault->action == HA_CRC) corrupt_crc(flit);
     hl->replay_seq = seq_next(hl->replay_seq, hl->wrap);
     hl->replaying = hl->replay_seq != hl->replay_end;
     hl->replayed++;
