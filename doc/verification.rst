@@ -199,6 +199,77 @@ Plusargs
    * - ``+max_cycles=N``
      - Watchdog bound, 400,000 cycles by default
 
+Link layer of the host end
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link layer of the C host end (``dv/model/jy_hlink.c``) is written from
+flit.rst and link_layer.rst. It packs host-to-device flits, unpacks
+device-to-host flits, and runs INIT.Param, acknowledgments, LLCRD, credits, a
+replay buffer and both retry state machines. Its replay buffer has
+``LLRB_DEPTH`` entries of the build, and it advertises the credits of the
+``tb`` row above. It takes a message from the host agent only when it holds a
+credit for it, and it delivers every device message to the host agent once
+and in order within its class. Its stages are timed to the budgets of the
+device, so the round trip that the replay target counts is the one the
+targets assume.
+
+.. list-table:: Host end pipeline
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Cycle
+   * - Message taken from the host agent
+     - 0
+   * - Slot assignment, then payload, header fields and CRC
+     - 1 and 2
+   * - Flit taken by the gearbox into the lane register
+     - 3 at the earliest
+   * - Flit out of the receive gearbox
+     - 0
+   * - CRC check, sequence number, acknowledgments and credits
+     - 1
+   * - Slot decode, then the port register, message delivered
+     - 2 to 4
+
+The host end fails the test with the rule it names when the device sends a
+message for which it had no credit, acknowledges more flits than the host end
+has outstanding, returns more credits than it advertised plus the messages it
+received, or returns cache credits from a build without the cache classes. It
+also checks every fixed and reserved field of control flits and flit headers,
+the slot formats and data-owed rules, the INIT.Param version and wrap value,
+and the Wr_Ptr, Echo_Eseq, Num_Free_Buf and Num_Retry of every Retry.Ack
+against the Retry.Req it answers. A replayed flit that the host end discards
+must equal the copy it accepted first.
+
+``+host_faults=KIND.N.ACTION[=VALUE],...`` plans faults on the Nth flit of a
+kind that the host end sends, counted from the start. The kinds are those of
+``+faults`` from ``init`` to ``replay``.
+
+.. list-table:: Host end faults
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Action
+     - Kinds
+     - Effect
+   * - ``crc``
+     - any
+     - The same as the ``+faults`` entry ``1.KIND.N``: a CRC bit is flipped
+       on the wire.
+   * - ``ack=V``
+     - ``llcrd``
+     - Full_Ack is V, whatever is pending.
+   * - ``echo=V``, ``freebuf=V``, ``wrptr=V``
+     - ``ack``
+     - Echo_Eseq, Num_Free_Buf or Wr_Ptr is V.
+   * - ``wrap=V``
+     - ``init``
+     - INIT.Param carries the wrap value V, while the host end keeps its own.
+   * - ``drop``
+     - ``frame``, ``req``, ``ack``, ``idle``
+     - A Retry.Idle is sent in place of the flit.
+
 Checks
 ------
 
