@@ -772,9 +772,10 @@ static void rx_deliver(int index, const port_msg_t *msg) {
   rx_entry_t *entry;
   hl->messages_received[index]++;
   if (hl->messages_received[index] > hl->credits_granted[index]) {
-    model_error("hlink: device sent %s message %lld with %lld credits returned to it (a message needs a credit, "
-                "link layer Credits)", class_names[index], (long long)hl->messages_received[index],
-                (long long)hl->credits_granted[index]);
+    char rule[160];
+    snprintf(rule, sizeof rule, "device sent %s message %lld with %lld credits returned to it (link layer Credits)",
+             class_names[index], (long long)hl->messages_received[index], (long long)hl->credits_granted[index]);
+    go_error(UE_NO_CREDIT, rule);
     hl->credits_granted[index] = hl->messages_received[index];
   }
   if (hl->rx_count[index] == RX_QUEUE_DEPTH) {
