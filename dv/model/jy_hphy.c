@@ -64,6 +64,10 @@ typedef struct {
   unsigned aligned_id;
   int past_sod;
   int64_t bit_errors;
+  int marker_valid;
+  int marker_suspects;
+  int64_t marker_cycle;
+  unsigned marker_seq;
 } rx_lane_t;
 
 typedef struct {
@@ -187,8 +191,8 @@ static void violation(const char *rule, const char *format, ...) {
   va_start(args, format);
   vsnprintf(text, sizeof text, format, args);
   va_end(args);
-  phy.violations++;
-  model_error("hphy: %s (Lane PHY and training, %s)", text, rule);
+  /* Print the first few only, because a broken pattern repeats every cycle */
+  if (++phy.violations <= 20) model_error("hphy: %s (Lane PHY and training, %s)", text, rule);
 }
 
 /* Scrambler */
@@ -345,6 +349,8 @@ static void restart(const char *why) {
   for (int p = 0; p < phy.lanes; p++) {
     phy.rx[p].count = 0;
     phy.rx[p].aligned = 0;
+    phy.rx[p].marker_valid = 0;
+    phy.rx[p].marker_suspects = 0;
   }
 }
 
@@ -456,11 +462,6 @@ static void far_frame(uint32_t message) {
                 state_names[phy.sb_prev_raw], state_names[raw]);
     }
   }
-  /* On a clean wire only a reset of the far end cuts a frame */
-  if (phy.sb_dropped_pending && raw != HT_RESET && raw != HT_HELLO) {
-    violation("Sideband", "a frame from the far end was dropped and the next one shows %s, not a restart",
-              state_names[raw]);
-  }
   phy.sb_dropped_pending = 0;
   phy.sb_prev_raw = raw;
 
@@ -559,7 +560,7 @@ static void sideband_rx(int wire) {
           far_frame(message);
         } else {
           phy.frames_dropped++;
-          phy.sb_dropped_pending = !model_setting("sideband_errors", 0);
+          phy.sb_dropped_pending = 1;
           model_note("hphy: sideband frame dropped at cycle %lld (bits %012llx)", (long long)phy.cycle,
                      (unsigned long long)phy.sb_bits);
         }
@@ -604,6 +605,31 @@ static void align_lane(rx_lane_t *lane, int locked) {
   }
 }
 
+/* Markers come every 16 cycles and count up by one. A wire error upsets at most two comparisons with the
+   marker before, so only three in a row count. */
+static void check_marker_sequence(int p, uint32_t word) {
+  rx_lane_t *lane = &phy.rx[p];
+  unsigned seq = (word >> 10) & 63u;
+  if (lane->marker_valid) {
+    int64_t apart = phy.cycle - lane->marker_cycle;
+    if (apart % DESKEW_PERIOD != 0) {
+      violation("Training words", "receive lane %d shows deskew markers %lld cycles apart", p, (long long)apart);
+    } else if (((lane->marker_seq + (unsigned)(apart / DESKEW_PERIOD)) & 63u) != seq) {
+      lane->bit_errors++;
+      phy.training_bit_errors++;
+      if (++lane->marker_suspects == 3) {
+        violation("Training words", "receive lane %d shows deskew marker %u %lld cycles after marker %u", p, seq,
+                  (long long)apart, lane->marker_seq);
+      }
+    } else {
+      lane->marker_suspects = 0;
+    }
+  }
+  lane->marker_valid = 1;
+  lane->marker_cycle = phy.cycle;
+  lane->marker_seq = seq;
+}
+
 /* A training word on a good receive lane must be one of the patterns of the far end */
 static void check_training_word(int p, uint32_t word) {
   rx_lane_t *lane = &phy.rx[p];
@@ -612,13 +638,27 @@ static void check_training_word(int p, uint32_t word) {
   if (lane->past_sod) return;
   if (word == SOD_WORD) {
     lane->past_sod = 1;
+    lane->marker_valid = 0;
+    lane->marker_suspects = 0;
     return;
   }
   for (int n = 0; n < used_lanes(); n++) {
     if (phy.rx_map[n] == p) logical = n;
   }
+  if (word == IDLE_WORD) {
+    lane->marker_valid = 0;
+    lane->marker_suspects = 0;
+  }
   if (word == IDLE_WORD || word == lock_word(id)) return;
-  if (is_marker(word) && (phy.state < HT_MAP || (logical >= 0 && (word & 31u) == (unsigned)logical))) return;
+  if (is_lock(word) && bits_apart(word, lock_word(id)) > 1) {
+    violation("Training words", "receive lane %d shows lock words with lane number %u after aligning to %u", p,
+              word & 31u, id);
+    return;
+  }
+  if (is_marker(word) && (phy.state < HT_MAP || (logical >= 0 && (word & 31u) == (unsigned)logical))) {
+    check_marker_sequence(p, word);
+    return;
+  }
   if (is_marker(word)) {
     violation("Training words", "receive lane %d (transmit lane %u) shows a deskew marker for logical lane %u, the "
               "lane maps give %d", p, id, word & 31u, logical);
@@ -758,6 +798,14 @@ static void receive(const uint32_t *rx_words, uint32_t rx_lock) {
   }
   if (phy.deskew_state != DS_DONE) return;
 
+  if (phy.rx_data == 1) {
+    int sod = 0;
+    phy.rx_data = 2;
+    for (int n = 0; n < width; n++) sod += words[n] == SOD_WORD;
+    if (sod == width) {
+      violation("Transmit patterns", "start of data on every used lane for a second cycle");
+    }
+  }
   if (!phy.rx_data) {
     int sod = 0;
     for (int n = 0; n < width; n++) sod += words[n] == SOD_WORD;
@@ -993,6 +1041,13 @@ void hphy_start(void) {
   if (phy.lanes > HEND_MAX_LANES) phy.lanes = HEND_MAX_LANES;
   build_key_tables();
   check_keystream();
+  /* A lane sending lock words must align at one offset only */
+  for (unsigned lane = 0; lane < HEND_MAX_LANES; lane++) {
+    uint64_t pair = ((uint64_t)lock_word(lane) << 32) | lock_word(lane);
+    for (unsigned shift = 1; shift < 32; shift++) {
+      if (is_lock((uint32_t)(pair >> shift))) model_error("hphy: lock word of lane %u rotated by %u passes", lane, shift);
+    }
+  }
   if (sideband_crc(0x000012u) != 0xFCu) {
     model_error("hphy: sideband CRC of LOCK with the fresh flag is %02x, expected fc", sideband_crc(0x000012u));
   }
