@@ -35,7 +35,8 @@ Block diagram
 
 Everything inside ``jy_c2c_link`` is symmetric. Its ``ROLE`` parameter only
 selects which direction's slot formats are encoded and decoded. The testbench
-uses a second instance in the host role as the far end of the link.
+uses a C model of the host end as the far end of the link, and a second
+instance in the host role for a few tests.
 
 Units
 -----

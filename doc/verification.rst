@@ -3,14 +3,26 @@
 Verification
 ============
 
-The top-level testbench connects ``jy_c2c`` in the device role, back to back
-through a lane model, to a second ``jy_c2c_link`` in the host role. A C
-reference model, called over DPI, drives the host end's five class ports as
-the host agent and predicts every transfer that the device end must make at
-its AXI4 and cache ports. Flit monitors decode the lane words of both
-transmitters. The expected values come from the model, which was written from
-this specification without reference to the RTL. Where the two disagree, the
-specification decides.
+The top-level testbench connects ``jy_c2c`` through a lane model to the host
+end of the link, which is a C reference model called over DPI once per clock.
+The host end works on lane words. Its PHY trains over the lanes and the
+sideband, its link layer builds, checks and replays flits, and its host agent
+issues memory requests and serves the accelerator cache as home agent. The
+same model predicts every transfer that the device must make at its AXI4 and
+cache ports, and flit monitors decode the lane words of both transmitters.
+
+The host end is written from this specification and shares no code with the
+RTL. A fault in a slot format, the CRC bit order, a credit or acknowledgment
+rule, a retry step or a training step would be hidden if the device only met
+a second copy of its own link layer, and here it shows up as a disagreement
+between the two ends. The expected values come from the model, which was
+written from this specification without reference to the RTL. Where the two
+disagree, the specification decides.
+
+The host-role ``jy_c2c_link`` instance, with ``tb_host_agent`` on its class
+ports, can still be the far end. The file list ``dv/tb/tb_far_rtl.f`` defines
+``JY_FAR_RTL`` and selects it, and three tests keep it: mixed traffic,
+single bit errors with their replays, and a retrain.
 
 Testbench
 ---------
@@ -25,9 +37,19 @@ Testbench
      - Clock (2.5 ns), ``por_rst_ni`` and ``rst_ni`` of the device, the
        reset of the host end, the 40-cycle sideband wires, the APB driver,
        register checks, the watchdog and the test sequence. The host end's
-       register controls are tied to the register defaults: credits of 32,
+       link layer controls default to the register defaults: credits of 32,
        64, 64, 128 and 128 (0 for the cache classes when ``CACHE_EN`` is 0),
-       Ack Force Threshold 0x10 and flush timer 0x20.
+       Ack Force Threshold 0x10 and flush timer 0x20. They are passed to the
+       C host end as model settings (``far_credits_0`` to ``far_credits_4``,
+       ``far_cache_en``, ``far_ack_force_threshold``, ``far_flush_timer``
+       and ``far_llrb_depth``) and to the RTL far end as its register
+       controls.
+   * - ``tb_hend``
+     - Pins of the C host end. On every rising edge it passes the received
+       lane words, lane locks and sideband level to ``jy_hend_tick`` and
+       registers the lane words and sideband level that come back. While
+       its reset is low it holds the host end in reset and shows the link
+       down.
    * - ``tb_lane_channel``
      - One direction of the lanes: a 40-cycle wire, a skew of 0 to 6 cycles
        per lane, a bit offset per lane, lane reversal, dead lanes, lost lock
@@ -45,14 +67,28 @@ Testbench
        accepts every completion, answers ``CK_PULL`` with the line and runs
        the flush handshake. It is reset with the device.
    * - ``tb_host_agent``
-     - Passes messages between the host end's class ports and the model.
+     - Passes messages between the RTL far end's class ports and the model
+       (``tb_far_rtl.f`` only).
+   * - ``dv/model/jy_hphy.c``
+     - PHY of the host end: sideband frames, training, lane judgment and
+       maps, deskew, scrambler, striping and both gearboxes. It checks the
+       device's training words and frames against the training sequence.
+   * - ``dv/model/jy_hlink.c``
+     - Link layer of the host end: INIT.Param, the packer, credits,
+       acknowledgments and LLCRD, the replay buffer and both retry state
+       machines. Its receive side checks every flit that the device sends.
+   * - ``dv/model/jy_hend.c``
+     - Starts, resets and ticks the PHY, the link layer and the host agent,
+       and gives the testbench its entry points.
    * - ``dv/model/jy_host.c``
      - Host agent. It issues memory reads, full, 32-byte and partial writes
        and ``MEM_INV`` with 8-bit tags, never two requests to one line in
        flight, and keeps the expected contents of accelerator memory. As
        home agent for host lines it answers the cache's requests with GO and
        data, or ``GO_I`` and ``GO_WRITEPULL`` for evictions, under the
-       snoop-conflict rule, with completion IDs, and sends snoops.
+       snoop-conflict rule, with completion IDs, and sends snoops. It keeps
+       a directory of the lines that the device cache holds and sinks every
+       response at once.
    * - ``dv/model/jy_device.c``
      - Transaction-level model of the device end. From each host message it
        predicts the AXI transfer (address, ID, strobes, data, user bits) or
@@ -79,7 +115,8 @@ log under ``build/tests``.
 
 ``make test`` runs every line of ``dv/tests/tests.txt``. The same sources
 build with Verilator 5.052 (``--binary --timing --assert`` with the C files
-and ``-Wno-TIMESCALEMOD``), which is used for coverage. Further file lists
+and ``-Wno-TIMESCALEMOD``), which is used for coverage. Verilator compiles the
+C files as C++, so the model is kept valid in both languages. Further file lists
 build the testbench with other parameters:
 
 .. list-table::
@@ -88,6 +125,9 @@ build the testbench with other parameters:
 
    * - File list
      - Build
+   * - ``dv/tb/tb_far_rtl.f``
+     - The host-role ``jy_c2c_link`` instance as the far end, in place of
+       the C host end
    * - ``dv/tb/tb_nocache.f``
      - ``CACHE_EN`` at 0 at both ends
    * - ``dv/tb/tb_nocache_far.f``
@@ -173,6 +213,16 @@ Plusargs
    * - ``+ack_timer=V``, ``+far_ack_timer=V``
      - ACK_TIMER value written at the device before link up, and the same
        fields at the host end
+   * - ``+host_faults=KIND.N.ACTION[=V],...``
+     - Faults planned in the C host end's link layer. When the Nth flit of
+       KIND (as for ``+faults``) is sent by the host end, ACTION changes it:
+       ``crc`` flips a CRC bit, ``ack``, ``echo``, ``freebuf``, ``wrptr`` and
+       ``wrap`` set that field to V under a good CRC, and ``drop`` sends a
+       Retry.Idle in its place. A fault that never fires fails the test.
+   * - ``+strict_training``
+     - Fail the test when the device's sideband frames skip MAP or HELLO.
+       Every other test against the C host end counts and prints the skip
+       instead (see the known issues)
    * - ``+model_seed=N``
      - Seed of the C model instead of one drawn from the simulator's seed
    * - ``+expect_corr=MASK``, ``+expect_err=V``, ``+proto_allowed=MASK``
@@ -315,6 +365,25 @@ model's final check that nothing is left outstanding.
        Retry CRC for a Retry flit, and follow every slot format and
        data-owed rule. No protocol flit precedes INIT.Param, and LLCRD and
        INIT.Param go out only where no data is owed.
+   * - Host end receive side
+     - The C host end takes a device flit only with a good CRC, or the Retry
+       CRC on a Retry flit, and checks the fixed fields of every control
+       flit, every slot format and the data-owed rule. Every message must
+       have been owed a credit, no acknowledgment may pass the flits the host
+       end has unacknowledged, no credit return may pass the messages
+       received plus the credits advertised, and a replayed flit must repeat
+       the copy accepted first. With the model's ordered expectations this
+       makes every message arrive once and in order within its class across
+       replays and retrains.
+   * - Training
+     - The C host end checks the device's sideband frames (framing, CRC, and
+       every state passed in order with a whole frame sent in it) and the
+       training words on its lanes.
+   * - Home agent
+     - The host agent never sends a snoop of a line whose GO still waits for
+       its CompAck or write-back data, and never sends a GO for a line while
+       a snoop of that line waits for its response. Both rules are checked
+       as each message leaves the host agent, with either far end.
    * - Credits
      - Counted from the decoded flits of one link-layer session: neither end
        sends more messages of a class than the other end has returned
@@ -342,8 +411,8 @@ model's final check that nothing is left outstanding.
        shows the link up, and at the end ERR_STATUS, PROTO_STATUS,
        CORR_STATUS and INIT_State hold what the test expects.
    * - Link errors
-     - An uncorrectable event at the host end fails the test, except a fresh
-       far link layer after a reset of the device.
+     - An uncorrectable event at the host end fails the test, and so does a
+       fresh device link layer, except after a reset of the device.
 
 Across a link down the model drops what was in flight. Requests that the
 device had already taken may still reach AXI and the cache, and completions
@@ -551,6 +620,16 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
      - ``rst_ni`` in mid-traffic amid random bit errors. No uncorrectable
        error may be logged
      - SR5, DR8
+   * - ``c2c_far_rtl_mix``, ``c2c_far_rtl_replay``, ``c2c_far_rtl_retrain``
+     - Shorter forms of ``c2c_mix``, ``c2c_replay`` (two single bit errors,
+       each replay timed) and ``c2c_retrain``, with 1,500 memory and 600
+       cache requests, against the host-role RTL instance (``tb_far_rtl.f``)
+     - Back-to-back path, replay and retrain between two RTL ends
+   * - ``c2c_train_sequence``, ``c2c_train_sequence_retrain``
+     - ``c2c_mem_basic``, and mixed traffic with a retrain, with the host
+       end's training checks in force (``+strict_training``), so every state
+       of the device's training must show in a whole sideband frame
+     - Training sequence
    * - ``c2c_reset_rst_cache``, ``c2c_reset_por_cache``
      - ``rst_ni`` alone, then ``por_rst_ni`` alone, in mid-traffic, with a
        cache read presented in the cache's first cycle out of each reset. It
