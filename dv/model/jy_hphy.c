@@ -451,9 +451,7 @@ static void far_frame(uint32_t message) {
   /* Consecutive frames show every state that the far end passed, unless a frame was lost */
   if (phy.sb_prev_raw >= 0 && !phy.sb_dropped_pending && raw != phy.sb_prev_raw && raw != phy.sb_prev_raw + 1
       && raw != HT_RESET && raw != HT_HELLO && raw != HT_FAILED) {
-    int unheard_map = phy.sb_prev_raw == HT_REPORT && raw == HT_DESKEW;
-    int unheard_hello = raw == HT_LOCK;
-    if ((unheard_map || unheard_hello) && model_setting("waive_skipped_state", 0)) {
+    if (raw == HT_LOCK && model_setting("waive_skipped_state", 0)) {
       phy.skipped_states++;
       model_note("hphy: far end frames went from %s to %s, skipping a state, waived by waive_skipped_state",
                  state_names[phy.sb_prev_raw], state_names[raw]);
