@@ -451,7 +451,8 @@ static void far_frame(uint32_t message) {
   /* Consecutive frames show every state that the far end passed, unless a frame was lost */
   if (phy.sb_prev_raw >= 0 && !phy.sb_dropped_pending && raw != phy.sb_prev_raw && raw != phy.sb_prev_raw + 1
       && raw != HT_RESET && raw != HT_HELLO && raw != HT_FAILED) {
-    if (raw == HT_LOCK && model_setting("waive_skipped_state", 0)) {
+    int one_unheard = raw == phy.sb_prev_raw + 2 || raw == HT_LOCK;
+    if (one_unheard && model_setting("waive_skipped_state", 0)) {
       phy.skipped_states++;
       model_note("hphy: far end frames went from %s to %s, skipping a state, waived by waive_skipped_state",
                  state_names[phy.sb_prev_raw], state_names[raw]);
