@@ -53,10 +53,12 @@ void hlink_start(void);
 void hlink_reset(void);
 void hlink_tick(int64_t cycle);
 
-/* Fill the flit that the gearbox takes in this cycle; every call must return one */
+/* Fill the flit that the gearbox takes in this cycle, only while the PHY is up; every call must return one.
+   Until hlink_phy_up the PHY sends Retry.Idle flits of its own. */
 void hlink_tx_flit(hflit_t *flit);
 
-/* A flit whose every bit arrived in data words; last_cycle is the cycle of its last word */
+/* A flit whose every bit arrived in data words; last_cycle is the cycle of its last word. Flits can
+   arrive before hlink_phy_up, because the far end may start data first. */
 void hlink_rx_flit(const hflit_t *flit, int64_t last_cycle);
 
 /* The PHY entered data mode both ways, or left it for a retrain or a failure */
@@ -81,7 +83,9 @@ int hlink_final(void);
 /*
  * Host end as a whole (jy_hend.c): starts, resets and ticks the PHY, the link
  * layer and the host agent of jy_host.c, and gives the testbench its DPI entry
- * points.
+ * points. Status names: link_down, link_up, phy_up, phy_state, phy_width,
+ * in_reset, resets, "phy." with an hphy_get name, "host." with a host_get
+ * name, and "link." or any other name for hlink_get.
  */
 int64_t hend_get(const char *name);
 
