@@ -870,7 +870,7 @@ module tb;
 `ifndef JY_FAR_RTL
     jy_model_set("c_host", 1);
 
-    // The device leaves HELLO on a retrain before a whole frame was sent in it, which only +strict_training fails on
+    // The device leaves DESKEW, and HELLO on a retrain, before a whole frame was sent in them (see the known issues)
     jy_model_set("waive_skipped_state", longint'(!$test$plusargs("strict_training")));
     if ($value$plusargs("host_faults=%s", host_fault_plan)) jy_hlink_plan(host_fault_plan);
 `endif
