@@ -213,16 +213,10 @@ Plusargs
    * - ``+ack_timer=V``, ``+far_ack_timer=V``
      - ACK_TIMER value written at the device before link up, and the same
        fields at the host end
-   * - ``+host_faults=KIND.N.ACTION[=V],...``
-     - Faults planned in the C host end's link layer. When the Nth flit of
-       KIND (as for ``+faults``) is sent by the host end, ACTION changes it:
-       ``crc`` flips a CRC bit, ``ack``, ``echo``, ``freebuf``, ``wrptr`` and
-       ``wrap`` set that field to V under a good CRC, and ``drop`` sends a
-       Retry.Idle in its place. A fault that never fires fails the test.
    * - ``+strict_training``
-     - Fail the test when the device's sideband frames skip MAP or HELLO.
-       Every other test against the C host end counts and prints the skip
-       instead (see the known issues)
+     - Fail the test when the device's sideband frames skip a training
+       state. Every other test against the C host end counts and prints a
+       skipped HELLO instead (see the known issues)
    * - ``+model_seed=N``
      - Seed of the C model instead of one drawn from the simulator's seed
    * - ``+expect_corr=MASK``, ``+expect_err=V``, ``+proto_allowed=MASK``
@@ -366,14 +360,9 @@ model's final check that nothing is left outstanding.
        data-owed rule. No protocol flit precedes INIT.Param, and LLCRD and
        INIT.Param go out only where no data is owed.
    * - Host end receive side
-     - The C host end takes a device flit only with a good CRC, or the Retry
-       CRC on a Retry flit, and checks the fixed fields of every control
-       flit, every slot format and the data-owed rule. Every message must
-       have been owed a credit, no acknowledgment may pass the flits the host
-       end has unacknowledged, no credit return may pass the messages
-       received plus the credits advertised, and a replayed flit must repeat
-       the copy accepted first. With the model's ordered expectations this
-       makes every message arrive once and in order within its class across
+     - The C host end's link layer checks every device flit, as the link
+       layer section above describes. With the model's ordered expectations,
+       every message must arrive once and in order within its class across
        replays and retrains.
    * - Training
      - The C host end checks the device's sideband frames (framing, CRC, and
@@ -586,7 +575,7 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
      - DR12
    * - ``c2c_layout_held_evict``
      - Layout build with 40 host lines, the host's Cache Req port stalled
-       95 % of the time and many snoops, so the 32 tracker entries fill and
+       98 % of the time and many snoops, so the 32 tracker entries fill and
        snoops take lines whose DirtyEvict is held on REQ. The write-back of
        such a line must be bogus, and the case must occur
      - DR7
@@ -1229,7 +1218,13 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below are from ``make coverage`` on 92 tests in 20 builds, run on
-the committed design with eight jobs in 3.3 minutes. An earlier run took 11.3
+the committed design with eight jobs in 3.3 minutes, when the host-role RTL
+instance was the far end of every top-level test. They have not been measured
+again since the C host end became the far end, so the host-role code of
+``jy_c2c_link`` is now reached only by the unit tests and the three tests of
+``tb_far_rtl.f``, and the figures may be lower. The top-level tests were run
+under Verilator with a ``TESTS`` filter, which checks that they build and pass
+there but gives no total (see the results above). An earlier run took 11.3
 minutes with ``JOBS=2`` on two cores of a loaded machine, about 9 minutes of
 it compilation. Three of the tests fail under Verilator and are known issues
 (see below), and their coverage is missing from the figures.
