@@ -1197,16 +1197,16 @@ void hlink_far_fresh(void) {
   enter_down();
 }
 
-/* Pull messages from the host agent for which a credit is free */
+/* Pull every message from the host agent that has a credit and room, so a flit can carry four of a class */
 static void take_messages(void) {
   for (int c = 0; c < NUM_CLASSES; c++) {
-    tx_entry_t *entry;
-    if (hl->tx_count[c] == TX_QUEUE_DEPTH || hl->tx_credit[c] <= hl->tx_count[c]) continue;
-    entry = &hl->tx_queue[c][(hl->tx_head[c] + hl->tx_count[c]) % TX_QUEUE_DEPTH];
-    if (!host_next(c, &entry->msg)) continue;
-    entry->taken = hl->cycle;
-    hl->tx_count[c]++;
-    host_sent(c);
+    while (hl->tx_count[c] < TX_QUEUE_DEPTH && hl->tx_credit[c] > hl->tx_count[c]) {
+      tx_entry_t *entry = &hl->tx_queue[c][(hl->tx_head[c] + hl->tx_count[c]) % TX_QUEUE_DEPTH];
+      if (!host_next(c, &entry->msg)) break;
+      entry->taken = hl->cycle;
+      hl->tx_count[c]++;
+      host_sent(c);
+    }
   }
 }
 
