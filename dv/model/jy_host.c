@@ -549,10 +549,12 @@ static void duty_go_sent(unsigned line, unsigned op) {
   host.duty[line].go_owed = op != OP_GO_I;
 }
 
+/* Clear the GO of a line once the device answers it */
 static void duty_answered(unsigned line, const char *what) {
   if (line >= host.host_lines) return;
   if (!host.duty[line].go_owed) {
-    model_error("host: %s for host line %llx with no GO outstanding", what, (unsigned long long)(HOST_BASE_LINE + line));
+    model_error("host: %s for host line %llx with no GO outstanding", what,
+                (unsigned long long)(HOST_BASE_LINE + line));
   }
   host.duty[line].go_owed = 0;
 }
