@@ -575,7 +575,7 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
      - DR12
    * - ``c2c_layout_held_evict``
      - Layout build with 40 host lines, the host's Cache Req port stalled
-       98 % of the time and many snoops, so the 32 tracker entries fill and
+       95 % of the time and many snoops, so the 32 tracker entries fill and
        snoops take lines whose DirtyEvict is held on REQ. The write-back of
        such a line must be bogus, and the case must occur
      - DR7
@@ -634,9 +634,9 @@ reported in lines per cycle and in GB/s at 400 MHz.
 Results
 -------
 
-The figures below are from the simulator on the seeds of ``tests.txt``. 51 of
-the 52 top-level tests pass. The one that fails is in
-``dv/tests/known_issues.txt``.
+The figures below are from ``make test`` in the simulator, on the seeds of
+``tests.txt``, with the C host end as the far end. 54 of the 57 top-level tests pass, and
+the three that fail are in ``dv/tests/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -648,7 +648,7 @@ the 52 top-level tests pass. The one that fails is in
      - Result
    * - Idle message to the lanes, at most 5 cycles
      - ``c2c_latency``, ``c2c_latency_skew``
-     - 4 and 5 cycles to the first lane word (7 to the last)
+     - 5 and 5 cycles to the first lane word (7 to the last)
      - pass
    * - Last lane word to the on-chip port, at most 6 cycles plus the deskew
      - ``c2c_latency``, ``c2c_latency_skew``
@@ -656,7 +656,7 @@ the 52 top-level tests pass. The one that fails is in
      - pass
    * - Replay, at most the round trip plus 20 cycles
      - ``c2c_replay``, ``c2c_replay_skew``, ``c2c_replay_sweep``
-     - 104 cycles (bound 122), 118 at 6 cycles of skew (bound 134), 122
+     - 101 cycles (bound 122), 116 at 6 cycles of skew (bound 134), 117
        at 6 cycles of skew over all 33 gearbox phases (bound 134)
      - pass
    * - Read bandwidth, at least 0.684 lines per cycle (17.5 GB/s)
@@ -664,18 +664,35 @@ the 52 top-level tests pass. The one that fails is in
      - 0.776 lines per cycle (19.9 GB/s)
      - pass
 
+Replays run both ways in these tests. In ``c2c_replay_sweep`` the replays
+that the device sends reach the host end after at most 117 cycles, and those
+that the host end sends reach the device after at most 117 cycles. With the
+host-role RTL instance as the far end the same tests measured 4 cycles of
+transmit latency without skew and replays of 104, 118 and 122 cycles.
+
 .. list-table:: Failing tests
    :header-rows: 1
-   :widths: 22 78
+   :widths: 26 74
 
    * - Test
      - Failure
-   * - ``c2c_error_ll_reset``
-     - When the malformed flit takes the link down at cycle 5247, the Mem
-       Data transmit valid into ``jy_pack`` falls without a handshake, and
-       the assertion ``tx_hs_a_hold`` of ``jy_pack`` fires. The link then
-       restarts after LL_Reset and every other check passes.
+   * - ``c2c_train_sequence``
+     - The device's sideband frames go from MAP to DESKEWED (cycle 3437 at
+       the host end), so DESKEW is left before a whole frame was sent in it.
+   * - ``c2c_train_sequence_retrain``
+     - The same at cycles 3437 and 10349, and on the retrain the frames go
+       from ACTIVE to LOCK (cycle 7661), so HELLO is left before a whole
+       frame was sent in it.
+   * - ``c2c_layout_held_evict``
+     - No snoop meets a DirtyEvict held on REQ with every tracker entry busy,
+       so the test's cover point is not reached on its seed.
 
+The first two are faults of the RTL, which the C host end found because it
+checks every training state that the device announces, where the host-role
+RTL instance accepts a skipped state. A third such fault, the device leaving
+MAP before a whole frame was sent in it, is fixed. Every other test waives the
+check of a skipped state and counts it, so that the rest of the suite runs
+against the C host end until the RTL is fixed.
 Cover points
 ~~~~~~~~~~~~
 
@@ -690,24 +707,24 @@ The flit monitors count the cases that the design review asked for.
      - Count
    * - Flits with four requests of one class
      - ``c2c_pack_reads``
-     - 90
+     - 116
    * - Flits completing two data messages of one class
      - ``c2c_pack_write32``
-     - 92
+     - 217
    * - All-data flits in the read stream
      - ``c2c_bw_read``
      - 1,500
    * - All-data flits in the write stream
      - ``c2c_alldata``
-     - 1,137
+     - 1,121
    * - Flits sent while both replay buffers of 64 entries were within 4
        entries of their limit (``+expect_full``)
      - ``c2c_llrb64_twoway``
-     - 51
+     - 28
    * - Host LLCRDs at the threshold that acknowledge the device's sequence
        number W (``+expect_wrap_ack``)
      - ``c2c_wrap_ack``
-     - 4
+     - 5
    * - Bit error gearbox phases with a timed replay, per direction
        (``+expect_phases``)
      - ``c2c_replay_sweep``
@@ -719,15 +736,15 @@ The flit monitors count the cases that the design review asked for.
    * - Cache tracker indices taken for another line while the old
        write-back was still owed to the host (``+expect_reuse``)
      - ``c2c_layout_index_reuse``
-     - 171
+     - 203
    * - Snoops that took the line of a DirtyEvict held on REQ with every
        tracker entry busy (``+expect_held_snoop``)
      - ``c2c_layout_held_evict``
-     - 1
+     - 0 (missed)
    * - Credit-only LLCRDs from the device during the outage
        (``+expect_credit_llcrd``)
      - ``c2c_llrb64_outage``
-     - 20
+     - 27, 18 of them during the outage
 
 Snoops to lines with a pending request, and snoop responses that give away a
 line with a pending eviction, are reached by ``c2c_cache_conflict`` but not yet
@@ -1217,6 +1234,15 @@ is taken.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
+``make coverage TESTS='^c2c_' JOBS=3`` ran the 57 top-level tests in 8
+builds against the C host end in 21.4 minutes on a loaded machine. 54 pass
+under Verilator, and the three that fail are known issues:
+``c2c_layout_held_evict`` (its case is not reached), ``c2c_train_sequence``
+and ``c2c_train_sequence_retrain``. The top-level tests alone reach 95.9 % of
+the lines and 92.6 % of the branches, and 12 of the 13 cover points. Such a
+run always fails, because the filter leaves the unit tests out, so these
+figures are not the total.
+
 The figures below are from ``make coverage`` on 92 tests in 20 builds, run on
 the committed design with eight jobs in 3.3 minutes, when the host-role RTL
 instance was the far end of every top-level test. They have not been measured
@@ -1372,25 +1398,12 @@ it compilation. Three of the tests fail under Verilator and are known issues
      - ``c2c_wrap_ack``
      - no count (the test stops first)
 
-Every test runs under coverage, and none is dropped. The following tests pass
-in the simulator of ``make test`` but fail under Verilator on the same seed.
-Verilator draws a different random sequence from the same seed, so the
-traffic differs. Each one is listed in ``dv/tests/known_issues.txt`` with a
-``coverage:`` prefix, so it counts as a known failure of the coverage run only.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Failure under Verilator
-   * - ``c2c_wrap_ack``
-     - CORR_STATUS reads 0x2 at the end, not 0x7.
-   * - ``c2c_replay_sweep``
-     - Replays are timed from 30 of the 33 gearbox phases in one direction.
-   * - ``c2c_layout_held_evict``
-     - No snoop takes the line of a DirtyEvict held on REQ with the tracker
-       full, so the test's cover point is not reached.
+Every test runs under coverage, and none is dropped. Verilator draws a
+different random sequence from the same seed, so the traffic differs from
+that of ``make test``. ``c2c_wrap_ack`` and ``c2c_replay_sweep``, which failed
+under Verilator with the RTL far end for that reason, pass there against the C
+host end. ``c2c_layout_held_evict`` misses its case in both simulators and is
+a known issue.
 
 The lines and branches that no test reaches are listed per file at the end of
 ``summary.txt``. Most are error paths that need a misbehaving far end or a
