@@ -331,8 +331,9 @@ Training
 Sequence
 ~~~~~~~~
 
-After reset ``jy_train`` passes through RESET into HELLO. It then moves
-forward one state at a time, as follows.
+After reset ``jy_train`` spends one cycle in RESET and enters HELLO, so no
+frame carries RESET after a reset. It then moves forward one state at a time, as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -370,8 +371,8 @@ directions come up within about one frame of each other.
 Three rules make the exchange safe whichever end starts first and however
 frames cross:
 
-- A state is left only after one whole frame has been sent in it, so the far
-  end always hears every state that carries information.
+- A state after RESET is left only after one whole frame has been sent in it,
+  so the far end always hears every state that carries information.
 - Each state has a prerequisite, the far state that allowed this end to enter
   it (LOCK for REPORT, REPORT for MAP and DESKEW, DESKEW for DESKEWED,
   DESKEWED for ACTIVE). A far state whose own prerequisite is ahead of this

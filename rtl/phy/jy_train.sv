@@ -229,7 +229,7 @@ module jy_train
     retrain = 1'b0;
     unique case (state_q)
       TS_RESET: state_d = TS_HELLO;
-      TS_HELLO: if (rx_valid) state_d = TS_LOCK;
+      TS_HELLO: if (announced_q && rx_valid) state_d = TS_LOCK;
       TS_LOCK: begin
         if (announced_q && far_consistent && rank(
                 far_state_q
@@ -250,7 +250,7 @@ module jy_train
       TS_DESKEW: begin
         if (deskew_started_q && deskew_fail_i) begin
           failure = 1'b1;
-        end else if (deskew_started_q && deskew_done_i) begin
+        end else if (announced_q && deskew_started_q && deskew_done_i) begin
           state_d = TS_DESKEWED;
         end
       end
