@@ -7,22 +7,23 @@ module jy_llr_formal
   parameter int unsigned CheckBits = 8,
   parameter bit CheckReplay = 1'b1
 ) (
-  input logic                 clk_i,
-  input logic                 rst_ni,
-  input logic                 ll_clear_i,
-  input logic                 phy_up_i,
-  input logic                 wr_valid_i,
-  input logic [FlitWidth-1:0] wr_flit_i,
-  input logic                 replay_take_i,
-  input logic                 retry_take_i,
-  input logic                 rx_retryable_good_i,
-  input logic                 rx_crc_error_i,
-  input logic                 rx_retry_valid_i,
-  input logic [SlotWidth-1:0] rx_retry_slot_i,
-  input logic                 rx_wrap_valid_i,
-  input logic [ SeqWidth-1:0] rx_wrap_i,
-  input logic                 ack_rcvd_valid_i,
-  input logic [ AckWidth-1:0] ack_rcvd_count_i
+  input logic                     clk_i,
+  input logic                     rst_ni,
+  input logic                     ll_clear_i,
+  input logic                     phy_up_i,
+  input logic                     wr_valid_i,
+  input logic [    FlitWidth-1:0] wr_flit_i,
+  input logic                     replay_take_i,
+  input logic                     retry_take_i,
+  input logic                     rx_retryable_good_i,
+  input logic                     rx_crc_error_i,
+  input logic                     rx_retry_valid_i,
+  input logic [    SlotWidth-1:0] rx_retry_slot_i,
+  input logic                     rx_wrap_valid_i,
+  input logic [     SeqWidth-1:0] rx_wrap_i,
+  input logic                     ack_rcvd_valid_i,
+  input logic [     AckWidth-1:0] ack_rcvd_count_i,
+  input logic [SeqCountWidth-1:0] ack_owed_i
 );
 
   logic          [  SeqCountWidth-1:0] free;
@@ -41,17 +42,31 @@ module jy_llr_formal
   logic          [       SeqWidth-1:0] consumed;
   corr_events_t                        corr_events;
   uncorr_event_t                       uncorr_event;
+  logic          [  SeqCountWidth-1:0] ack_room;
+  logic          [  SeqCountWidth-1:0] ack_room_q;
+  logic                                room_valid_q;
   logic                                first_q = 1'b1;
 
   // Start in reset
   always_ff @(posedge clk_i) first_q <= 1'b0;
   always_comb if (first_q) assume (!rst_ni);
 
-  // Write with the empty entry and this flit's entry free, and acknowledge only flits sent
+  // Write with the empty entry and this flit's entry free. The receive decode passes on only an
+  // acknowledgment within the room shown in the cycle its flit arrived, one cycle earlier.
   always_comb if (wr_valid_i) assume (free >= SeqCountWidth'(2));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_room_q   <= '0;
+      room_valid_q <= 1'b0;
+    end else begin
+      ack_room_q   <= ack_room;
+      room_valid_q <= !ll_clear_i;
+    end
+  end
+
   always_comb
-    if (ack_rcvd_valid_i)
-      assume (SeqCountWidth'(ack_rcvd_count_i) <= SeqCountWidth'(LlrbDepth) - free);
+    if (ack_rcvd_valid_i) assume (room_valid_q && SeqCountWidth'(ack_rcvd_count_i) <= ack_room_q);
 
   // Take only what is offered, one source at a time, and receive one event per cycle. A new
   // flit is written only when no retry or replay flit waits, or when the packer committed it in
@@ -95,6 +110,8 @@ module jy_llr_formal
     .rx_wrap_i            (rx_wrap_i),
     .ack_rcvd_valid_i     (ack_rcvd_valid_i),
     .ack_rcvd_count_i     (ack_rcvd_count_i),
+    .ack_owed_i           (ack_owed_i),
+    .ack_room_o           (ack_room),
     .normal_o             (normal),
     .phy_reinit_req_o     (phy_reinit_req),
     .num_retry_rcvd_o     (num_retry_rcvd),

@@ -161,6 +161,9 @@
 #define JY_ERR_CAUSE_REINIT_LIMIT           7u
 #define JY_ERR_CAUSE_TRAIN_FAIL             8u
 #define JY_ERR_CAUSE_FAR_RESET              9u
+#define JY_ERR_CAUSE_ACK_RANGE              10u
+#define JY_ERR_CAUSE_RETRY_ACK              11u
+#define JY_ERR_CAUSE_WRAP_VALUE             12u
 
 /* CORR_STATUS */
 #define JY_CORR_CRC_ERROR                   0x00000001u

@@ -64,6 +64,8 @@ module jy_llctl
     output logic          [     SeqWidth-1:0]                     rx_wrap_o,
     output logic                                                  ack_rcvd_valid_o,
     output logic          [     AckWidth-1:0]                     ack_rcvd_count_o,
+    input  logic          [SeqCountWidth-1:0]                     ack_room_i,
+    output logic          [SeqCountWidth-1:0]                     ack_owed_o,
     input  logic                                                  llr_normal_i,
     input  logic                                                  rx_overflow_i,
     input  logic                                                  uncorr_other_i,
@@ -152,6 +154,7 @@ module jy_llctl
       .flit_valid_i    (rx_flit_valid_i),
       .flit_i          (rx_flit_i),
       .discard_i       (rx_discard_i),
+      .ack_room_i      (ack_room_i),
       .good_o          (rx_good),
       .retryable_good_o(rx_retryable_good_o),
       .accept_o        (rx_accept),
@@ -209,6 +212,7 @@ module jy_llctl
   assign up_valid_o = rx_up_valid && !ll_clear_o;
   assign ack_rcvd_valid_o = rx_ack_valid;
   assign ack_rcvd_count_o = rx_ack_count;
+  assign ack_owed_o = ack_count_q;
 
   // Choose the transmit source
   logic       sending;

@@ -7,35 +7,36 @@ module jy_llctl_rx
 #(
   parameter bit CacheEn = 1'b1
 ) (
-  input  logic                                              clk_i,
-  input  logic                                              rst_ni,
-  input  logic                                              clear_i,
-  input  logic                                              enable_i,
-  input  logic                                              init_only_i,
-  input  logic                                              flit_valid_i,
-  input  logic          [   FlitWidth-1:0]                  flit_i,
-  input  logic                                              discard_i,
-  output logic                                              good_o,
-  output logic                                              retryable_good_o,
-  output logic                                              accept_o,
-  output logic                                              crc_error_o,
-  output logic                                              retry_valid_o,
-  output logic          [   SlotWidth-1:0]                  retry_slot_o,
-  output logic                                              init_rcvd_o,
-  output logic                                              wrap_valid_o,
-  output logic          [    SeqWidth-1:0]                  wrap_o,
-  output logic          [             3:0]                  version_o,
-  output logic                                              ack_valid_o,
-  output logic          [    AckWidth-1:0]                  ack_count_o,
-  output logic                                              credit_valid_o,
-  output logic          [  NumClasses-1:0][CreditWidth-1:0] credit_o,
-  output logic                                              up_valid_o,
-  output logic          [PayloadWidth-1:0]                  up_payload_o,
-  output logic                                              up_all_data_o,
-  output logic          [   OwedWidth-1:0]                  up_owed_o,
-  output logic                                              class_absent_o,
-  output logic                                              crc_event_o,
-  output uncorr_event_t                                     uncorr_event_o
+  input  logic                                               clk_i,
+  input  logic                                               rst_ni,
+  input  logic                                               clear_i,
+  input  logic                                               enable_i,
+  input  logic                                               init_only_i,
+  input  logic                                               flit_valid_i,
+  input  logic          [    FlitWidth-1:0]                  flit_i,
+  input  logic                                               discard_i,
+  input  logic          [SeqCountWidth-1:0]                  ack_room_i,
+  output logic                                               good_o,
+  output logic                                               retryable_good_o,
+  output logic                                               accept_o,
+  output logic                                               crc_error_o,
+  output logic                                               retry_valid_o,
+  output logic          [    SlotWidth-1:0]                  retry_slot_o,
+  output logic                                               init_rcvd_o,
+  output logic                                               wrap_valid_o,
+  output logic          [     SeqWidth-1:0]                  wrap_o,
+  output logic          [              3:0]                  version_o,
+  output logic                                               ack_valid_o,
+  output logic          [     AckWidth-1:0]                  ack_count_o,
+  output logic                                               credit_valid_o,
+  output logic          [   NumClasses-1:0][CreditWidth-1:0] credit_o,
+  output logic                                               up_valid_o,
+  output logic          [ PayloadWidth-1:0]                  up_payload_o,
+  output logic                                               up_all_data_o,
+  output logic          [    OwedWidth-1:0]                  up_owed_o,
+  output logic                                               class_absent_o,
+  output logic                                               crc_event_o,
+  output uncorr_event_t                                      uncorr_event_o
 );
 
   localparam int unsigned ClassCountWidth = 3;
@@ -261,6 +262,13 @@ module jy_llctl_rx
   assign retry_slot_o = slot0;
   assign accept_o = retryable_good_o && !discard_i;
 
+  // Check the acknowledgment against the flits it may free. The room comes from registers, so
+  // the compare runs beside the CRC tree.
+  logic ack_over;
+  logic wrap_low;
+  assign ack_over = (SeqCountWidth'(ack_count) > ack_room_i) && (!is_control || is_llcrd);
+  assign wrap_low = (init.wrap < SeqWidth'(MinWrap));
+
   // Register the outcome of an accepted flit
   logic          take_data;
   logic          take_control;
@@ -281,6 +289,13 @@ module jy_llctl_rx
       end else if (malformed) begin
         uncorr_d.valid = 1'b1;
         uncorr_d.cause = UE_MALFORMED;
+      end else if (is_control && is_init && wrap_low) begin
+        uncorr_d.valid = 1'b1;
+        uncorr_d.cause = UE_WRAP_VALUE;
+      end else if (ack_over) begin
+        uncorr_d.valid = 1'b1;
+        uncorr_d.cause = UE_ACK_RANGE;
+        uncorr_d.info  = {15'd0, is_control, ack_count, ack_room_i[SeqWidth-1:0]};
       end
     end
   end
@@ -384,6 +399,8 @@ module jy_llctl_rx
              (up_valid_o && !up_all_data_o) |-> (up_owed_o < ChunksPerAllData))
   `JY_ASSERT(control_no_owed_a, (accept_o && is_control && !malformed) |-> (owed_q == '0))
   `JY_ASSERT(accept_after_init_a, up_valid_o |-> init_rcvd_q)
+  `JY_ASSERT(ack_within_room_a, ack_valid_o |-> (SeqCountWidth'(ack_count_q) <= $past(ack_room_i)))
+  `JY_ASSERT(wrap_allowed_a, wrap_valid_o |-> (wrap_q >= SeqWidth'(MinWrap)))
   `JY_ASSERT_KNOWN(up_valid_known_a, up_valid_o)
   `JY_ASSERT_KNOWN(rx_events_known_a, {retryable_good_o, crc_error_o, retry_valid_o})
 

@@ -29,6 +29,8 @@ module jy_llr
   input  logic          [       SeqWidth-1:0] rx_wrap_i,
   input  logic                                ack_rcvd_valid_i,
   input  logic          [       AckWidth-1:0] ack_rcvd_count_i,
+  input  logic          [  SeqCountWidth-1:0] ack_owed_i,
+  output logic          [  SeqCountWidth-1:0] ack_room_o,
   output logic                                normal_o,
   output logic                                phy_reinit_req_o,
   output logic          [RetryCountWidth-1:0] num_retry_rcvd_o,
@@ -109,6 +111,10 @@ module jy_llr
   logic            [       SeqWidth-1:0] eseq_q;
   logic            [       SeqWidth-1:0] rx_wrap_d;
   logic            [       SeqWidth-1:0] rx_wrap_q;
+  logic                                  wrap_known_d;
+  logic                                  wrap_known_q;
+  logic            [       SeqWidth-1:0] span_d;
+  logic            [       SeqWidth-1:0] span_q;
   logic            [       SeqWidth-1:0] discard_d;
   logic            [       SeqWidth-1:0] discard_q;
   logic            [     TimerWidth-1:0] timer_d;
@@ -150,6 +156,10 @@ module jy_llr
   logic                                  req_valid;
   logic                                  ack_valid;
   logic                                  req_in_range;
+  logic            [       SeqWidth-1:0] ack_discard;
+  logic            [       SeqWidth-1:0] ack_ahead;
+  logic                                  ack_bad;
+  logic                                  ack_taken;
   logic                                  timeout;
   logic                                  escalate;
   logic                                  retrain_start;
@@ -225,6 +235,22 @@ module jy_llr
     rx_req.eseq, oldest, LastSeq
   )} <= unacked_q) && (SeqCountWidth'(rx_req.eseq) < Entries);
 
+  // Check a Retry.Ack against what this end has accepted and still owes. The far end can only
+  // replay flits accepted since the last Echo_Eseq acted on, and it holds every flit from the
+  // oldest one not yet acknowledged here up to its Wr_Ptr.
+  assign ack_discard = seq_dist(eseq_q, rx_ack.echo_eseq, rx_wrap_q);
+  assign ack_ahead = seq_dist(rx_ack.wr_ptr, eseq_q, rx_wrap_q);
+  always_comb begin
+    logic [SeqCountWidth:0] held;
+    held = (SeqCountWidth + 1)'(rx_ack.num_free_buf) + (SeqCountWidth + 1)'(ack_ahead) +
+           (SeqCountWidth + 1)'(ack_owed_i);
+    ack_bad = (rx_ack.echo_eseq > rx_wrap_q) || (ack_discard > span_q);
+    if (wrap_known_q) begin
+      ack_bad = ack_bad || (rx_ack.wr_ptr > rx_wrap_q) || (held > (SeqCountWidth + 1)'(rx_wrap_q));
+    end
+  end
+  assign ack_taken = ack_valid && !ack_bad;
+
   // Read ahead for the replay, never beside a write
   assign read_now = (ack_due_q || replaying_q) && !req_valid && !wr_valid_i &&
                     (rd_ptr_q != wr_ptr_q) && (!rdata_valid_q || replay_take_i);
@@ -244,6 +270,8 @@ module jy_llr
     local_d = local_q;
     eseq_d = eseq_q;
     rx_wrap_d = rx_wrap_q;
+    wrap_known_d = wrap_known_q;
+    span_d = span_q;
     discard_d = discard_q;
     timer_d = timer_q;
     num_retry_d = num_retry_q;
@@ -309,10 +337,14 @@ module jy_llr
 
     // Accept or discard retryable flits
     if (rx_retryable_good_i && !rx_discard_o) eseq_d = seq_next(eseq_q, rx_wrap_q);
+    if (rx_retryable_good_i && !rx_discard_o && span_q != '1) span_d = span_q + 1'b1;
     if (rx_retryable_good_i && local_q == LOCAL_NORMAL && discard_q != '0) begin
       discard_d = discard_q - 1'b1;
     end
-    if (rx_wrap_valid_i) rx_wrap_d = rx_wrap_i;
+    if (rx_wrap_valid_i) begin
+      rx_wrap_d = rx_wrap_i;
+      wrap_known_d = 1'b1;
+    end
 
     // Track the flit before a Retry.Req or Retry.Ack
     if (rx_retry_valid_i || rx_crc_error_i || rx_retryable_good_i) begin
@@ -352,12 +384,20 @@ module jy_llr
       end
     end
 
+    // Refuse a Retry.Ack out of range and change nothing
+    if (ack_valid && ack_bad) begin
+      uncorr_d.valid = 1'b1;
+      uncorr_d.cause = UE_RETRY_ACK;
+      uncorr_d.info  = {rx_ack.num_free_buf, rx_ack.echo_eseq, rx_ack.wr_ptr, eseq_q};
+    end
+
     // Return to normal on Retry.Ack and skip what was already taken
-    if (ack_valid) begin
+    if (ack_taken) begin
       wr_ptr_rcvd_d = rx_ack.wr_ptr;
       echo_rcvd_d = rx_ack.echo_eseq;
       free_buf_rcvd_d = rx_ack.num_free_buf;
-      discard_d = seq_dist(eseq_q, rx_ack.echo_eseq, rx_wrap_q);
+      discard_d = ack_discard;
+      span_d = ack_discard;
       if (local_q != LOCAL_NORMAL) begin
         local_d = LOCAL_NORMAL;
         num_retry_d = '0;
@@ -396,6 +436,8 @@ module jy_llr
       local_q <= LOCAL_NORMAL;
       eseq_q <= '0;
       rx_wrap_q <= SeqWidth'(DefaultWrap);
+      wrap_known_q <= 1'b0;
+      span_q <= '0;
       discard_q <= '0;
       timer_q <= '0;
       num_retry_q <= '0;
@@ -425,6 +467,8 @@ module jy_llr
       local_q <= LOCAL_NORMAL;
       eseq_q <= '0;
       rx_wrap_q <= SeqWidth'(DefaultWrap);
+      wrap_known_q <= 1'b0;
+      span_q <= '0;
       discard_q <= '0;
       timer_q <= '0;
       num_retry_q <= '0;
@@ -449,6 +493,8 @@ module jy_llr
       local_q <= local_d;
       eseq_q <= eseq_d;
       rx_wrap_q <= rx_wrap_d;
+      wrap_known_q <= wrap_known_d;
+      span_q <= span_d;
       discard_q <= discard_d;
       timer_q <= timer_d;
       num_retry_q <= num_retry_d;
@@ -479,6 +525,7 @@ module jy_llr
   assign echo_eseq_rcvd_o = echo_rcvd_q;
   assign num_free_buf_rcvd_o = free_buf_rcvd_q;
   assign consumed_o = unacked_q[SeqWidth-1:0];
+  assign ack_room_o = unacked_q - (ack_rcvd_valid_i ? SeqCountWidth'(ack_rcvd_count_i) : '0);
   assign corr_events_o = corr_q;
   assign uncorr_event_o = uncorr_q;
 
@@ -501,6 +548,10 @@ module jy_llr
   `JY_ASSERT(rx_one_event_a, $onehot0({rx_retryable_good_i, rx_crc_error_i, rx_retry_valid_i}))
   `JY_ASSERT(local_state_legal_a, local_q inside {LOCAL_NORMAL, LOCAL_REQ, LOCAL_WAIT})
   `JY_ASSERT(discard_in_range_a, discard_q <= rx_wrap_q)
+  `JY_ASSERT(discard_within_span_a, discard_q <= span_q)
+  `JY_ASSERT(bad_ack_changes_nothing_a, (ack_valid && ack_bad && !ll_clear_i) |=> $stable
+                                        ({discard_q, eseq_q, span_q, num_retry_q, num_reinit_q,
+                                          wr_ptr_rcvd_q, echo_rcvd_q, free_buf_rcvd_q}))
   `JY_ASSERT_KNOWN(free_known_a, free_o)
   `JY_ASSERT_KNOWN(retry_send_known_a, retry_send_o)
   `JY_ASSERT_KNOWN(replay_valid_known_a, replay_valid_o)

@@ -43,6 +43,8 @@ package jy_pkg;
   localparam int unsigned SeqWidth = 8;
   localparam int unsigned SeqCountWidth = SeqWidth + 1;
   localparam int unsigned DefaultWrap = 9;
+  // Least wrap value a far end may announce, the least Ack Force Threshold (0x10) plus 6
+  localparam int unsigned MinWrap = 22;
   localparam int unsigned InitActivateFlits = 8;
   localparam int unsigned RetryFrames = 4;
   localparam int unsigned RetryTimeout = 512;
@@ -336,7 +338,10 @@ package jy_pkg;
     UE_REQ_RANGE     = 4'd6,
     UE_REINIT_LIMIT  = 4'd7,
     UE_TRAIN_FAIL    = 4'd8,
-    UE_FAR_RESET     = 4'd9
+    UE_FAR_RESET     = 4'd9,
+    UE_ACK_RANGE     = 4'd10,
+    UE_RETRY_ACK     = 4'd11,
+    UE_WRAP_VALUE    = 4'd12
   } uncorr_cause_e;
 
   typedef struct packed {

@@ -119,6 +119,8 @@ module jy_c2c_link
   logic [SeqWidth-1:0]                    rx_wrap;
   logic                                   ack_rcvd_valid;
   logic [AckWidth-1:0]                    ack_rcvd_count;
+  logic [SeqCountWidth-1:0]               ack_room;
+  logic [SeqCountWidth-1:0]               ack_owed;
   logic                                   llr_normal;
   corr_events_t                           llr_corr_events;
   uncorr_event_t                          llr_uncorr_event;
@@ -245,6 +247,8 @@ module jy_c2c_link
     .rx_wrap_o              (rx_wrap),
     .ack_rcvd_valid_o       (ack_rcvd_valid),
     .ack_rcvd_count_o       (ack_rcvd_count),
+    .ack_room_i             (ack_room),
+    .ack_owed_o             (ack_owed),
     .llr_normal_i           (llr_normal),
     .rx_overflow_i          (rx_overflow),
     .uncorr_other_i         (llr_uncorr_event.valid || phy_uncorr_event.valid),
@@ -285,6 +289,8 @@ module jy_c2c_link
     .rx_wrap_i           (rx_wrap),
     .ack_rcvd_valid_i    (ack_rcvd_valid),
     .ack_rcvd_count_i    (ack_rcvd_count),
+    .ack_owed_i          (ack_owed),
+    .ack_room_o          (ack_room),
     .normal_o            (llr_normal),
     .phy_reinit_req_o    (phy_reinit_req),
     .num_retry_rcvd_o    (ll_status_o.num_retry_rcvd),

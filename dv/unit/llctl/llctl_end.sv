@@ -76,6 +76,8 @@ module llctl_end
   logic          [     SeqWidth-1:0]                     rx_wrap;
   logic                                                  ack_rcvd_valid;
   logic          [     AckWidth-1:0]                     ack_rcvd_count;
+  logic          [SeqCountWidth-1:0]                     ack_room;
+  logic          [SeqCountWidth-1:0]                     ack_owed;
   logic                                                  llr_normal;
   logic                                                  phy_reinit_req;
   logic          [   NumClasses-1:0][               3:0] tx_ge;
@@ -145,6 +147,8 @@ module llctl_end
     .rx_wrap_o              (rx_wrap),
     .ack_rcvd_valid_o       (ack_rcvd_valid),
     .ack_rcvd_count_o       (ack_rcvd_count),
+    .ack_room_i             (ack_room),
+    .ack_owed_o             (ack_owed),
     .llr_normal_i           (llr_normal),
     .rx_overflow_i          (1'b0),
     .uncorr_other_i         (llr_uncorr.valid),
@@ -185,6 +189,8 @@ module llctl_end
     .rx_wrap_i            (rx_wrap),
     .ack_rcvd_valid_i     (ack_rcvd_valid),
     .ack_rcvd_count_i     (ack_rcvd_count),
+    .ack_owed_i           (ack_owed),
+    .ack_room_o           (ack_room),
     .normal_o             (llr_normal),
     .phy_reinit_req_o     (phy_reinit_req),
     .num_retry_rcvd_o     (status.num_retry_rcvd),
