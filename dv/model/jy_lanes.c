@@ -83,6 +83,7 @@ enum {
 static const char *const kind_names[NUM_KINDS] = {"init", "proto", "alldata", "llcrd", "frame", "req",
                                                   "ack", "idle", "replay", "full", "wrap", "wrapack"};
 static void plan_flit(int side, unsigned kinds);
+static const uint32_t *planned_flit;
 static int64_t data_start[2];
 static uint64_t replay_phases[2];
 static int64_t error_cycle[2] = {-1, -1};
@@ -435,6 +436,7 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
   unsigned kinds = 0;
   int new_flit;
   monitors_active = 1;
+  planned_flit = flit;
   self->flits++;
 
   /* Retry flits take no sequence number and may appear anywhere */
@@ -737,7 +739,21 @@ void jy_lane_tap(int side, int64_t cycle, const svBitVecVal *words, int lanes) {
 }
 
 /* Planned faults on the wire, each waiting for one kind of flit at one transmitter */
-enum { ACT_FLIP, ACT_MALFORMED, ACT_KILL, ACT_MARK };
+enum { ACT_FLIP, ACT_MALFORMED, ACT_KILL, ACT_MARK, ACT_FIELD };
+
+/* Fields a planned fault can set, with the flit kind that carries them and their place in slot 0 */
+typedef struct {
+  const char *name;
+  int kind;
+  unsigned low;
+  unsigned width;
+} field_t;
+
+static const field_t fields[] = {
+  {"ak", FK_PROTO, 1, 1},  {"fullack", FK_LLCRD, 16, 8}, {"wrptr", FK_ACK, 16, 8},
+  {"echo", FK_ACK, 24, 8}, {"freebuf", FK_ACK, 32, 8},   {"wrap", FK_INIT, 20, 8},
+};
+#define NUM_FIELDS ((int)(sizeof fields / sizeof fields[0]))
 
 #define MAX_FAULTS 16
 #define MAX_ACTIONS 64
@@ -747,6 +763,8 @@ typedef struct {
   int kind;
   int64_t occurrence;
   int action;
+  int field;
+  unsigned value;
   int64_t seen;
   int64_t fired_cycle;
 } fault_t;
@@ -763,7 +781,8 @@ static int fault_count;
 static wire_action_t actions[2][MAX_ACTIONS];
 static int action_count[2];
 
-/* Entries "side.kind.occurrence[.action]", separated by commas; occurrences count from the entry's arrival */
+/* Entries "side.kind.occurrence[.action]", separated by commas; occurrences count from the entry's arrival.
+   An action "field=value" rewrites that field of the flit and keeps its CRC good. */
 void jy_lane_plan(const char *text) {
   char copy[512];
   char *entry;
@@ -774,13 +793,14 @@ void jy_lane_plan(const char *text) {
     char action[16] = "flip";
     int side = -1;
     long long occurrence = 0;
+    long long value = -1;
     fault_t *fault;
     if (fault_count == MAX_FAULTS) {
       model_error("lanes: more than %d planned faults", MAX_FAULTS);
       return;
     }
-    if (sscanf(entry, "%d.%15[a-z].%lld.%15[a-z]", &side, kind, &occurrence, action) < 3 || side < 0 || side > 1
-        || occurrence < 1) {
+    if (sscanf(entry, "%d.%15[a-z].%lld.%15[a-z]=%lld", &side, kind, &occurrence, action, &value) < 3 || side < 0
+        || side > 1 || occurrence < 1) {
       model_error("lanes: cannot read planned fault '%s'", entry);
       continue;
     }
@@ -790,10 +810,21 @@ void jy_lane_plan(const char *text) {
     fault->kind = -1;
     fault->occurrence = occurrence;
     fault->fired_cycle = -1;
+    fault->field = -1;
     for (int k = 0; k < NUM_KINDS; k++) {
       if (strcmp(kind, kind_names[k]) == 0) fault->kind = k;
     }
-    if (strcmp(action, "flip") == 0) fault->action = ACT_FLIP;
+    for (int f = 0; f < NUM_FIELDS; f++) {
+      if (strcmp(action, fields[f].name) == 0) fault->field = f;
+    }
+    if (fault->field >= 0) {
+      /* A field fault needs a value that fits and a flit kind that carries the field */
+      const field_t *field = &fields[fault->field];
+      int kind_fits = fault->kind == field->kind || (field->kind == FK_PROTO && fault->kind == FK_FULL);
+      fault->action = ACT_FIELD;
+      fault->value = (unsigned)value;
+      if (value < 0 || value >= (1ll << field->width) || !kind_fits) fault->kind = -1;
+    } else if (strcmp(action, "flip") == 0) fault->action = ACT_FLIP;
     else if (strcmp(action, "malformed") == 0) fault->action = ACT_MALFORMED;
     else if (strcmp(action, "kill") == 0) fault->action = ACT_KILL;
     else if (strcmp(action, "mark") == 0) fault->action = ACT_MARK;
@@ -833,6 +864,34 @@ static unsigned crc_syndrome(unsigned payload_bit) {
   return crc;
 }
 
+/* Set bits of the flit just decoded to a value and flip the CRC bits they change */
+static void rewrite_bits(int side, unsigned low, unsigned width, unsigned value) {
+  unsigned syndrome = 0;
+  for (unsigned i = 0; i < width; i++) {
+    unsigned bit = low + i;
+    unsigned old = (planned_flit[bit / 32] >> (bit % 32)) & 1;
+    if (old == ((value >> i) & 1)) continue;
+    queue_flip(side, bit);
+    syndrome ^= crc_syndrome(bit);
+  }
+  for (unsigned k = 0; k < 16; k++) {
+    if ((syndrome >> k) & 1) queue_flip(side, 512 + k);
+  }
+}
+
+/* Rewrite one field; Full_Ack is split around the zero bit 3 of Acknowledge, with its bit 3 in Ak */
+static void rewrite_field(int side, const fault_t *fault) {
+  const field_t *field = &fields[fault->field];
+  model_note("lanes: side %d %s set to %u", side, field->name, fault->value);
+  if (strcmp(field->name, "fullack") == 0) {
+    rewrite_bits(side, 1, 1, (fault->value >> 3) & 1);
+    rewrite_bits(side, 16, 3, fault->value & 7);
+    rewrite_bits(side, 20, 4, fault->value >> 4);
+  } else {
+    rewrite_bits(side, field->low, field->width, fault->value);
+  }
+}
+
 static void plan_flit(int side, unsigned kinds) {
   for (int i = 0; i < fault_count; i++) {
     fault_t *fault = &faults[i];
@@ -852,6 +911,8 @@ static void plan_flit(int side, unsigned kinds) {
       for (unsigned k = 0; k < 16; k++) {
         if ((syndrome >> k) & 1) queue_flip(side, 512 + k);
       }
+    } else if (fault->action == ACT_FIELD) {
+      rewrite_field(side, fault);
     } else if (fault->action == ACT_KILL && action_count[side] < MAX_ACTIONS) {
       actions[side][action_count[side]].action = ACT_KILL;
       actions[side][action_count[side]].lane = -1;
