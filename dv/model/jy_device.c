@@ -203,8 +203,9 @@ void device_expect_host(int index, uint64_t hdr, const line_t *data, int check_d
 void device_expect_snoop(unsigned op, unsigned tag, uint64_t line) {
   snoop_expect_t expect = {op, tag, line};
 
-  /* A device that is down presents no new snoop */
-  if (dev.down) return;
+  /* A device that is down presents no new snoop. A snoop that the host end takes while its own link
+     layer is initializing was held on its port across the link down, and goes out in the new session. */
+  if (dev.down && model_link_up) return;
   fifo_push(&dev.snoops, &expect);
 }
 
