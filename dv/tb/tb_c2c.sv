@@ -166,6 +166,11 @@ module tb;
   longint cache_first_worst = 0;
   longint last_progress = 0;
   logic [ApbDataWidth-1:0] register_value;
+  string  error_plan = "1.proto.1.malformed";
+  bit     error_restart = 1'b0;
+  bit     check_cap = 1'b0;
+  logic [ApbDataWidth-1:0] expect_info;
+  logic [ApbDataWidth-1:0] expect_info_mask;
 
   // Far end
   logic      [NumClasses-1:0] far_tx_valid;
@@ -624,18 +629,48 @@ module tb;
     jy_model_set("device_up", 1);
   endtask
 
-  // Send the device a malformed flit with a good CRC and wait for the error interrupt
+  // Send the device a flit with a good CRC that it must refuse, and wait for the error interrupt.
+  // With error_restart the fault waits for the next link-layer session, after LL_Reset.
   task automatic inject_malformed();
     longint start;
+    logic [ApbDataWidth-1:0] cap_before[2];
+    logic [ApbDataWidth-1:0] cap_after[2];
+    logic [ApbDataWidth-1:0] data;
     apb_write(RegIrqEnable, 32'h1);
-    jy_lane_plan("1.proto.1.malformed");
+    if (check_cap) begin
+      apb_read(RegLlCapLo, cap_before[0]);
+      apb_read(RegLlCapHi, cap_before[1]);
+    end
+    if (error_restart) begin
+      apb_write(RegLlCtrlLo, 32'h1);
+      jy_model_event("device_down");
+      while (far_link_down !== 1'b1) @(posedge clk);
+      $display("tb: host end down at cycle %0d, planning %s", cycle, error_plan);
+    end
+    jy_lane_plan(error_plan);
     start = cycle;
     while (irq !== 1'b1) begin
       @(posedge clk);
-      if (cycle - start > 5000) $fatal(1, "tb: no uncorrectable error %0d cycles after a malformed flit", 5000);
+      if (cycle - start > 20000) $fatal(1, "tb: no uncorrectable error %0d cycles after %s", 20000, error_plan);
     end
     $display("tb: uncorrectable error interrupt at cycle %0d", cycle);
     jy_model_event("device_down");
+    if (!check_cap) return;
+
+    // Check that the link layer left the active state and that no received value changed
+    apb_read(RegLinkStatus, data);
+    if (data[1] !== 1'b0) $error("registers: LINK_STATUS is %h after the error, the link layer is still active", data);
+    apb_read(RegErrInfo, data);
+    $display("tb: ERR_INFO %h", data);
+    if ((data & expect_info_mask) !== (expect_info & expect_info_mask)) begin
+      $error("registers: ERR_INFO reads %h, expected %h under mask %h", data, expect_info, expect_info_mask);
+    end
+    apb_read(RegLlCapLo, cap_after[0]);
+    apb_read(RegLlCapHi, cap_after[1]);
+    if (cap_after[0] !== cap_before[0] || cap_after[1] !== cap_before[1]) begin
+      $error("registers: LL_CAP changed from %h_%h to %h_%h with the error", cap_before[1], cap_before[0],
+             cap_after[1], cap_after[0]);
+    end
   endtask
 
   // Reset, link-layer reset or lane event in mid-traffic
@@ -756,6 +791,10 @@ module tb;
     if (!$value$plusargs("ack_timer=%h", ack_timer)) ack_timer = '0;
     expect_held_snoop = $test$plusargs("expect_held_snoop");
     if ($value$plusargs("faults=%s", fault_plan)) jy_lane_plan(fault_plan);
+    check_cap = $value$plusargs("error_plan=%s", error_plan);
+    error_restart = $test$plusargs("error_restart");
+    if (!$value$plusargs("expect_info=%h", expect_info)) expect_info = '0;
+    if (!$value$plusargs("expect_info_mask=%h", expect_info_mask)) expect_info_mask = '0;
     if (!$value$plusargs("event_at=%d", event_at)) event_at = 3000;
     if (!$value$plusargs("event_lane=%d", event_lane)) event_lane = 5;
     if (!$value$plusargs("expect_corr=%h", expect_corr)) expect_corr = '0;

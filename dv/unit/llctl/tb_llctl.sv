@@ -127,6 +127,10 @@ module tb_llctl
           retryable_count[e] == 1) begin
         w.flit = corrupt(w.flit);
       end
+      if (e == 1 && scenario == "wrap_range" && retryable_count[e] == 1) begin
+        payload[27:20] = SeqWidth'(MinWrap - 1);
+        w.flit = {crc16(payload), payload};
+      end
       if (e == 0 && scenario inside {"corrupt_proto", "frame_wait", "frame_last", "crc_on_ack",
                                      "late_ack", "retrain", "retry_ack_crc", "late_retry_ack",
                                      "replay_freed_entry"} && retryable_count[e] == 30) begin
@@ -357,6 +361,14 @@ module tb_llctl
       $display("tb_llctl: b drained at cycle %0d", cycle);
     end
 
+    if (scenario == "wrap_range") begin
+      failures = 0;
+      check_wrap_range(failures);
+      if (failures == 0) $display("TEST PASSED");
+      else $error("tb_llctl: %0d failures", failures);
+      $finish;
+    end
+
     wait (end_a.u_llctl.ll_active_o && end_b.u_llctl.ll_active_o);
     $display("tb_llctl: both ends active at cycle %0d", cycle);
 
@@ -377,6 +389,9 @@ module tb_llctl
     failures = 0;
     check_results(failures);
     if (scenario == "crc_on_ack") check_req_range(failures);
+    if (scenario inside {"ack_range", "ak_range", "retry_ack_echo", "retry_ack_free"}) begin
+      check_wire_error(failures);
+    end
     if (failures == 0) $display("TEST PASSED");
     else $error("tb_llctl: %0d failures", failures);
     $finish;
@@ -456,7 +471,8 @@ module tb_llctl
       $error("tb_llctl: acknowledgments not flushed (%0d, %0d)", end_a.u_llr.unacked_q,
              end_b.u_llr.unacked_q);
     end
-    if (!(scenario inside {"basic", "late_drain", "ll_reset", "data_owed_reserve"}) &&
+    if (!(scenario inside {"basic", "late_drain", "ll_reset", "data_owed_reserve", "ack_range",
+                           "ak_range", "retry_ack_echo", "retry_ack_free"}) &&
         (end_b.retry_reqs == 0 || corrupted == 0)) begin
       failures++;
       $error("tb_llctl: no retry seen");
@@ -554,6 +570,155 @@ module tb_llctl
     if (end_a.u_llctl.ll_active_o || end_a.uncorr_seen != uncorr_before + 1) begin
       failures++;
       $error("tb_llctl: expected end a down after one uncorrectable event");
+    end
+  endtask
+
+  // Build a retryable flit from its slot 0
+  function automatic logic [FlitWidth-1:0] plain_flit(logic [SlotWidth-1:0] slot);
+    logic [PayloadWidth-1:0] payload;
+    payload = PayloadWidth'(slot);
+    return {crc16(payload), payload};
+  endfunction
+
+  // Send end a flits that it must refuse once the link is quiet. The refused flit passes nothing
+  // on, and a refused Retry.Ack changes none of the values received.
+  task automatic check_wire_error(ref int unsigned failures);
+    llcrd_slot_t             llcrd;
+    retry_ack_slot_t         ack;
+    logic [SlotWidth-1:0]    slot;
+    logic [PayloadWidth-1:0] payload;
+    uncorr_cause_e           cause;
+    logic [31:0]             info;
+    logic [31:0]             mask;
+    ll_status_t              status_before;
+    uncorr_event_t           event_seen;
+    int unsigned             uncorr_before;
+    int unsigned             wait_cycles;
+    bit                      passed_on;
+    mask = 32'hFFFF_FF00;
+    status_before = end_a.status;
+    uncorr_before = end_a.uncorr_seen;
+    unique case (scenario)
+      "ack_range": begin
+        llcrd = '0;
+        llcrd.ftype = 1'b1;
+        llcrd.ctype = CT_LLCRD;
+        llcrd.subtype = LlcrdSubAck;
+        llcrd.marker = CtlMarker;
+        llcrd.ak = 1'b1;
+        llcrd.ack = 8'hC0;
+        forged.push_back(plain_flit(SlotWidth'(llcrd)));
+        cause = UE_ACK_RANGE;
+        info = {15'd0, 1'b1, 8'd200, 8'd0};
+      end
+      "ak_range": begin
+        slot = '0;
+        slot[1] = 1'b1;
+        forged.push_back(plain_flit(slot));
+        cause = UE_ACK_RANGE;
+        info = {15'd0, 1'b0, 8'd8, 8'd0};
+      end
+      default: begin
+        ack = '0;
+        ack.ftype = 1'b1;
+        ack.ctype = CT_RETRY;
+        ack.subtype = RT_ACK;
+        ack.marker = CtlMarker;
+        ack.echo_eseq = end_a.u_llr.eseq_q;
+        ack.wr_ptr = end_a.u_llr.eseq_q + 1'b1;
+        ack.num_free_buf = SeqWidth'(LlrbDepth / 2);
+        mask = 32'hFF00_0000;
+        if (scenario == "retry_ack_echo") begin
+          ack.echo_eseq = SeqWidth'(LlrbDepth + 8);
+          mask = 32'h00FF_0000;
+        end else begin
+          ack.num_free_buf = SeqWidth'(LlrbDepth - 1);
+        end
+        payload = PayloadWidth'(ack);
+        forged.push_back(retry_flit(RT_FRAME, '0));
+        forged.push_back({crc16(payload) ^ RetryCrcMark, payload});
+        cause = UE_RETRY_ACK;
+        info = {ack.num_free_buf, ack.echo_eseq, ack.wr_ptr, 8'd0};
+      end
+    endcase
+    $display("tb_llctl: far end sends a flit that end a must refuse, cause %0d", cause);
+
+    // Wait for the event and look at what the receive decode passed on in that cycle
+    wait_cycles = 0;
+    event_seen = '0;
+    passed_on = 1'b0;
+    while (!event_seen.valid && wait_cycles < 4 * WireCycles) begin
+      @(posedge clk);
+      #0.1;
+      wait_cycles++;
+      if (end_a.u_llctl.u_rx.uncorr_event_o.valid) begin
+        event_seen = end_a.u_llctl.u_rx.uncorr_event_o;
+        passed_on = end_a.u_llctl.u_rx.ack_valid_o || end_a.u_llctl.u_rx.credit_valid_o ||
+                    end_a.u_llctl.u_rx.up_valid_o;
+      end else if (end_a.llr_uncorr.valid) begin
+        event_seen = end_a.llr_uncorr;
+        passed_on = (end_a.u_llr.discard_q != '0) ||
+                    ({end_a.status.wr_ptr_rcvd, end_a.status.echo_eseq_rcvd,
+                      end_a.status.num_free_buf_rcvd, end_a.status.num_retry_rcvd} !==
+                     {status_before.wr_ptr_rcvd, status_before.echo_eseq_rcvd,
+                      status_before.num_free_buf_rcvd, status_before.num_retry_rcvd});
+      end
+    end
+    if (!event_seen.valid) begin
+      failures++;
+      $error("tb_llctl: no uncorrectable event for the refused flit");
+      return;
+    end
+    $display("tb_llctl: end a reports cause %0d info %h at cycle %0d", event_seen.cause,
+             event_seen.info, cycle);
+    if (event_seen.cause != cause || (event_seen.info & mask) != (info & mask)) begin
+      failures++;
+      $error("tb_llctl: refused flit gave cause %0d info %h, expected %0d %h under %h",
+             event_seen.cause, event_seen.info, cause, info, mask);
+    end
+    if (cause == UE_ACK_RANGE && event_seen.info[15:8] <= event_seen.info[7:0]) begin
+      failures++;
+      $error("tb_llctl: acknowledgment %0d within the room of %0d", event_seen.info[15:8],
+             event_seen.info[7:0]);
+    end
+    if (passed_on) begin
+      failures++;
+      $error("tb_llctl: the refused flit changed a count or passed something on");
+    end
+    repeat (10) @(negedge clk);
+    if (end_a.u_llctl.ll_active_o || end_a.uncorr_seen != uncorr_before + 1) begin
+      failures++;
+      $error("tb_llctl: expected end a down after one uncorrectable event");
+    end
+  endtask
+
+  // End b announces a wrap value below the least allowed, so end a refuses it and stays down
+  task automatic check_wrap_range(ref int unsigned failures);
+    int unsigned wait_cycles;
+    wait_cycles = 0;
+    while (!end_a.u_llctl.u_rx.uncorr_event_o.valid && wait_cycles < 4000) begin
+      @(posedge clk);
+      #0.1;
+      wait_cycles++;
+    end
+    if (!end_a.u_llctl.u_rx.uncorr_event_o.valid) begin
+      failures++;
+      $error("tb_llctl: no uncorrectable event for wrap value %0d", MinWrap - 1);
+      return;
+    end
+    $display("tb_llctl: end a reports cause %0d info %h at cycle %0d",
+             end_a.u_llctl.u_rx.uncorr_event_o.cause, end_a.u_llctl.u_rx.uncorr_event_o.info, cycle);
+    if (end_a.u_llctl.u_rx.uncorr_event_o.cause != UE_WRAP_VALUE ||
+        end_a.u_llctl.u_rx.uncorr_event_o.info[27:20] != SeqWidth'(MinWrap - 1)) begin
+      failures++;
+      $error("tb_llctl: expected UE_WRAP_VALUE with the wrap value in ERR_INFO");
+    end
+    repeat (10) @(negedge clk);
+    if (end_a.u_llctl.ll_active_o || end_a.status.wrap_rcvd != '0 ||
+        end_a.u_llr.rx_wrap_q != SeqWidth'(DefaultWrap)) begin
+      failures++;
+      $error("tb_llctl: end a active or took the wrap value (%0d, %0d)", end_a.status.wrap_rcvd,
+             end_a.u_llr.rx_wrap_q);
     end
   endtask
 
