@@ -101,9 +101,21 @@ event does not overwrite them and sets a flag for multiple errors instead.
    * - ``UE_FAR_RESET``
      - The far end announced a fresh link layer while this end's was active.
      - By itself, once drained
+   * - ``UE_ACK_RANGE``
+     - An Ak or a Full_Ack acknowledges more flits than are unacknowledged.
+     - LL_Reset or reset
+   * - ``UE_RETRY_ACK``
+     - A Retry.Ack has an Echo_Eseq, Wr_Ptr or Num_Free_Buf out of range.
+     - LL_Reset or reset
+   * - ``UE_WRAP_VALUE``
+     - An INIT.Param announces a wrap value below 22.
+     - LL_Reset or reset
 
 The two INIT.Param rules follow the CXL.cache/CXL.mem link layer notes, section
-Link Layer Initialization.
+Link Layer Initialization. link_layer.rst (Values received from the far end)
+gives the range of every field that the far end sends and the cause that each
+value out of range raises. A flit or Retry flit refused this way changes no
+counter.
 
 Protocol errors
 ---------------

@@ -123,8 +123,8 @@ Build options
    * - ``LLRB_DEPTH``
      - 256
      - 64
-     - Replay buffer entries, at most 256. The LLR wrap value is
-       ``LLRB_DEPTH`` - 1.
+     - Replay buffer entries, from 23 to 256. The LLR wrap value is
+       ``LLRB_DEPTH`` - 1, and a far end refuses one below 22.
    * - ``MEM_TRACKERS``
      - 256
      - 32

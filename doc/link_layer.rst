@@ -88,6 +88,10 @@ then checks every rule of flit.rst that a flit can break:
 
 An accepted flit that fails a check is uncorrectable (``UE_MALFORMED``, or
 ``UE_UNKNOWN_CTL`` for a control type or subtype that does not exist). The
+values that the flit carries are checked in the same cycle, and the section
+Values received from the far end gives the legal range of each and the outcome
+of a value outside it. A flit refused by any of these checks passes nothing on,
+neither messages nor acknowledgments nor credits. The
 unpacker receives the payload, the all-data flag and the chunks owed at the
 start of the flit one cycle after the flit arrives. Acknowledgments and
 credits taken from the flit reach ``jy_llr`` and ``jy_credit`` in the same
@@ -126,7 +130,8 @@ The receiver already runs in DOWN because the far end may send its INIT.Param
 as soon as it sees the PHY's filler flits, which can happen while this end is
 still draining. The receive side is cleared once, on entry to DOWN.
 
-INIT.Param carries the sender's wrap value W, which is ``LLRB_DEPTH - 1``. Until
+INIT.Param carries the sender's wrap value W, which is ``LLRB_DEPTH - 1`` and
+must be at least 22. Until
 an INIT.Param has been accepted, the receiver tracks sequence numbers with the
 default wrap value 9. The received value takes effect one cycle after the
 INIT.Param is accepted, well within the 8 flits that the CXL.cache/CXL.mem
@@ -189,6 +194,16 @@ when the replay buffer has room for it (see below). A received Ak frees eight
 replay buffer entries and a received Full_Ack frees that many, oldest first.
 The far end never has more than W flits outstanding, so Full_Ack fits its 8
 bits.
+
+An acknowledgment can never free more flits than are unacknowledged, and one
+that would is ``UE_ACK_RANGE``. ``jy_llr`` exports the room for it
+(``ack_room_o``), which is the unacknowledged count less the acknowledgment it
+applies in the same cycle. The receive decode compares the Ak or Full_Ack of
+the arriving flit with that room. Both operands of the subtraction are
+registers and the acknowledgment comes straight from the flit, so the compare
+runs beside the CRC tree and adds no cycle to the receive path. A new flit
+written in the same cycle is left out of the room, because no acknowledgment
+for it can have arrived yet.
 
 Replay buffer and its reserve
 -----------------------------
@@ -259,7 +274,23 @@ Local retry
 A Retry.Ack is acted on in every state, a late one in NORMAL included. It
 always sets the discard count to (Eseq - Echo_Eseq) mod (W + 1), because the far
 end replays from Echo_Eseq and this end has already accepted the flits up to
-Eseq. When a timeout finds Num_Retry already at 8, no Retry.Req is sent.
+Eseq. A Retry.Ack whose fields fail the checks of the next paragraph is
+``UE_RETRY_ACK`` instead. It changes no state and no received value, and the
+link goes down.
+
+The checks follow from the order of the channel. Retry.Acks arrive in the order
+of the Retry.Reqs they answer, and a Retry.Req carries the Eseq of its time, so
+a Retry.Ack can echo no Eseq older than the Echo_Eseq of the last Retry.Ack
+acted on. ``jy_llr`` therefore counts the flits accepted since that Echo_Eseq
+(the span, 0 after the link layer is cleared, set to the discard count by each
+Retry.Ack and saturating at 255), and the discard count of a new Retry.Ack
+must not exceed it. Every flit that this end accepted before the Retry.Ack
+arrived was sent before it, and the far end still holds every flit from the
+oldest one this end has not acknowledged up to Wr_Ptr. W - Num_Free_Buf, the
+far end's unacknowledged count, is therefore at least (Wr_Ptr - Eseq) mod
+(W + 1) plus the acknowledgments this end has gathered and not yet sent.
+Before INIT.Param is received the far end's W is not known, so only Echo_Eseq
+is checked then. When a timeout finds Num_Retry already at 8, no Retry.Req is sent.
 Instead Num_Retry returns to 0, Num_Phy_Reinit increments and ``jy_llr`` asks
 the PHY to retrain (``phy_reinit_req_o``, held until the PHY goes down). The
 state stays in WAIT with the timer restarted, so a PHY that does not retrain
@@ -363,6 +394,119 @@ is reduced by exactly what was sent, in the cycle it was sent.
 In a build without the cache classes, 0 credits are advertised for them, and
 credits that the far end returns for them are dropped.
 
+Values received from the far end
+--------------------------------
+
+A far end with a fault, or a corruption that the CRC misses, can send any
+value in any field. The receive decode passes on only the values in the table,
+and every other value has the outcome given. W is the far end's wrap value
+(9 before its INIT.Param is accepted), Eseq this end's expected sequence
+number, and "refused" means that the flit or Retry flit is uncorrectable, is
+logged with its cause, passes nothing on and changes no counter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Field
+     - Legal values
+     - Outcome of other values
+   * - Flit header ``ftype``
+     - 0 or 1
+     - None other
+   * - Flit header ``ak``
+     - 1 only when the room for acknowledgments is at least 8
+     - Refused, ``UE_ACK_RANGE``
+   * - Flit header ``be``, ``sz``
+     - Any
+     - None other. They apply only to data headers.
+   * - Slot format codes
+     - 0 to 3, as the owed rules of flit.rst allow
+     - Refused, ``UE_MALFORMED``
+   * - Flit header ``crd``
+     - 0 to 15 per class
+     - None other. Added to the transmit counter, which saturates at 1023.
+       Dropped for a class that the build leaves out.
+   * - Flit header reserved bits, empty slots and halves, byte-enable chunk
+       upper half
+     - Zero
+     - Refused, ``UE_MALFORMED``
+   * - Message ``cls``
+     - 1 to 5, or 0 in an empty half
+     - 6 and 7 refused, ``UE_MALFORMED``. A cache class in a build without
+       it is dropped and sets ``cache_class_absent``.
+   * - Message ``opcode``, ``tag``
+     - As flit.rst lists for the class
+     - Checked by the trackers, which drop the message, return its credit and
+       set a protocol error bit (errors_resets.rst). A snoop opcode and a
+       Cache Data opcode are not checked.
+   * - Message ``id``, ``poison``, ``flag``, ``addr``
+     - Any
+     - None other
+   * - Control ``ftype``, fixed zero bits, marker, slots 1 to 3
+     - As flit.rst gives
+     - Refused, ``UE_MALFORMED``. A Retry flit with a wrong one is a CRC error.
+   * - Control type
+     - LLCRD, INIT, Retry
+     - Refused, ``UE_UNKNOWN_CTL``. The Retry type with the plain CRC is
+       ``UE_MALFORMED``.
+   * - Control subtype
+     - LLCRD 0, INIT 1, Retry 0 to 3
+     - Refused, ``UE_UNKNOWN_CTL``. A Retry flit with another subtype is a CRC
+       error.
+   * - LLCRD or INIT.Param where chunks are owed
+     - None
+     - Refused, ``UE_MALFORMED``
+   * - LLCRD Acknowledge bit 3
+     - 0
+     - Refused, ``UE_MALFORMED``
+   * - LLCRD Full_Ack
+     - 0 to the room for acknowledgments
+     - Refused, ``UE_ACK_RANGE``
+   * - LLCRD credits
+     - 0 to 1023 per class
+     - None other. Added with saturation at 1023, dropped for a class that the
+       build leaves out.
+   * - INIT.Param link version
+     - Any
+     - None other. Shown in LL_CAP and not checked.
+   * - INIT.Param wrap value
+     - 22 to 255
+     - Refused, ``UE_WRAP_VALUE``. The wrap value in use and LL_CAP keep
+       their values.
+   * - INIT.Param order
+     - First retryable flit, once per session
+     - ``UE_EARLY_PROTO``, ``UE_SECOND_INIT``
+   * - Retry.Req Eseq
+     - From the oldest unacknowledged flit to the write pointer
+     - ``UE_REQ_RANGE``
+   * - Retry.Req Num_Retry, Num_Phy_Reinit
+     - Any
+     - None other. Shown in LL_CAP.
+   * - Retry.Ack Echo_Eseq
+     - At most W, with (Eseq - Echo_Eseq) mod (W + 1) at most the span
+     - Refused, ``UE_RETRY_ACK``
+   * - Retry.Ack Wr_Ptr
+     - At most W, once INIT.Param is received
+     - Refused, ``UE_RETRY_ACK``
+   * - Retry.Ack Num_Free_Buf
+     - Num_Free_Buf + (Wr_Ptr - Eseq) mod (W + 1) + acknowledgments owed at
+       most W, once INIT.Param is received
+     - Refused, ``UE_RETRY_ACK``
+   * - Retry.Ack Num_Retry
+     - Any
+     - None other. Not used.
+   * - Retry.Req or Retry.Ack not after a good Retry.Frame
+     - None
+     - Ignored
+
+The least wrap value is the least Ack Force Threshold (0x10) plus 6, the
+margin that the Ack Timer Control register of the CXL.cache/CXL.mem link layer
+notes (section Link Layer Registers) asks between the threshold and the
+received wrap value. A far end that returns more credits than it advertised
+is not detected here. The transmit counter saturates, and the far end finds
+the message sent without a credit (``UE_NO_CREDIT`` at its end).
+
 Link down and restart
 ---------------------
 
@@ -435,6 +579,22 @@ other end sent.
    * - ``llctl_ll_reset``
      - LL_Reset in mid-traffic, with the far end told of the fresh link layer
        during the retrain.
+   * - ``llctl_ack_range``
+     - Once the traffic has drained, the far end sends an LLCRD with Full_Ack
+       200. The end must raise ``UE_ACK_RANGE`` with the ERR_INFO of
+       registers.rst, pass no acknowledgment, credit or payload on in that
+       cycle, and go down.
+   * - ``llctl_ak_range``
+     - As ``llctl_ack_range``, with a protocol flit that carries only Ak.
+   * - ``llctl_retry_ack_echo``
+     - With 32 entries, the far end sends a Retry.Ack with Echo_Eseq 40, above
+       W. The end must raise ``UE_RETRY_ACK`` and keep its discard count and
+       the received values of LL_CAP.
+   * - ``llctl_retry_ack_free``
+     - As ``llctl_retry_ack_echo`` with 256 entries and Num_Free_Buf 255.
+   * - ``llctl_wrap_range``
+     - The far end's INIT.Param announces wrap value 21. The end must raise
+       ``UE_WRAP_VALUE``, keep the default wrap value and stay inactive.
 
 In ``llctl_corrupt_proto`` the replayed copy reaches the receiver 103 cycles
 after the corrupted flit, with 88 cycles of wire in the loop and no PHY
@@ -444,4 +604,8 @@ The units carry concurrent assertions for the contract with the packer and
 the PHY, the replay buffer bound (never more than W unacknowledged, never a
 write over an unacknowledged entry, never a write beside a replay read), the
 LLCRD reserve, no LLCRD or INIT.Param while chunks are owed, and no transmit
-credit take beyond the count.
+credit take beyond the count. The assertions on acknowledgments stay beside
+the checks on received values: an acknowledgment passed to ``jy_llr`` never
+exceeds the room shown when its flit arrived, a wrap value taken is never
+below 22, the discard count never exceeds the span, and a refused Retry.Ack
+changes no count.

@@ -374,7 +374,9 @@ holding the physical lane that carries it.
      - Cause of the first error: 1 early protocol flit, 2 second INIT.Param,
        3 unknown control type, 4 message without a credit, 5 malformed flit,
        6 Retry.Req outside the unacknowledged range, 7 reinitialization
-       limit, 8 training failure, 9 far end reset
+       limit, 8 training failure, 9 far end reset, 10 acknowledgment beyond
+       the unacknowledged flits, 11 Retry.Ack field out of range, 12 INIT.Param
+       wrap value not allowed
 
 ERR_INFO (0x05C) is RO and sticky. It holds the details that the unit
 reporting the first error attached to it, and reads 0 once UE_VALID is
@@ -386,7 +388,7 @@ cleared.
 
    * - UE_CAUSE
      - ERR_INFO
-   * - 1, 2, 3, 5
+   * - 1, 2, 3, 5, 12
      - Bits 31:0 of slot 0 of the flit
    * - 4, 9
      - 0
@@ -399,6 +401,13 @@ cleared.
    * - 8
      - Bits 13:10 the training state that failed, 9:5 the far end's count of
        good lanes, 4:0 this end's count of good lanes
+   * - 10
+     - Bit 16 set for a Full_Ack and clear for Ak, bits 15:8 the
+       acknowledgment, 7:0 the unacknowledged flits that it could free, all
+       taken in the cycle the flit arrived. Bits 31:17 are 0.
+   * - 11
+     - Bits 31:24 Num_Free_Buf, 23:16 Echo_Eseq and 15:8 Wr_Ptr of the
+       Retry.Ack, 7:0 this end's Eseq when it arrived
 
 .. list-table:: CORR_STATUS (0x060), all RW1C
    :header-rows: 1

@@ -61,7 +61,8 @@ Testbench
        training words, descrambles the data words, runs the gearbox and
        decodes every flit. The monitors also run the planned faults: when
        the chosen flit of one kind leaves a transmitter, they flip a CRC
-       bit of it, make it malformed with a corrected CRC, or kill a lane.
+       bit of it, make it malformed or set one of its fields with a
+       corrected CRC, or kill a lane.
        They count the cover points that the tests below ask for.
    * - ``dv/model/jy_measure.c``
      - Latency and bandwidth figures, each printed with its target and a
@@ -150,6 +151,17 @@ Plusargs
        a good CRC to the device, 300 cycles of link down, then LL_Reset) or
        ``error_rst`` (the same flit, then ``rst_ni`` as soon as the error
        interrupt rises)
+   * - ``+error_plan=PLAN``, ``+error_restart``
+     - The planned faults of ``error_ll_reset`` in place of the malformed
+       flit, in the form of ``+faults``. With ``+error_restart`` the device
+       first takes LL_Reset and the faults are planned once the host end's
+       link layer is down, so they fall in the new session. With
+       ``+error_plan`` the testbench also checks, once the error interrupt
+       rises, that LINK_STATUS.LL_ACTIVE is clear and that LL_CAP reads as it
+       did before the faults were planned
+   * - ``+expect_info=V``, ``+expect_info_mask=MASK``
+     - ERR_INFO bits that must read V once the ``error_ll_reset`` error is
+       logged
    * - ``+outage_cycles=N``, ``+outage_ppm=N``
      - Length and bit error rate of the ``outage`` event, in both
        directions
@@ -159,7 +171,10 @@ Plusargs
        ``flip`` (default) flips a CRC bit, ``malformed`` sets a reserved
        flit header bit and corrects the CRC, ``kill`` kills lane
        ``event_lane`` both ways and ``mark`` only checks that the flit was
-       sent. Kinds are ``init``, ``proto``, ``alldata``, ``llcrd``,
+       sent. ACTION ``FIELD=V`` sets a field of the flit to V and corrects
+       the CRC: ``ak`` of a ``proto`` flit, ``fullack`` of an ``llcrd``,
+       ``wrptr``, ``echo`` or ``freebuf`` of an ``ack`` (Retry.Ack) and
+       ``wrap`` of an ``init``. Kinds are ``init``, ``proto``, ``alldata``, ``llcrd``,
        ``frame``, ``req``, ``ack``, ``idle``, ``replay`` (a replayed flit),
        ``full`` (a protocol flit sent with at most 4 entries beyond the
        empty one free), ``wrap`` (the first flit of a sequence lap after the
@@ -484,6 +499,33 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        is accepted at the first rising edge after the functional reset ends
        and completed with ``err``
      - DR8, access in the first cycle after each reset
+   * - ``c2c_wire_full_ack``
+     - After 2,000 cycles of traffic the lane monitor sets the Full_Ack of
+       the next host LLCRD to 255 and keeps its CRC good. The device must log
+       ``UE_ACK_RANGE`` with that Full_Ack in ERR_INFO and leave the active
+       state with LL_CAP unchanged, and traffic must resume after LL_Reset
+     - Acknowledgment beyond the unacknowledged flits
+   * - ``c2c_wire_ak``
+     - LL_Reset in mid-traffic, then the monitor sets Ak in the first host
+       protocol flit of the new session, while the device has fewer than 8
+       flits unacknowledged. Checked as ``c2c_wire_full_ack``
+     - Acknowledgment beyond the unacknowledged flits
+   * - ``c2c_wire_echo``
+     - LL_Reset in mid-traffic, then the fifth host protocol flit of the new
+       session is corrupted and the monitor sets the Echo_Eseq of the host's
+       Retry.Ack to 200, further back than the flits the device has accepted.
+       The device must log ``UE_RETRY_ACK`` with LL_CAP unchanged
+     - Retry.Ack out of range
+   * - ``c2c_wire_free_buf``
+     - A host flit is corrupted in mid-traffic and the monitor sets the
+       Num_Free_Buf of the host's Retry.Ack to 255. Checked as
+       ``c2c_wire_echo``
+     - Retry.Ack out of range
+   * - ``c2c_wire_wrap``
+     - LL_Reset in mid-traffic, then the monitor sets the wrap value of the
+       host's new INIT.Param to 9. The device must log ``UE_WRAP_VALUE`` and
+       keep the received wrap value of the first session in LL_CAP
+     - INIT.Param wrap value
 
 Latencies are measured in cycles between the rising edges that sample the two
 events. The receive latency of each read is checked against 6 cycles plus the
@@ -689,8 +731,10 @@ Properties
      - A write only while ``free_o`` is at least 2, and never during a
        replay. While a retry or replay flit waits, a write only in its first
        cycle, for the flit the packer had already committed. An
-       acknowledgment of at most the unacknowledged count. Takes only of what
-       is offered, one source at a time, and one receive event per cycle
+       acknowledgment of at most the room that ``ack_room_o`` showed in the
+       cycle before, when its flit arrived, and none in the cycle after a
+       clear. Takes only of what is offered, one source at a time, and one
+       receive event per cycle
    * - ``jy_cachetrk``
      - A request is never presented to the host while a request it sent for
        the same line waits for its ``CK_READ`` or ``CK_EVICT``, and a tracker
@@ -773,12 +817,12 @@ where the tasks of one unit run in parallel. The whole run took 180 s.
      - ``LlrbDepth`` 8, accounting
      - ``abc pdr``
      - pass
-     - 8 s
+     - 78 s
    * - ``jy_llr_depth4``
      - ``LlrbDepth`` 4, accounting and replay
      - ``abc pdr``
      - pass
-     - 11 s
+     - 98 s
    * - ``jy_snoop_table_entries3``
      - 3 entries, 4 tags
      - ``abc pdr``
