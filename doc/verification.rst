@@ -727,7 +727,9 @@ Properties
        entry per flit, and ``free_o`` and ``consumed_o`` match the marked
        entries. After an accepted Retry.Req, the replay presents the flits
        written from the requested sequence number on, in order and unchanged,
-       and ends only at the write pointer.
+       and ends only at the write pointer. A refused Retry.Ack changes no
+       receive count or received value, and the discard count never exceeds
+       the span.
      - A write only while ``free_o`` is at least 2, and never during a
        replay. While a retry or replay flit waits, a write only in its first
        cycle, for the flit the packer had already committed. An
@@ -817,12 +819,12 @@ where the tasks of one unit run in parallel. The whole run took 180 s.
      - ``LlrbDepth`` 8, accounting
      - ``abc pdr``
      - pass
-     - 78 s
+     - 105 s
    * - ``jy_llr_depth4``
      - ``LlrbDepth`` 4, accounting and replay
      - ``abc pdr``
      - pass
-     - 98 s
+     - 115 s
    * - ``jy_snoop_table_entries3``
      - 3 entries, 4 tags
      - ``abc pdr``

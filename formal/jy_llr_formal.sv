@@ -149,4 +149,35 @@ module jy_llr_formal
     .rx_req          (u_dut.rx_req)
   );
 
+  // Keep the receive counts of a cycle with a refused Retry.Ack
+  localparam int unsigned SnapWidth = 5 * SeqWidth + 2 * RetryCountWidth;
+  logic                 refused_q;
+  logic [SnapWidth-1:0] snapshot_q;
+  logic [SnapWidth-1:0] snapshot;
+
+  assign snapshot = {
+    u_dut.discard_q,
+    u_dut.eseq_q,
+    u_dut.span_q,
+    echo_eseq_rcvd,
+    num_free_buf_rcvd,
+    u_dut.num_retry_q,
+    u_dut.num_reinit_q
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q  <= 1'b0;
+      snapshot_q <= '0;
+    end else begin
+      refused_q  <= u_dut.ack_valid && u_dut.ack_bad && !ll_clear_i;
+      snapshot_q <= snapshot;
+    end
+  end
+
+`ifdef FORMAL
+  always @(posedge clk_i) if (rst_ni) assert (!refused_q || snapshot == snapshot_q);
+  always @(posedge clk_i) if (rst_ni) assert (u_dut.discard_q <= u_dut.span_q);
+`endif
+
 endmodule
