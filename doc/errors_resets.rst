@@ -116,10 +116,9 @@ event does not overwrite them and sets a flag for multiple errors instead.
      - LL_Reset or reset
 
 The two INIT.Param rules follow the CXL.cache/CXL.mem link layer notes, section
-Link Layer Initialization. link_layer.rst (Values received from the far end)
-gives the range of every field that the far end sends and the cause that each
-value out of range raises. A flit or Retry flit refused this way changes no
-counter.
+Link Layer Initialization. :ref:`values-from-far-end` gives the range of every
+field that the far end sends and the cause that each value out of range raises.
+A flit or Retry flit refused this way changes no counter.
 
 Protocol errors
 ---------------

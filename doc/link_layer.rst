@@ -90,9 +90,9 @@ then checks every rule of :ref:`flits-and-messages` that a flit can break:
 
 An accepted flit that fails a check is uncorrectable (``UE_MALFORMED``, or
 ``UE_UNKNOWN_CTL`` for a control type or subtype that does not exist). The
-values that the flit carries are checked in the same cycle, and the section
-Values received from the far end gives the legal range of each and the outcome
-of a value outside it. A flit refused by any of these checks passes nothing on,
+values that the flit carries are checked in the same cycle, and
+:ref:`values-from-far-end` gives the legal range of each and the outcome of a
+value outside it. A flit refused by any of these checks passes nothing on,
 neither messages nor acknowledgments nor credits. The
 unpacker receives the payload, the all-data flag and the chunks owed at the
 start of the flit one cycle after the flit arrives. Acknowledgments and
@@ -396,6 +396,8 @@ is reduced by exactly what was sent, in the cycle it was sent.
 In a build without the cache classes, 0 credits are advertised for them, and
 credits that the far end returns for them are dropped.
 
+.. _values-from-far-end:
+
 Values received from the far end
 --------------------------------
 
@@ -423,7 +425,8 @@ logged with its cause, passes nothing on and changes no counter.
      - Any
      - None other. They apply only to data headers.
    * - Slot format codes
-     - 0 to 3, as the owed rules of flit.rst allow
+     - 0 to 3, as the owed rules of :ref:`flits-and-messages`
+       allow
      - Refused, ``UE_MALFORMED``
    * - Flit header ``crd``
      - 0 to 15 per class
@@ -438,15 +441,16 @@ logged with its cause, passes nothing on and changes no counter.
      - 6 and 7 refused, ``UE_MALFORMED``. A cache class in a build without
        it is dropped and sets ``cache_class_absent``.
    * - Message ``opcode``, ``tag``
-     - As flit.rst lists for the class
+     - As :ref:`messages` lists for the class
      - Checked by the trackers, which drop the message, return its credit and
-       set a protocol error bit (errors_resets.rst). A snoop opcode and a
+       set a protocol error bit (:ref:`errors-and-resets`). A snoop opcode
+       and a
        Cache Data opcode are not checked.
    * - Message ``id``, ``poison``, ``flag``, ``addr``
      - Any
      - None other
    * - Control ``ftype``, fixed zero bits, marker, slots 1 to 3
-     - As flit.rst gives
+     - As :ref:`control-flits` gives
      - Refused, ``UE_MALFORMED``. A Retry flit with a wrong one is a CRC error.
    * - Control type
      - LLCRD, INIT, Retry
@@ -584,7 +588,7 @@ other end sent.
    * - ``llctl_ack_range``
      - Once the traffic has drained, the far end sends an LLCRD with Full_Ack
        200. The end must raise ``UE_ACK_RANGE`` with the ERR_INFO of
-       registers.rst, pass no acknowledgment, credit or payload on in that
+       the :ref:`block-registers`, pass no acknowledgment, credit or payload on in that
        cycle, and go down.
    * - ``llctl_ak_range``
      - As ``llctl_ack_range``, with a protocol flit that carries only Ak.
