@@ -537,9 +537,8 @@ reported in lines per cycle and in GB/s at 400 MHz.
 Results
 -------
 
-The figures below are from the simulator on the seeds of ``tests.txt``. 51 of
-the 52 top-level tests pass. The one that fails is in
-``dv/tests/known_issues.txt``.
+The figures below are from the simulator on the seeds of ``tests.txt``. In the
+latest ``make test`` run all 57 top-level tests passed.
 
 .. list-table::
    :header-rows: 1
@@ -566,18 +565,6 @@ the 52 top-level tests pass. The one that fails is in
      - ``c2c_bw_read``
      - 0.776 lines per cycle (19.9 GB/s)
      - pass
-
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Test
-     - Failure
-   * - ``c2c_error_ll_reset``
-     - When the malformed flit takes the link down at cycle 5247, the Mem
-       Data transmit valid into ``jy_pack`` falls without a handshake, and
-       the assertion ``tx_hs_a_hold`` of ``jy_pack`` fires. The link then
-       restarts after LL_Reset and every other check passes.
 
 Cover points
 ~~~~~~~~~~~~
