@@ -635,10 +635,14 @@ static void check_training_word(int p, uint32_t word) {
   unsigned id = lane->aligned_id;
   int logical = -1;
   if (lane->past_sod) return;
-  if (word == SOD_WORD) {
-    lane->past_sod = 1;
-    lane->marker_valid = 0;
-    lane->marker_suspects = 0;
+
+  /* The far end sends data on every used lane after its start of data, whether or not this end saw it */
+  if (bits_apart(word, SOD_WORD) <= 1) {
+    for (int q = 0; q < phy.lanes; q++) {
+      phy.rx[q].past_sod = 1;
+      phy.rx[q].marker_valid = 0;
+      phy.rx[q].marker_suspects = 0;
+    }
     return;
   }
   for (int n = 0; n < used_lanes(); n++) {
