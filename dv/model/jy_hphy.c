@@ -63,7 +63,6 @@ typedef struct {
   unsigned aligned_shift;
   unsigned aligned_id;
   int past_sod;
-  int64_t bit_errors;
   int marker_valid;
   int marker_suspects;
   int64_t marker_cycle;
@@ -86,11 +85,8 @@ static struct {
   int sent_in_state;
   int heard;
   int far_state;
-  int far_raw;
   int far_report_valid;
   uint32_t far_report;
-  int far_x8_valid;
-  int far_x8;
   int far_fresh;
   int attempts;
   int width;
@@ -129,7 +125,6 @@ static struct {
   stream_t rx_stream;
   uint32_t tx_lfsr[16];
   stream_t tx_stream;
-  int64_t tx_phase;
   unsigned deskew_count;
 
   /* Sideband transmitter */
@@ -341,7 +336,6 @@ static void restart(const char *why) {
   phy.heard = 0;
   phy.far_state = HT_RESET;
   phy.far_report_valid = 0;
-  phy.far_x8_valid = 0;
   phy.deskew_started = 0;
   phy.deskew_state = DS_IDLE;
   phy.sod_pending = 0;
@@ -493,14 +487,10 @@ static void far_frame(uint32_t message) {
     phy.far_report = report;
     phy.far_report_valid = 1;
   }
-  if (far >= HT_MAP) {
-    phy.far_x8 = x8;
-    phy.far_x8_valid = 1;
-    if (phy.state >= HT_MAP && x8 != (phy.width == 8)) {
-      violation("Training, Sequence", "far end chose x%d and this end x%d from the same two reports (%05x, %05x)",
-                x8 ? 8 : 16, phy.width, phy.own_report, phy.far_report);
-      fail_attempt("the far end's width differs");
-    }
+  if (far >= HT_MAP && phy.state >= HT_MAP && x8 != (phy.width == 8)) {
+    violation("Training, Sequence", "far end chose x%d and this end x%d from the same two reports (%05x, %05x)",
+              x8 ? 8 : 16, phy.width, phy.own_report, phy.far_report);
+    fail_attempt("the far end's width differs");
   }
 }
 
@@ -614,7 +604,6 @@ static void check_marker_sequence(int p, uint32_t word) {
     if (apart % DESKEW_PERIOD != 0) {
       violation("Training words", "receive lane %d shows deskew markers %lld cycles apart", p, (long long)apart);
     } else if (((lane->marker_seq + (unsigned)(apart / DESKEW_PERIOD)) & 63u) != seq) {
-      lane->bit_errors++;
       phy.training_bit_errors++;
       if (++lane->marker_suspects == 3) {
         violation("Training words", "receive lane %d shows deskew marker %u %lld cycles after marker %u", p, seq,
@@ -671,7 +660,6 @@ static void check_training_word(int p, uint32_t word) {
   /* One flipped bit is a wire error, not the far end's fault */
   if (bits_apart(word, IDLE_WORD) <= 1 || bits_apart(word, lock_word(id)) <= 1 || bits_apart(word, SOD_WORD) <= 1
       || ((word >> 16) ^ DESKEW_MARK) == 0 || __builtin_popcount((word >> 16) ^ DESKEW_MARK) == 1) {
-    lane->bit_errors++;
     phy.training_bit_errors++;
     return;
   }
@@ -886,7 +874,6 @@ static void transmit(uint32_t *tx_words) {
     for (int n = 0; n < width; n++) tx_words[phy.tx_lane_of[n]] = SOD_WORD;
     for (int n = 0; n < width; n++) phy.tx_lfsr[n] = scramble_seed(n);
     stream->count = 0;
-    phy.tx_phase = 0;
     return;
   }
 
@@ -913,7 +900,6 @@ static void transmit(uint32_t *tx_words) {
   }
   stream->count -= (unsigned)word_halves;
   memmove(stream->halves, stream->halves + word_halves, stream->count * sizeof stream->halves[0]);
-  phy.tx_phase++;
 }
 
 /* Training ends: count repair and degrade */
