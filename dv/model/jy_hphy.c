@@ -497,6 +497,7 @@ static void far_frame(uint32_t message) {
 /* Sideband transmitter: frames back to back, each with the state at its start */
 static int sideband_tx(void) {
   int level;
+  if (phy.state == HT_RESET) return 1;
   if (!phy.sb_busy) {
     phy.sb_frame = sideband_frame(sideband_message());
     phy.sb_frame_start = phy.cycle;
@@ -927,12 +928,6 @@ static void training_done(void) {
 static void train(uint32_t rx_lock) {
   int64_t in_state = phy.cycle - phy.entered;
   switch (phy.state) {
-    case HT_RESET:
-      if (phy.sent_in_state) {
-        enter_state(HT_HELLO);
-        phy.heard = 0;
-      }
-      break;
     case HT_HELLO:
       if (phy.heard && phy.sent_in_state) enter_state(HT_LOCK);
       break;
@@ -1056,6 +1051,9 @@ void hphy_tick(int64_t cycle, const uint32_t *rx_words, uint32_t rx_lock, int sb
   receive(rx_words, rx_lock);
   train(rx_lock);
   transmit(tx_words);
+
+  /* Spend one cycle in RESET, so no frame carries it */
+  if (phy.state == HT_RESET) enter_state(HT_HELLO);
 }
 
 int hphy_up(void) { return phy.up; }
