@@ -160,7 +160,6 @@ static struct {
   int64_t deskew_failures;
   int64_t train_failures;
   int64_t training_bit_errors;
-  int64_t skipped_states;
   int64_t far_fresh_rises;
   int64_t last_up_cycle;
   unsigned max_delay;
@@ -445,15 +444,8 @@ static void far_frame(uint32_t message) {
   /* Consecutive frames show every state that the far end passed, unless a frame was lost */
   if (phy.sb_prev_raw >= 0 && !phy.sb_dropped_pending && raw != phy.sb_prev_raw && raw != phy.sb_prev_raw + 1
       && raw != HT_RESET && raw != HT_HELLO && raw != HT_FAILED) {
-    int one_unheard = raw == phy.sb_prev_raw + 2 || raw == HT_LOCK;
-    if (one_unheard && model_setting("waive_skipped_state", 0)) {
-      phy.skipped_states++;
-      model_note("hphy: far end frames went from %s to %s, skipping a state, waived by waive_skipped_state",
-                 state_names[phy.sb_prev_raw], state_names[raw]);
-    } else {
-      violation("Training, Sequence", "far end frames went from %s to %s, skipping a state",
-                state_names[phy.sb_prev_raw], state_names[raw]);
-    }
+    violation("Training, Sequence", "far end frames went from %s to %s, skipping a state",
+              state_names[phy.sb_prev_raw], state_names[raw]);
   }
   phy.sb_dropped_pending = 0;
   phy.sb_prev_raw = raw;
@@ -1091,7 +1083,6 @@ int64_t hphy_get(const char *name) {
                   {"tx_filler", &phy.tx_filler},
                   {"deskew_failures", &phy.deskew_failures},
                   {"training_bit_errors", &phy.training_bit_errors},
-                  {"skipped_states", &phy.skipped_states},
                   {"far_fresh_rises", &phy.far_fresh_rises},
                   {"last_up_cycle", &phy.last_up_cycle}};
   for (unsigned i = 0; i < sizeof counters / sizeof counters[0]; i++) {
