@@ -63,7 +63,6 @@ typedef struct {
   unsigned aligned_shift;
   unsigned aligned_id;
   int past_sod;
-  int64_t bit_errors;
   int marker_valid;
   int marker_suspects;
   int64_t marker_cycle;
@@ -86,11 +85,8 @@ static struct {
   int sent_in_state;
   int heard;
   int far_state;
-  int far_raw;
   int far_report_valid;
   uint32_t far_report;
-  int far_x8_valid;
-  int far_x8;
   int far_fresh;
   int attempts;
   int width;
@@ -129,7 +125,6 @@ static struct {
   stream_t rx_stream;
   uint32_t tx_lfsr[16];
   stream_t tx_stream;
-  int64_t tx_phase;
   unsigned deskew_count;
 
   /* Sideband transmitter */
@@ -165,7 +160,6 @@ static struct {
   int64_t deskew_failures;
   int64_t train_failures;
   int64_t training_bit_errors;
-  int64_t skipped_states;
   int64_t far_fresh_rises;
   int64_t last_up_cycle;
   unsigned max_delay;
@@ -341,7 +335,6 @@ static void restart(const char *why) {
   phy.heard = 0;
   phy.far_state = HT_RESET;
   phy.far_report_valid = 0;
-  phy.far_x8_valid = 0;
   phy.deskew_started = 0;
   phy.deskew_state = DS_IDLE;
   phy.sod_pending = 0;
@@ -451,15 +444,8 @@ static void far_frame(uint32_t message) {
   /* Consecutive frames show every state that the far end passed, unless a frame was lost */
   if (phy.sb_prev_raw >= 0 && !phy.sb_dropped_pending && raw != phy.sb_prev_raw && raw != phy.sb_prev_raw + 1
       && raw != HT_RESET && raw != HT_HELLO && raw != HT_FAILED) {
-    int one_unheard = raw == phy.sb_prev_raw + 2 || raw == HT_LOCK;
-    if (one_unheard && model_setting("waive_skipped_state", 0)) {
-      phy.skipped_states++;
-      model_note("hphy: far end frames went from %s to %s, skipping a state, waived by waive_skipped_state",
-                 state_names[phy.sb_prev_raw], state_names[raw]);
-    } else {
-      violation("Training, Sequence", "far end frames went from %s to %s, skipping a state",
-                state_names[phy.sb_prev_raw], state_names[raw]);
-    }
+    violation("Training, Sequence", "far end frames went from %s to %s, skipping a state",
+              state_names[phy.sb_prev_raw], state_names[raw]);
   }
   phy.sb_dropped_pending = 0;
   phy.sb_prev_raw = raw;
@@ -493,20 +479,17 @@ static void far_frame(uint32_t message) {
     phy.far_report = report;
     phy.far_report_valid = 1;
   }
-  if (far >= HT_MAP) {
-    phy.far_x8 = x8;
-    phy.far_x8_valid = 1;
-    if (phy.state >= HT_MAP && x8 != (phy.width == 8)) {
-      violation("Training, Sequence", "far end chose x%d and this end x%d from the same two reports (%05x, %05x)",
-                x8 ? 8 : 16, phy.width, phy.own_report, phy.far_report);
-      fail_attempt("the far end's width differs");
-    }
+  if (far >= HT_MAP && phy.state >= HT_MAP && x8 != (phy.width == 8)) {
+    violation("Training, Sequence", "far end chose x%d and this end x%d from the same two reports (%05x, %05x)",
+              x8 ? 8 : 16, phy.width, phy.own_report, phy.far_report);
+    fail_attempt("the far end's width differs");
   }
 }
 
 /* Sideband transmitter: frames back to back, each with the state at its start */
 static int sideband_tx(void) {
   int level;
+  if (phy.state == HT_RESET) return 1;
   if (!phy.sb_busy) {
     phy.sb_frame = sideband_frame(sideband_message());
     phy.sb_frame_start = phy.cycle;
@@ -614,7 +597,6 @@ static void check_marker_sequence(int p, uint32_t word) {
     if (apart % DESKEW_PERIOD != 0) {
       violation("Training words", "receive lane %d shows deskew markers %lld cycles apart", p, (long long)apart);
     } else if (((lane->marker_seq + (unsigned)(apart / DESKEW_PERIOD)) & 63u) != seq) {
-      lane->bit_errors++;
       phy.training_bit_errors++;
       if (++lane->marker_suspects == 3) {
         violation("Training words", "receive lane %d shows deskew marker %u %lld cycles after marker %u", p, seq,
@@ -635,10 +617,14 @@ static void check_training_word(int p, uint32_t word) {
   unsigned id = lane->aligned_id;
   int logical = -1;
   if (lane->past_sod) return;
-  if (word == SOD_WORD) {
-    lane->past_sod = 1;
-    lane->marker_valid = 0;
-    lane->marker_suspects = 0;
+
+  /* The far end sends data on every used lane after its start of data, whether or not this end saw it */
+  if (bits_apart(word, SOD_WORD) <= 1) {
+    for (int q = 0; q < phy.lanes; q++) {
+      phy.rx[q].past_sod = 1;
+      phy.rx[q].marker_valid = 0;
+      phy.rx[q].marker_suspects = 0;
+    }
     return;
   }
   for (int n = 0; n < used_lanes(); n++) {
@@ -667,7 +653,6 @@ static void check_training_word(int p, uint32_t word) {
   /* One flipped bit is a wire error, not the far end's fault */
   if (bits_apart(word, IDLE_WORD) <= 1 || bits_apart(word, lock_word(id)) <= 1 || bits_apart(word, SOD_WORD) <= 1
       || ((word >> 16) ^ DESKEW_MARK) == 0 || __builtin_popcount((word >> 16) ^ DESKEW_MARK) == 1) {
-    lane->bit_errors++;
     phy.training_bit_errors++;
     return;
   }
@@ -882,7 +867,6 @@ static void transmit(uint32_t *tx_words) {
     for (int n = 0; n < width; n++) tx_words[phy.tx_lane_of[n]] = SOD_WORD;
     for (int n = 0; n < width; n++) phy.tx_lfsr[n] = scramble_seed(n);
     stream->count = 0;
-    phy.tx_phase = 0;
     return;
   }
 
@@ -909,7 +893,6 @@ static void transmit(uint32_t *tx_words) {
   }
   stream->count -= (unsigned)word_halves;
   memmove(stream->halves, stream->halves + word_halves, stream->count * sizeof stream->halves[0]);
-  phy.tx_phase++;
 }
 
 /* Training ends: count repair and degrade */
@@ -937,12 +920,6 @@ static void training_done(void) {
 static void train(uint32_t rx_lock) {
   int64_t in_state = phy.cycle - phy.entered;
   switch (phy.state) {
-    case HT_RESET:
-      if (phy.sent_in_state) {
-        enter_state(HT_HELLO);
-        phy.heard = 0;
-      }
-      break;
     case HT_HELLO:
       if (phy.heard && phy.sent_in_state) enter_state(HT_LOCK);
       break;
@@ -1066,6 +1043,9 @@ void hphy_tick(int64_t cycle, const uint32_t *rx_words, uint32_t rx_lock, int sb
   receive(rx_words, rx_lock);
   train(rx_lock);
   transmit(tx_words);
+
+  /* Spend one cycle in RESET, so no frame carries it */
+  if (phy.state == HT_RESET) enter_state(HT_HELLO);
 }
 
 int hphy_up(void) { return phy.up; }
@@ -1103,7 +1083,6 @@ int64_t hphy_get(const char *name) {
                   {"tx_filler", &phy.tx_filler},
                   {"deskew_failures", &phy.deskew_failures},
                   {"training_bit_errors", &phy.training_bit_errors},
-                  {"skipped_states", &phy.skipped_states},
                   {"far_fresh_rises", &phy.far_fresh_rises},
                   {"last_up_cycle", &phy.last_up_cycle}};
   for (unsigned i = 0; i < sizeof counters / sizeof counters[0]; i++) {
