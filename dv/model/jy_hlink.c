@@ -961,9 +961,14 @@ static void rx_retry(const uint32_t *w) {
     } else if (echo > hl->far_wrap || wr_ptr > hl->far_wrap || free_buf > hl->far_wrap) {
       model_error("hlink: Retry.Ack Wr_Ptr %u, Echo_Eseq %u, Num_Free_Buf %u above the wrap value %u", wr_ptr, echo,
                   free_buf, hl->far_wrap);
-    } else if (free_buf + seq_distance(wr_ptr, echo, hl->far_wrap) > hl->far_wrap) {
-      model_error("hlink: Retry.Ack replays %u flits from %u with %u buffers free, more than the wrap value %u",
-                  seq_distance(wr_ptr, echo, hl->far_wrap), echo, free_buf, hl->far_wrap);
+    } else {
+      /* Flits from the first one this end has not acknowledged up to Wr_Ptr are still held by the device */
+      unsigned acked = (hl->eseq + hl->far_wrap + 1 - hl->ack_pending % (hl->far_wrap + 1)) % (hl->far_wrap + 1);
+      unsigned held = seq_distance(wr_ptr, acked, hl->far_wrap);
+      if (free_buf + held > hl->far_wrap) {
+        model_error("hlink: Retry.Ack Num_Free_Buf %u with at least %u flits unacknowledged up to Wr_Ptr %u, more "
+                    "than the wrap value %u (link layer Retry.Ack fields)", free_buf, held, wr_ptr, hl->far_wrap);
+      }
     }
     hl->discard = seq_distance(hl->eseq, echo, hl->far_wrap);
     hl->local = LR_NORMAL;
