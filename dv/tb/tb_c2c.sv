@@ -737,8 +737,9 @@ module tb;
     $display("tb: %0d reads and %0d writes at the memory", memory.reads.size(), memory.write_resps.size());
     event_fired = 1'b1;
     jy_model_set("device_up", 0);
-    // A device taken down by an error tells the model once the error is logged
-    if (event_resets_device && event_name != "error_ll_reset" && event_name != "error_rst") begin
+    // A device taken down by an error tells the model once the error is logged, and LL_Reset once it is written
+    if (event_resets_device && event_name != "error_ll_reset" && event_name != "error_rst"
+        && event_name != "ll_reset") begin
       jy_model_event("device_down");
     end
     case (event_name)
@@ -761,7 +762,11 @@ module tb;
         repeat (4) @(posedge clk);
         far_rst_n <= 1'b1;
       end
-      "ll_reset": apb_write(RegLlCtrlLo, 32'h1);
+      // Messages that the device sends until the write completes still belong to the old session
+      "ll_reset": begin
+        apb_write(RegLlCtrlLo, 32'h1);
+        jy_model_event("device_down");
+      end
       "error_ll_reset": begin
         inject_malformed();
         repeat (300) @(posedge clk);
