@@ -228,10 +228,6 @@ Plusargs
    * - ``+ack_timer=V``, ``+far_ack_timer=V``
      - ACK_TIMER value written at the device before link up, and the same
        fields at the host end
-   * - ``+strict_training``
-     - Fail the test when the device's sideband frames skip a training
-       state. Every other test against the C host end counts and prints a
-       skipped HELLO instead (see the known issues)
    * - ``+model_seed=N``
      - Seed of the C model instead of one drawn from the simulator's seed
    * - ``+expect_corr=MASK``, ``+expect_err=V``, ``+proto_allowed=MASK``
@@ -630,9 +626,10 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        cache requests, against the host-role RTL instance (``tb_far_rtl.f``)
      - Back-to-back path, replay and retrain between two RTL ends
    * - ``c2c_train_sequence``, ``c2c_train_sequence_retrain``
-     - ``c2c_mem_basic``, and mixed traffic with a retrain, with the host
-       end's training checks in force (``+strict_training``), so every state
-       of the device's training must show in a whole sideband frame
+     - The directed steps of ``c2c_mem_basic`` on another seed, and mixed
+       traffic with a retrain. The host end checks that the device announces
+       every training state in a whole sideband frame, at start and on the
+       retrain
      - Training sequence
    * - ``c2c_reset_rst_cache``, ``c2c_reset_por_cache``
      - ``rst_ni`` alone, then ``por_rst_ni`` alone, in mid-traffic, with a
@@ -677,8 +674,8 @@ Results
 -------
 
 The figures below are from ``make test`` in the simulator, on the seeds of
-``tests.txt``, with the C host end as the far end. 54 of the 57 top-level tests pass, and
-the three that fail are in ``dv/tests/known_issues.txt``.
+``tests.txt``, with the C host end as the far end. All 62 top-level tests
+pass.
 
 .. list-table::
    :header-rows: 1
@@ -690,7 +687,7 @@ the three that fail are in ``dv/tests/known_issues.txt``.
      - Result
    * - Idle message to the lanes, at most 5 cycles
      - ``c2c_latency``, ``c2c_latency_skew``
-     - 5 and 5 cycles to the first lane word (7 to the last)
+     - 4 and 5 cycles to the first lane word (7 to the last)
      - pass
    * - Last lane word to the on-chip port, at most 6 cycles plus the deskew
      - ``c2c_latency``, ``c2c_latency_skew``
@@ -698,7 +695,7 @@ the three that fail are in ``dv/tests/known_issues.txt``.
      - pass
    * - Replay, at most the round trip plus 20 cycles
      - ``c2c_replay``, ``c2c_replay_skew``, ``c2c_replay_sweep``
-     - 101 cycles (bound 122), 116 at 6 cycles of skew (bound 134), 117
+     - 101 cycles (bound 122), 113 at 6 cycles of skew (bound 134), 117
        at 6 cycles of skew over all 33 gearbox phases (bound 134)
      - pass
    * - Read bandwidth, at least 0.684 lines per cycle (17.5 GB/s)
@@ -707,34 +704,16 @@ the three that fail are in ``dv/tests/known_issues.txt``.
      - pass
 
 Replays run both ways in these tests. In ``c2c_replay_sweep`` the replays
-that the device sends reach the host end after at most 117 cycles, and those
-that the host end sends reach the device after at most 117 cycles. With the
-host-role RTL instance as the far end the same tests measured 4 cycles of
-transmit latency without skew and replays of 104, 118 and 122 cycles.
+that the device sends reach the host end after at most 117 cycles, and so do
+those that the host end sends to the device. With the host-role RTL instance
+as the far end the same tests measured replays of 104, 118 and 122 cycles.
 
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 26 74
+The C host end found three faults of the RTL that the host-role RTL instance
+had accepted, because it checks every training state that the device
+announces on the sideband. The device left MAP, DESKEW and, on a retrain,
+HELLO before a whole frame was sent in them. All three are fixed, and
+``c2c_train_sequence`` and ``c2c_train_sequence_retrain`` keep the cases.
 
-   * - Test
-     - Failure
-   * - ``c2c_train_sequence``
-     - The device's sideband frames go from MAP to DESKEWED (cycle 3437 at
-       the host end), so DESKEW is left before a whole frame was sent in it.
-   * - ``c2c_train_sequence_retrain``
-     - The same at cycles 3437 and 10349, and on the retrain the frames go
-       from ACTIVE to LOCK (cycle 7661), so HELLO is left before a whole
-       frame was sent in it.
-   * - ``c2c_layout_held_evict``
-     - No snoop meets a DirtyEvict held on REQ with every tracker entry busy,
-       so the test's cover point is not reached on its seed.
-
-The first two are faults of the RTL, which the C host end found because it
-checks every training state that the device announces, where the host-role
-RTL instance accepts a skipped state. A third such fault, the device leaving
-MAP before a whole frame was sent in it, is fixed. Every other test waives the
-check of a skipped state and counts it, so that the rest of the suite runs
-against the C host end until the RTL is fixed.
 Cover points
 ~~~~~~~~~~~~
 
@@ -749,24 +728,24 @@ The flit monitors count the cases that the design review asked for.
      - Count
    * - Flits with four requests of one class
      - ``c2c_pack_reads``
-     - 116
+     - 126
    * - Flits completing two data messages of one class
      - ``c2c_pack_write32``
-     - 217
+     - 218
    * - All-data flits in the read stream
      - ``c2c_bw_read``
      - 1,500
    * - All-data flits in the write stream
      - ``c2c_alldata``
-     - 1,121
+     - 1,128
    * - Flits sent while both replay buffers of 64 entries were within 4
        entries of their limit (``+expect_full``)
      - ``c2c_llrb64_twoway``
-     - 28
+     - 114
    * - Host LLCRDs at the threshold that acknowledge the device's sequence
        number W (``+expect_wrap_ack``)
      - ``c2c_wrap_ack``
-     - 5
+     - 4
    * - Bit error gearbox phases with a timed replay, per direction
        (``+expect_phases``)
      - ``c2c_replay_sweep``
@@ -778,11 +757,11 @@ The flit monitors count the cases that the design review asked for.
    * - Cache tracker indices taken for another line while the old
        write-back was still owed to the host (``+expect_reuse``)
      - ``c2c_layout_index_reuse``
-     - 203
+     - 191
    * - Snoops that took the line of a DirtyEvict held on REQ with every
        tracker entry busy (``+expect_held_snoop``)
      - ``c2c_layout_held_evict``
-     - 0 (missed)
+     - 1
    * - Credit-only LLCRDs from the device during the outage
        (``+expect_credit_llcrd``)
      - ``c2c_llrb64_outage``
@@ -1280,14 +1259,12 @@ is taken.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage TESTS='^c2c_' JOBS=3`` ran the 57 top-level tests in 8
-builds against the C host end in 21.4 minutes on a loaded machine. 54 pass
-under Verilator, and the three that fail are known issues:
-``c2c_layout_held_evict`` (its case is not reached), ``c2c_train_sequence``
-and ``c2c_train_sequence_retrain``. The top-level tests alone reach 95.9 % of
-the lines and 92.6 % of the branches, and 12 of the 13 cover points. Such a
-run always fails, because the filter leaves the unit tests out, so these
-figures are not the total.
+``make coverage TESTS='^c2c_' JOBS=3`` ran the 62 top-level tests in 8
+builds against the C host end in 18.8 minutes on a loaded machine. 61 pass
+under Verilator, and ``c2c_layout_held_evict`` fails there as before (see
+below). The top-level tests alone reach 96.0 % of the lines and 92.8 % of the
+branches, and 12 of the 13 cover points. Such a run always fails, because the
+filter leaves the unit tests out, so these figures are not the total.
 
 The figures below are from ``make coverage`` on 92 tests in 20 builds, run on
 the committed design with eight jobs in 3.3 minutes, when the host-role RTL
@@ -1298,8 +1275,8 @@ again since the C host end became the far end, so the host-role code of
 under Verilator with a ``TESTS`` filter, which checks that they build and pass
 there but gives no total (see the results above). An earlier run took 11.3
 minutes with ``JOBS=2`` on two cores of a loaded machine, about 9 minutes of
-it compilation. Three of the tests fail under Verilator and are known issues
-(see below), and their coverage is missing from the figures.
+it compilation. In that run three of the tests failed under Verilator, and
+their coverage is missing from the figures.
 
 .. list-table::
    :header-rows: 1
@@ -1446,10 +1423,12 @@ it compilation. Three of the tests fail under Verilator and are known issues
 
 Every test runs under coverage, and none is dropped. Verilator draws a
 different random sequence from the same seed, so the traffic differs from
-that of ``make test``. ``c2c_wrap_ack`` and ``c2c_replay_sweep``, which failed
-under Verilator with the RTL far end for that reason, pass there against the C
-host end. ``c2c_layout_held_evict`` misses its case in both simulators and is
-a known issue.
+that of ``make test``. In ``c2c_layout_held_evict`` no snoop then takes the
+line of a DirtyEvict held on REQ with the tracker full, so its cover point is
+not reached. It is listed in ``dv/tests/known_issues.txt`` with a
+``coverage:`` prefix, so it counts as a known failure of the coverage run
+only. ``c2c_wrap_ack`` and ``c2c_replay_sweep``, which failed under Verilator
+with the RTL far end for the same reason, pass there against the C host end.
 
 The lines and branches that no test reaches are listed per file at the end of
 ``summary.txt``. Most are error paths that need a misbehaving far end or a

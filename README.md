@@ -73,7 +73,7 @@ the C host end of the testbench over a 40-cycle wire.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Idle transmit latency | at most 5 cycles | 5 cycles, 5 with 6 cycles of lane skew | `make test` (c2c_latency, c2c_latency_skew) |
+| Idle transmit latency | at most 5 cycles | 4 cycles, 5 with 6 cycles of lane skew | `make test` (c2c_latency, c2c_latency_skew) |
 | Receive latency | at most 6 cycles plus the deskew | 5 cycles without skew, 11 with 6 cycles of skew (bound 12) | `make test` (c2c_latency, c2c_latency_skew) |
 | Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 101 cycles (bound 122), 117 with 6 cycles of skew over all gearbox phases (bound 134) | `make test` (c2c_replay, c2c_replay_sweep) |
 | Read bandwidth, 64-byte lines, 200 ns memory | at least 17.5 GB/s | 19.9 GB/s (0.776 lines per cycle) at the host's default credits and 6 cycles of skew | `make test` (c2c_bw_read) |
