@@ -89,7 +89,14 @@ module jy_ram_1p
         end
       end
 
-      assign column_rdata        = macro_rdata[read_row_q];
+      // Pick the row read; a row number past the last macro reads as zero
+      always_comb begin
+        column_rdata = '0;
+        for (int index = 0; index < Rows; index++) begin
+          column_rdata |= {KindWidth{read_row_q == RowWidth'(index)}} & macro_rdata[index];
+        end
+      end
+
       assign rdata_o[Base+:Bits] = column_rdata[Bits-1:0];
 
       if (Bits < KindWidth) begin : g_unused

@@ -29,12 +29,15 @@ module jy_pack_build
     output logic      [  PayloadWidth-1:0]                                   payload_o
 );
 
-  // Select messages by position
+  // Select messages by position; a class number past the classes selects nothing
   msg_t [MaxMsgsPerFlit-1:0] msg;
 
   always_comb begin
     for (int p = 0; p < MaxMsgsPerFlit; p++) begin
-      msg[p] = pos_valid_i[p] ? hdr_i[pos_class_i[p]][pos_entry_i[p]] : '0;
+      msg[p] = '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (pos_valid_i[p] && pos_class_i[p] == 3'(c)) msg[p] = hdr_i[c][pos_entry_i[p]];
+      end
     end
   end
 
@@ -93,5 +96,8 @@ module jy_pack_build
   `JY_ASSERT(slot0_format_a, valid_i && !all_data_i |-> fmt_i[0] inside {SF_EMPTY, SF_MSG})
   `JY_ASSERT(slot0_message_a, valid_i && !all_data_i |-> ((fmt_i[0] == SF_MSG) == pos_valid_i[0]))
   `JY_ASSERT_KNOWN(payload_known_a, payload_o)
+  for (genvar p = 0; p < MaxMsgsPerFlit; p++) begin : g_position_checks
+    `JY_ASSERT(class_range_a, pos_valid_i[p] |-> (32'(pos_class_i[p]) < NumClasses))
+  end
 
 endmodule

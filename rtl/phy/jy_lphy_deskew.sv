@@ -18,6 +18,7 @@ module jy_lphy_deskew
 );
 
   localparam int unsigned DelayWidth = $clog2(DeskewDepth + 1);
+  localparam int unsigned TapCount = 2 ** DelayWidth;
   localparam int unsigned ArriveWidth = $clog2(DeskewWindow);
   localparam int unsigned CountWidth = $clog2(DeskewSeekLimit + 1);
   localparam int unsigned SeqLsb = LaneWidth - 16 - MarkSeqWidth;
@@ -183,8 +184,16 @@ module jy_lphy_deskew
       end
     end
 
-    assign words_o[lane] = (delay_q[lane] == '0) ? words_i[lane] :
-        history_q[lane][delay_q[lane]-1'b1];
+    // Pick the tap by the delay; taps past the delay line repeat its last stage, so every
+    // value of the delay selects a defined word
+    logic [TapCount-1:0][LaneWidth-1:0] taps;
+
+    assign taps[0] = words_i[lane];
+    for (genvar tap = 1; tap < TapCount; tap++) begin : gen_tap
+      assign taps[tap] = history_q[lane][(tap <= DeskewDepth) ? tap - 1 : DeskewDepth - 1];
+    end
+
+    assign words_o[lane] = taps[delay_q[lane]];
   end
 
   assign done_o = (state_q == DS_DONE);

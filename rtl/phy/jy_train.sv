@@ -208,6 +208,23 @@ module jy_train
   // Index the lane tables with as many bits as they have lanes
   assign map_slot = map_index_q[PhyIndexWidth-1:0];
 
+  // Widen the lane tables to every slot number; a slot past the lanes reads as a bad lane
+  localparam int unsigned SlotCount = 2 ** PhyIndexWidth;
+
+  logic [SlotCount-1:0] far_good_slots;
+  logic [SlotCount-1:0] rx_good_slots;
+  logic [SlotCount-1:0][LaneIdWidth-1:0] rx_lane_of_slots;
+
+  assign far_good_slots = SlotCount'(far_good_q);
+  assign rx_good_slots  = SlotCount'(rx_good_q);
+  for (genvar slot = 0; slot < SlotCount; slot++) begin : gen_slot
+    if (slot < PhyLanes) begin : g_lane
+      assign rx_lane_of_slots[slot] = rx_lane_of_q[slot];
+    end else begin : g_none
+      assign rx_lane_of_slots[slot] = LaneNone;
+    end
+  end
+
   assign own_count   = count_ones(rx_good_q);
   assign far_count   = count_ones(far_good_q);
   assign width_lanes = x8_q ? LaneIdWidth'(LanesX8) : LaneIdWidth'(Lanes);
@@ -357,14 +374,14 @@ module jy_train
       end
       if (state_q == TS_MAP) begin
         map_index_q <= map_index_q + 1'b1;
-        if (far_good_q[map_slot] && tx_next_q < width_lanes) begin
+        if (far_good_slots[map_slot] && tx_next_q < width_lanes) begin
           tx_select_q[map_slot] <= tx_next_q;
           tx_next_q <= tx_next_q + 1'b1;
         end else begin
           tx_select_q[map_slot] <= LaneNone;
         end
-        if (rx_good_q[map_slot] && rx_next_q < width_lanes) begin
-          rx_map_q[rx_next_q[LaneIdWidth-2:0]] <= rx_lane_of_q[map_slot];
+        if (rx_good_slots[map_slot] && rx_next_q < width_lanes) begin
+          rx_map_q[rx_next_q[LaneIdWidth-2:0]] <= rx_lane_of_slots[map_slot];
           rx_next_q <= rx_next_q + 1'b1;
         end
       end
@@ -463,6 +480,7 @@ module jy_train
   `JY_ASSERT(map_frozen_a, !(state_q inside {TS_REPORT, TS_MAP}) |=> $stable(rx_lane_map_o))
   `JY_ASSERT(attempts_range_a, int'(attempts_q) < TrainAttempts)
   `JY_ASSERT(deskew_pulse_a, deskew_start_o |=> !deskew_start_o)
+  `JY_ASSERT(map_slot_range_a, (state_q == TS_MAP) |-> (32'(map_index_q) < PhyLanes))
   `JY_COVER(frame_error_c, rx_error)
 
   for (genvar phy = 0; phy < PhyLanes; phy++) begin : gen_select_check
