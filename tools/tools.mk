@@ -20,6 +20,10 @@ SIM_BUILD_ERROR_PATTERN := ^poppy: error|: error:|fatal error:
 elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches \
   $(addprefix -G ,$(2)) $(addprefix --blackbox ,$(3)) -f $(4)
 
+# Synthesis lint warnings that fail elab as well: an indexed read that can pass the end of its
+# array, whose result the netlist leaves free
+ELAB_ERROR_PATTERN := ^Warning: \[SV-276\]
+
 # Synthesis with the script in this folder, driven by the variables it is given
 # synth_cmd(output folder)
 synth_cmd = SYNTH_OUT=$(1) gatesyn $(TOOLS_DIR)/synth.tcl
