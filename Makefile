@@ -155,13 +155,20 @@ mutants:
 	  $(if $(MUTANTS),--only '$(MUTANTS)') \
 	  $(if $(MUTANTS_UPDATE),--update)
 
+# Synthesis lint of every build; a warning that matches ELAB_ERROR_PATTERN fails it too
 elab: check-port-only
+	@if [ -z '$(ELAB_ERROR_PATTERN)' ]; then echo "error: ELAB_ERROR_PATTERN is not set"; exit 1; fi
 	@mkdir -p $(BUILD_DIR)/elab
 	@status=0; \
 	run() { \
 	  local name=$$1; shift; \
+	  local log=$(BUILD_DIR)/elab/$$name.log; \
 	  echo "elab: $$name"; \
-	  "$$@" > $(BUILD_DIR)/elab/$$name.log 2>&1 || { cat $(BUILD_DIR)/elab/$$name.log; echo "elab: $$name FAILED"; status=1; }; \
+	  if ! "$$@" > $$log 2>&1; then \
+	    cat $$log; echo "elab: $$name FAILED"; status=1; \
+	  elif grep -E '$(ELAB_ERROR_PATTERN)' $$log; then \
+	    echo "elab: $$name FAILED (findings above, see $$log)"; status=1; \
+	  fi; \
 	}; \
 	$(foreach build,$(BUILDS), \
 	  run $(call build_name,$(build)) $(call elab_cmd,$(TOP),$(call build_params,$(build)),$(PORT_ONLY_UNITS) $(RAM_MACROS),$(RTL_LIST)); ) \

@@ -51,7 +51,7 @@ You need Verilator, slang, Python 3 and the tools of the flow in
 |---|---|
 | `make test` | Runs the tests listed in `dv/tests/tests.txt` in the simulator and prints a pass or fail line for each |
 | `make lint` | Lints each shipped build (default, `CACHE_EN=0`, `SPARE_LANES=0`) with Verilator `-Wall` and slang |
-| `make elab` | Reads the whole design into synthesis and checks for latches, combinational loops and undriven or multiply driven nets |
+| `make elab` | Reads the whole design into synthesis and checks for latches, combinational loops, undriven or multiply driven nets and indexed reads that can pass the end of their array |
 | `make formal` | Runs the SymbiYosys proofs in `formal/` |
 | `make coverage` | Runs every test under Verilator and checks line, branch and cover-point coverage |
 | `make mutants` | Runs the one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
