@@ -97,6 +97,36 @@ module jy_csr
     return result;
   endfunction
 
+  // Count an event on a counter under a write. Each byte of the write data and of the held value
+  // has its increment and its all-ones flag formed beforehand, so the late strobes only pick the
+  // carry into each byte and the byte itself, and feed no adder.
+  function automatic word_t count_bytes(word_t held, word_t data, logic [ApbDataWidth/8-1:0] strb,
+                                        logic event_in);
+    word_t result;
+    logic [ApbDataWidth/8:0] carry;
+    logic full;
+    carry[0] = event_in;
+    full = 1'b1;
+    for (int b = 0; b < ApbDataWidth / 8; b++) begin
+      logic byte_ones;
+      byte_ones = strb[b] ? (&data[8*b+:8]) : (&held[8*b+:8]);
+      carry[b+1] = carry[b] && byte_ones;
+      full = full && byte_ones;
+    end
+
+    // Step the bytes that take a carry, unless the counter saturates
+    for (int b = 0; b < ApbDataWidth / 8; b++) begin
+      logic step;
+      step = carry[b] && !full;
+      if (strb[b]) begin
+        result[8*b+:8] = step ? data[8*b+:8] + 8'd1 : data[8*b+:8];
+      end else begin
+        result[8*b+:8] = step ? held[8*b+:8] + 8'd1 : held[8*b+:8];
+      end
+    end
+    return result;
+  endfunction
+
   // APB decode
   logic                                         access;
   logic                                         mapped;
@@ -424,28 +454,21 @@ module jy_csr
     end
   end
 
-  // Next counter values. A counter's own value stands for the read data under a write to it,
-  // and the written and the held value are counted on side by side, so the address decode
-  // only picks between finished values.
+  // Next counter values. A counter write merges into the counter's own value, and the written and
+  // the held value are counted side by side, so the address decode only picks.
   logic [NumCounters-1:0] counter_write;
-  logic [NumCounters-1:0][CounterWidth-1:0] counter_written;
-  logic [NumCounters-1:0][CounterWidth-1:0] counter_held;
 
   always_comb begin
     for (int i = 0; i < NumCounters; i++) begin
       // The counter addresses are mapped, so the full decode is not needed here
       counter_write[i] = access && pwrite_i && rst_ni && sticky_we_i &&
                          (paddr_i == counter_offset(i));
-      counter_written[i] = write_bytes(counters_q[i], pwdata_i, pstrb_i);
-      counter_held[i] = (count_events[i] && !(&counters_q[i])) ? counters_q[i] + 1'b1
-                                                                : counters_q[i];
-      counter_base[i] = counter_write[i] ? counter_written[i] : counters_q[i];
-      if (counter_write[i]) begin
-        counter_next[i] = (count_events[i] && !(&counter_written[i])) ? counter_written[i] + 1'b1
-                                                                        : counter_written[i];
-      end else begin
-        counter_next[i] = counter_held[i];
-      end
+      counter_base[i] = counter_write[i] ? write_bytes(counters_q[i], pwdata_i, pstrb_i)
+                                         : counters_q[i];
+      counter_next[i] = counter_write[i] ? count_bytes(counters_q[i], pwdata_i, pstrb_i,
+                                                       count_events[i])
+                                         : count_bytes(counters_q[i], pwdata_i, '0,
+                                                       count_events[i]);
     end
   end
 
@@ -479,6 +502,8 @@ module jy_csr
   for (genvar i = 0; i < NumCounters; i++) begin : g_counter_checks
     `JY_ASSERT(counter_write_value_a, counter_write[i] |-> (counter_base[i] == write_value))
     `JY_ASSERT(counter_write_en_a, counter_write[i] == (write_en && (paddr_i == counter_offset(i))))
+    `JY_ASSERT(counter_step_a, counter_next[i] == ((count_events[i] && !(&counter_base[i])) ?
+                                                   counter_base[i] + 1'b1 : counter_base[i]))
   end
   `JY_ASSERT(credits_bounded_a, ctrl_o.rx_credits[CiMemData] <= CrdMemDataDefault)
   `JY_ASSERT_KNOWN(pslverr_known_a, pslverr_o)

@@ -379,6 +379,73 @@ module tb_csr
     check_reset_values("por_rst_ni");
   endtask
 
+  // Counter value after a write under byte strobes, with or without an event in the same cycle
+  function automatic logic [31:0] counter_model(logic [31:0] held, logic [31:0] data,
+                                                logic [3:0] strb, bit event_in);
+    logic [31:0] value;
+    for (int b = 0; b < 4; b++) value[8*b+:8] = strb[b] ? data[8*b+:8] : held[8*b+:8];
+    if (event_in && value != 32'hFFFF_FFFF) value = value + 1;
+    return value;
+  endfunction
+
+  // Write a counter, with a CRC error in the cycle that the write takes effect
+  task automatic write_counter_event(logic [31:0] data, logic [3:0] strb, bit event_in);
+    fork
+      apb(1'b1, RegCntCrc, data, strb);
+      begin
+        repeat (2) @(negedge clk);
+        corr_events.crc_error = event_in;
+        @(negedge clk);
+        corr_events = '0;
+      end
+    join
+    if (read_err) fail("counter write: PSLVERR");
+  endtask
+
+  task automatic check_counter_write(logic [31:0] held, logic [31:0] data, logic [3:0] strb,
+                                     bit event_in);
+    logic [31:0] expected;
+    expected = counter_model(held, data, strb, event_in);
+    write_reg(RegCntCrc, held);
+    write_counter_event(data, strb, event_in);
+    read_reg(RegCntCrc);
+    if (read_data !== expected) begin
+      fail($sformatf("counter %h, write %h strobes %b event %0d: reads %h, expected %h", held,
+                     data, strb, event_in, read_data, expected));
+    end
+  endtask
+
+  // Byte writes meet events, with carries through written and held bytes and saturation
+  task automatic test_counters();
+    logic [31:0] held;
+    logic [31:0] data;
+    $display("[%0d] counter writes with events", cycle);
+    check_counter_write(32'h12FF_FFFF, 32'hAAFF_FF00, 4'b0110, 1'b1);
+    check_counter_write(32'h0000_FF00, 32'h0000_00FF, 4'b0001, 1'b1);
+    check_counter_write(32'h00FF_FFFE, 32'h0000_00FF, 4'b0001, 1'b1);
+    check_counter_write(32'hFFFF_FFFF, 32'h7F00_0000, 4'b1000, 1'b1);
+    check_counter_write(32'h0000_0000, 32'hFFFF_FFFF, 4'b1111, 1'b1);
+    check_counter_write(32'hFFFF_FF00, 32'h0000_00FF, 4'b0001, 1'b1);
+    check_counter_write(32'hFFFF_FF00, 32'h0000_00FF, 4'b0000, 1'b1);
+    check_counter_write(32'h00FF_00FF, 32'hFF00_FF00, 4'b1010, 1'b0);
+
+    // Random bytes, mostly all ones or all zeros so that carries run far
+    repeat (200) begin
+      for (int b = 0; b < 4; b++) begin
+        held[8*b+:8] = ($urandom_range(0, 2) == 0) ? 8'($urandom) :
+            ($urandom_range(0, 1) == 0 ? 8'hFF : 8'h00);
+        data[8*b+:8] = ($urandom_range(0, 2) == 0) ? 8'($urandom) :
+            ($urandom_range(0, 1) == 0 ? 8'hFF : 8'h00);
+      end
+      check_counter_write(held, data, 4'($urandom), 1'($urandom));
+    end
+
+    // Saturation without a write
+    write_reg(RegCntCrc, 32'hFFFF_FFFF);
+    pulse_events(corr_events_t'(8'h01), '0);
+    expect_reg(RegCntCrc, 32'hFFFF_FFFF, "counter saturated");
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
@@ -404,6 +471,7 @@ module tb_csr
     test_access_types();
     test_slverr();
     test_sticky();
+    test_counters();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
