@@ -22,7 +22,7 @@ module jy_cachetrk_props
   input logic                        cache_cmp_valid_o,
   input logic                        cache_cmp_ready_i,
   input cache_cmp_t                  cache_cmp_o,
-  input logic       [IndexWidth-1:0] out_index_q,
+  input logic       [IndexWidth-1:0] out_index,
   input logic                        table_full
 );
 
@@ -48,7 +48,7 @@ module jy_cachetrk_props
     line_clash  = 1'b0;
     index_clash = 1'b0;
     for (int i = 0; i < Trackers; i++) begin
-      open[i] = forwarded_q[i] && !(closed && out_index_q == IndexWidth'(i));
+      open[i] = forwarded_q[i] && !(closed && out_index == IndexWidth'(i));
       if (req_valid_o && open[i] && line_q[i] == req_msg_o.hdr.addr) line_clash = 1'b1;
       if (sent && open[i] && sent_index == IndexWidth'(i)) index_clash = 1'b1;
     end
@@ -59,7 +59,7 @@ module jy_cachetrk_props
       forwarded_q <= '0;
       line_q <= '0;
     end else begin
-      if (closed) forwarded_q[out_index_q] <= 1'b0;
+      if (closed) forwarded_q[out_index] <= 1'b0;
       if (sent) begin
         forwarded_q[sent_index] <= 1'b1;
         line_q[sent_index] <= req_msg_o.hdr.addr;
@@ -96,7 +96,7 @@ module jy_cachetrk_props
   always @(posedge clk_i) if (rst_ni) cover (snp_taken && cache_snp_valid_o);
   always @(posedge clk_i)
     if (rst_ni)
-      cover (req_valid_o && closed && line_q[out_index_q] == req_msg_o.hdr.addr);
+      cover (req_valid_o && closed && line_q[out_index] == req_msg_o.hdr.addr);
 `else
   one_request_per_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> !line_clash)

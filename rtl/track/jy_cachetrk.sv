@@ -100,10 +100,10 @@ module jy_cachetrk
     return request & ~below;
   endfunction
 
-  // The bits above the set bit of a one-hot vector, by a prefix OR
-  function automatic logic [Trackers-1:0] above_one(logic [Trackers-1:0] onehot);
+  // The bits above the lowest set bit, by a prefix OR
+  function automatic logic [Trackers-1:0] above_one(logic [Trackers-1:0] request);
     logic [Trackers-1:0] below;
-    below = onehot << 1;
+    below = request << 1;
     for (int shift = 1; shift < Trackers; shift = shift * 2) below = below | (below << shift);
     return below;
   endfunction
@@ -181,8 +181,10 @@ module jy_cachetrk
   cache_cmp_kind_e                                             cmp_pick_kind;
   logic            [        IndexWidth-1:0]                    cmp_last_q;
   logic            [          Trackers-1:0]                    cmp_mask_q;
+  logic            [          Trackers-1:0]                    cmp_request_q;
   logic                                                        out_valid_q;
-  logic            [        IndexWidth-1:0]                    out_index_q;
+  logic            [          Trackers-1:0]                    out_gnt_q;
+  logic            [        IndexWidth-1:0]                    out_index;
   cache_cmp_kind_e                                             out_kind_q;
   cache_state_e                                                out_state_q;
   logic                                                        out_err_q;
@@ -252,16 +254,26 @@ module jy_cachetrk
                          data_msg_i.hdr.flag, data_msg_i.hdr.cls, data_msg_i.hdr.opcode};
 
   // Entries free and lines pending
+  logic [Trackers-1:0] line_match;
+  logic                out_freed;
+  logic                second_other;
+  logic                second_out;
+
   always_comb begin
     for (int i = 0; i < Trackers; i++) begin
       entry_free[i] = (state_q[i] == E_FREE);
+      line_match[i] = !entry_free[i] && (state_q[i] != E_ACK) && (addr_q[i] == cache_req_i.addr);
       // A read whose completion the cache took only waits to send CompAck, so its line is free
-      second_match[i] = !entry_free[i] && (state_q[i] != E_ACK)
-                        && (addr_q[i] == cache_req_i.addr)
-                        && !(cmp_fire && (out_kind_q != CK_PULL) && (out_index_q == IndexWidth'(i)));
+      second_match[i] = line_match[i] && !(out_freed && out_gnt_q[i]);
     end
     free_pick = round_robin(entry_free, '1);
   end
+
+  // Match the entry at the output apart from the others, so the late take of its completion only
+  // picks at the end and does not pass the wide OR
+  assign out_freed = cmp_fire && (out_kind_q != CK_PULL);
+  assign second_other = |(line_match & ~out_gnt_q);
+  assign second_out = |(line_match & out_gnt_q);
 
   assign all_free  = &entry_free;
 
@@ -270,6 +282,7 @@ module jy_cachetrk
   // without an index compare, and a held request's entry from the registered index
   logic [Trackers-1:0] free_gnt;
   logic                free_any;
+  logic [Trackers-1:0] alloc_target;
   logic [Trackers-1:0] alloc_vec;
 
   assign free_gnt = lowest_one(entry_free);
@@ -278,7 +291,8 @@ module jy_cachetrk
 
   always_comb begin
     for (int i = 0; i < Trackers; i++) begin
-      alloc_vec[i] = req_fire && (req_hold_q ? (req_index_q == IndexWidth'(i)) : free_gnt[i]);
+      alloc_target[i] = req_hold_q ? (req_index_q == IndexWidth'(i)) : free_gnt[i];
+      alloc_vec[i] = req_fire && alloc_target[i];
     end
   end
 
@@ -293,7 +307,7 @@ module jy_cachetrk
   end
 
   // Take cache requests; during link down they are completed with an error
-  assign req_second = |second_match;
+  assign req_second = second_other || (second_out && !out_freed);
   assign req_evict = is_evict(cache_req_i.opcode);
   assign cache_req_ready_o = port_en_i && free_any && (link_down_i || req_ready_i);
   assign req_fire = cache_req_valid_i && cache_req_ready_o;
@@ -326,6 +340,7 @@ module jy_cachetrk
   end
 
   // Decode GO and read data for each entry from its own state, without the indexed reads
+  logic [Trackers-1:0] go_target;
   logic [Trackers-1:0] go_here_vec;
   logic [Trackers-1:0] data_here_vec;
 
@@ -334,8 +349,8 @@ module jy_cachetrk
       logic go_op_ok;
       go_op_ok = evict_q[i] ? (go_opcode inside {OP_GO_I, OP_GO_WRITEPULL, OP_GO_ERR})
                             : (go_opcode inside {OP_GO_S, OP_GO_E, OP_GO_I, OP_GO_ERR});
-      go_here_vec[i] = go_fire && (go_index == IndexWidth'(i)) && tag_in_range(go_msg_i.hdr.tag)
-                       && (state_q[i] == E_WAIT) && !go_q[i] && go_op_ok;
+      go_target[i] = (go_index == IndexWidth'(i)) && (state_q[i] == E_WAIT) && !go_q[i];
+      go_here_vec[i] = go_fire && go_target[i] && tag_in_range(go_msg_i.hdr.tag) && go_op_ok;
       data_here_vec[i] = data_fire && (data_index == IndexWidth'(i))
                          && tag_in_range(data_msg_i.hdr.tag) && (state_q[i] == E_WAIT)
                          && !evict_q[i] && !data_q[i];
@@ -375,9 +390,15 @@ module jy_cachetrk
   end
 
   // Pick the next completion for the cache, round robin, as a one-hot grant whose fields are
-  // gathered by AND-OR, so no index has to be formed and decoded again on the way
+  // gathered by AND-OR, so no index has to be formed and decoded again on the way. The requests
+  // come from their own register, and the next mask is the prefix OR that the grant is taken
+  // from, so it follows the requests no later than the grant does.
   logic [Trackers-1:0] cmp_above;
+  logic [Trackers-1:0] cmp_above_mask;
+  logic [Trackers-1:0] cmp_request_mask;
+  logic cmp_use_above;
   logic [Trackers-1:0] cmp_gnt;
+  logic [Trackers-1:0] cmp_mask_d;
   logic [IndexWidth-1:0] cmp_index;
   logic pick_evict;
   logic pick_pull;
@@ -390,9 +411,13 @@ module jy_cachetrk
   always_comb begin
     for (int i = 0; i < Trackers; i++) begin
       cmp_request[i] = (state_q[i] == E_CMP);
-      cmp_above[i] = cmp_request[i] && cmp_mask_q[i];
     end
-    cmp_gnt = (cmp_above != '0) ? lowest_one(cmp_above) : lowest_one(cmp_request);
+    cmp_above = cmp_request_q & cmp_mask_q;
+    cmp_above_mask = above_one(cmp_above);
+    cmp_request_mask = above_one(cmp_request_q);
+    cmp_use_above = (cmp_above != '0);
+    cmp_gnt = cmp_use_above ? (cmp_above & ~cmp_above_mask) : (cmp_request_q & ~cmp_request_mask);
+    cmp_mask_d = cmp_use_above ? cmp_above_mask : cmp_request_mask;
     cmp_index = onehot_index(cmp_gnt);
     cmp_pick = round_robin(cmp_request, cmp_last_q);
     pick_evict = |(cmp_gnt & evict_q);
@@ -411,7 +436,7 @@ module jy_cachetrk
   end
 
   // The output stage takes a new completion whenever it frees; the pick only fills it
-  assign cmp_any = |cmp_request;
+  assign cmp_any = |cmp_request_q;
   assign out_load = port_en_i && (!out_valid_q || cmp_fire);
   assign cmp_pick_fire = cmp_any && out_load;
 
@@ -443,7 +468,7 @@ module jy_cachetrk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-      out_index_q <= '0;
+      out_gnt_q <= '0;
       out_kind_q <= CK_READ;
       out_state_q <= CS_I;
       out_err_q <= 1'b0;
@@ -451,7 +476,7 @@ module jy_cachetrk
       out_addr_q <= '0;
     end else if (out_load) begin
       out_valid_q <= cmp_any;
-      out_index_q <= cmp_index;
+      out_gnt_q <= cmp_gnt;
       out_kind_q <= cmp_pick_kind;
       out_state_q <= (cmp_pick_kind == CK_READ && !pick_err) ? pick_grant : CS_I;
       out_err_q <= pick_err;
@@ -467,7 +492,7 @@ module jy_cachetrk
     end else if (cmp_pick_fire) begin
       cmp_last_q <= cmp_index;
       // The entries above the one granted, for the next round
-      cmp_mask_q <= above_one(cmp_gnt);
+      cmp_mask_q <= cmp_mask_d;
     end
   end
 
@@ -487,6 +512,7 @@ module jy_cachetrk
 
   // Queue CompAck once the cache holds the line; the entry frees when CompAck leaves
   assign ack_push = cmp_fire && (out_kind_q == CK_READ) && !out_err_q && !link_down_i;
+  assign out_index = onehot_index(out_gnt_q);
 
   jy_fifo #(
       .Depth(AckDepth),
@@ -497,7 +523,7 @@ module jy_cachetrk
       .clear_i    (1'b0),
       .in_valid_i (ack_push),
       .in_ready_o (ack_in_ready),
-      .in_data_i  (out_index_q),
+      .in_data_i  (out_index),
       .out_valid_o(ack_valid),
       .out_ready_i(ack_pop),
       .out_data_o (ack_index),
@@ -567,11 +593,18 @@ module jy_cachetrk
   assign dat_take  = cache_dat_valid_i && (!dat_is_wb || wb_hit);
   assign dat_drop  = cache_dat_valid_i && dat_is_wb && !wb_hit;
 
-  // Bogus write-back for evictions whose line a snoop took
+  // Bogus write-back for evictions whose line a snoop took, the lowest entry first as a one-hot
+  // grant
+  logic [Trackers-1:0] bogus_gnt;
+  logic                bogus_any;
+
   always_comb begin
     for (int i = 0; i < Trackers; i++) bogus_request[i] = (state_q[i] == E_BOGUS);
     bogus_pick = round_robin(bogus_request, '1);
   end
+
+  assign bogus_gnt = lowest_one(bogus_request);
+  assign bogus_any = |bogus_request;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -579,9 +612,9 @@ module jy_cachetrk
       bogus_index_q <= '0;
     end else if (bogus_pop) begin
       bogus_valid_q <= 1'b0;
-    end else if (!bogus_valid_q && bogus_pick.valid && !link_down_i) begin
+    end else if (!bogus_valid_q && bogus_any && !link_down_i) begin
       bogus_valid_q <= 1'b1;
-      bogus_index_q <= bogus_pick.index;
+      bogus_index_q <= onehot_index(bogus_gnt);
     end
   end
 
@@ -647,6 +680,7 @@ module jy_cachetrk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '{default: E_FREE};
+      cmp_request_q <= '0;
       evict_q <= '0;
       go_q <= '0;
       data_q <= '0;
@@ -661,15 +695,19 @@ module jy_cachetrk
         logic go_here;
         logic data_here;
         logic marked;
+        entry_state_e next_state;
+        next_state = state_q[i];
         go_here = go_here_vec[i];
         data_here = data_here_vec[i];
         marked = mark_q[i] || give_hit[i];
         if (give_hit[i]) mark_q[i] <= 1'b1;
 
         unique case (state_q[i])
+          // The fields of the next free entry load in every cycle, so that the late take of the
+          // request reaches only the state
           E_FREE: begin
-            if (alloc_vec[i]) begin
-              state_q[i] <= (link_down_i || req_second) ? E_CMP : E_WAIT;
+            if (alloc_vec[i]) next_state = (link_down_i || req_second) ? E_CMP : E_WAIT;
+            if (alloc_target[i]) begin
               evict_q[i] <= req_evict;
               go_q[i] <= 1'b0;
               data_q[i] <= 1'b0;
@@ -684,7 +722,7 @@ module jy_cachetrk
 
           E_WAIT: begin
             if (link_down_i) begin
-              state_q[i] <= E_CMP;
+              next_state = E_CMP;
               err_q[i]   <= 1'b1;
             end else begin
               if (go_here) go_q[i] <= 1'b1;
@@ -695,7 +733,7 @@ module jy_cachetrk
 
               // Reads end when both GO and data are in; evictions on GO
               if (go_here && go_opcode == OP_GO_ERR) begin
-                state_q[i] <= E_CMP;
+                next_state = E_CMP;
                 err_q[i]   <= 1'b1;
               end else if (!evict_q[i]) begin
                 if (go_here) begin
@@ -705,13 +743,13 @@ module jy_cachetrk
                     default: grant_q[i] <= CS_I;
                   endcase
                 end
-                if ((go_q[i] || go_here) && (data_q[i] || data_here)) state_q[i] <= E_CMP;
+                if ((go_q[i] || go_here) && (data_q[i] || data_here)) next_state = E_CMP;
               end else if (go_here) begin
                 if (go_opcode == OP_GO_WRITEPULL) begin
                   pull_q[i]  <= 1'b1;
-                  state_q[i] <= marked ? E_BOGUS : E_CMP;
+                  next_state = marked ? E_BOGUS : E_CMP;
                 end else begin
-                  state_q[i] <= E_CMP;
+                  next_state = E_CMP;
                 end
               end
             end
@@ -719,24 +757,24 @@ module jy_cachetrk
 
           E_CMP: begin
             if (link_down_i) err_q[i] <= 1'b1;
-            if (cmp_pick_fire && cmp_gnt[i]) state_q[i] <= E_OUT;
+            if (cmp_pick_fire && cmp_gnt[i]) next_state = E_OUT;
           end
 
           E_OUT: begin
-            if (cmp_fire && out_index_q == IndexWidth'(i)) begin
-              if (out_kind_q == CK_PULL) state_q[i] <= E_PULL;
-              else if (ack_push) state_q[i] <= E_ACK;
-              else state_q[i] <= E_FREE;
+            if (cmp_fire && out_gnt_q[i]) begin
+              if (out_kind_q == CK_PULL) next_state = E_PULL;
+              else if (ack_push) next_state = E_ACK;
+              else next_state = E_FREE;
             end
           end
 
           E_ACK: begin
-            if (ack_pop && ack_index == IndexWidth'(i)) state_q[i] <= E_FREE;
+            if (ack_pop && ack_index == IndexWidth'(i)) next_state = E_FREE;
           end
 
           E_PULL: begin
             if (cache_dat_valid_i && cache_dat_ready_o && dat_is_wb && wb_match[i]) begin
-              state_q[i]   <= E_CMP;
+              next_state = E_CMP;
               wb_done_q[i] <= 1'b1;
               if (link_down_i) err_q[i] <= 1'b1;
             end
@@ -744,35 +782,39 @@ module jy_cachetrk
 
           E_BOGUS: begin
             if (link_down_i) begin
-              state_q[i] <= E_CMP;
+              next_state = E_CMP;
               err_q[i]   <= 1'b1;
-            end else if (!bogus_valid_q && bogus_pick.valid && bogus_pick.index == IndexWidth'(i)) begin
-              state_q[i] <= E_WB_OUT;
+            end else if (!bogus_valid_q && bogus_gnt[i]) begin
+              next_state = E_WB_OUT;
             end
           end
 
           E_WB_OUT: begin
             if (link_down_i) begin
-              state_q[i] <= E_CMP;
+              next_state = E_CMP;
               err_q[i]   <= 1'b1;
             end else if (bogus_pop && bogus_index_q == IndexWidth'(i)) begin
-              state_q[i]   <= E_CMP;
+              next_state = E_CMP;
               wb_done_q[i] <= 1'b1;
             end
           end
 
         endcase
+
+        state_q[i] <= next_state;
+        cmp_request_q[i] <= (next_state == E_CMP);
       end
     end
   end
 
-  // Store request fields
+  // Store request fields. An entry takes the address while it is the next free one and the
+  // GO id while it waits for GO, in every cycle, so the late takes do not enable these wide loads.
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Trackers; i++) begin
-      if (alloc_vec[i]) addr_q[i] <= cache_req_i.addr;
+      if (entry_free[i] && alloc_target[i]) addr_q[i] <= cache_req_i.addr;
     end
     for (int i = 0; i < Trackers; i++) begin
-      if (go_here_vec[i]) id_q[i] <= go_msg_i.hdr.id;
+      if (go_valid_i && go_target[i]) id_q[i] <= go_msg_i.hdr.id;
     end
   end
 
@@ -892,12 +934,20 @@ module jy_cachetrk
   `JY_ASSERT(data_here_match_a, (data_fire && data_ok) == (|data_here_vec))
   `JY_ASSERT(out_pick_a, out_load |-> (cmp_any == cmp_pick.valid))
   `JY_ASSERT(free_any_a, free_any == free_pick.valid)
+  `JY_ASSERT(bogus_any_a, bogus_any == bogus_pick.valid)
+  `JY_ASSERT(bogus_gnt_a, bogus_any |-> ($onehot(bogus_gnt) && (onehot_index(bogus_gnt) == bogus_pick.index)))
   `JY_ASSERT(free_gnt_a, free_any |-> ($onehot(free_gnt) && (onehot_index(free_gnt) == free_pick.index)))
   `JY_ASSERT(alloc_one_a, $onehot0(alloc_vec) && ((alloc_vec != '0) == req_fire))
+  `JY_ASSERT(alloc_target_a, free_any |-> ($onehot(alloc_target) && ((alloc_target & ~entry_free) == '0)))
   `JY_ASSERT(alloc_free_a, req_fire |-> (entry_free[req_index] && alloc_vec[req_index]))
   `JY_ASSERT(cmp_mask_a, cmp_mask_q == (~Trackers'(0) << cmp_last_q << 1))
   `JY_ASSERT(cmp_gnt_onehot_a, $onehot0(cmp_gnt) && ((cmp_gnt != '0) == cmp_any))
   `JY_ASSERT(cmp_gnt_round_robin_a, cmp_any |-> (cmp_index == cmp_pick.index))
+  `JY_ASSERT(cmp_request_reg_a, cmp_request_q == cmp_request)
+  `JY_ASSERT(req_second_a, req_second == (|second_match))
+  `JY_ASSERT(cmp_mask_next_a, cmp_any |-> (cmp_mask_d == above_one(cmp_gnt)))
+  `JY_ASSERT(out_gnt_onehot_a, $onehot0(out_gnt_q) && ((out_gnt_q != '0) == out_valid_q))
+  `JY_ASSERT(out_gnt_entry_a, out_valid_q |-> (state_q[out_index] == E_OUT))
   `JY_ASSERT(wb_id_a, wb_hit |-> (wb_id == id_q[wb_index]))
   `JY_ASSERT(dat_drop_unsent_a, dat_drop |-> !(dat_valid_o && !dat_sel_bogus))
   `JY_ASSERT(one_line_one_request_a, (req_valid_o && req_evict) |-> !(|second_match))
