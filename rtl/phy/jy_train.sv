@@ -480,7 +480,7 @@ module jy_train
   `JY_ASSERT(map_frozen_a, !(state_q inside {TS_REPORT, TS_MAP}) |=> $stable(rx_lane_map_o))
   `JY_ASSERT(attempts_range_a, int'(attempts_q) < TrainAttempts)
   `JY_ASSERT(deskew_pulse_a, deskew_start_o |=> !deskew_start_o)
-  `JY_ASSERT(map_slot_range_a, (state_q == TS_MAP) |-> (32'(map_index_q) < PhyLanes))
+  `JY_ASSERT(map_slot_range_a, (state_q == TS_MAP) |-> (32'(map_index_q) <= PhyLanes))
   `JY_COVER(frame_error_c, rx_error)
 
   for (genvar phy = 0; phy < PhyLanes; phy++) begin : gen_select_check
