@@ -142,6 +142,7 @@ static struct {
   uint64_t sb_bits;
   int sb_dropped_pending;
   int sb_prev_raw;
+  int64_t sb_prev_cycle;
 
   /* Counters */
   int64_t trainings;
@@ -441,7 +442,9 @@ static void far_frame(uint32_t message) {
     return;
   }
 
-  /* Consecutive frames show every state that the far end passed, unless a frame was lost */
+  /* Consecutive frames show every state that the far end passed, unless a frame was lost. A frame whose start
+     bit a wire error hid leaves no trace but the gap. */
+  if (phy.cycle - phy.sb_prev_cycle > SB_FRAME_BITS * SB_BIT_CYCLES + SB_BIT_CYCLES) phy.sb_dropped_pending = 1;
   if (phy.sb_prev_raw >= 0 && !phy.sb_dropped_pending && raw != phy.sb_prev_raw && raw != phy.sb_prev_raw + 1
       && raw != HT_RESET && raw != HT_HELLO && raw != HT_FAILED) {
     violation("Training, Sequence", "far end frames went from %s to %s, skipping a state",
@@ -449,6 +452,7 @@ static void far_frame(uint32_t message) {
   }
   phy.sb_dropped_pending = 0;
   phy.sb_prev_raw = raw;
+  phy.sb_prev_cycle = phy.cycle;
 
   /* Fresh flag rising */
   if (fresh && !phy.far_fresh) {
