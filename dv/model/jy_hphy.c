@@ -739,7 +739,9 @@ static void receive_data(const uint32_t *words) {
   stream->count += 2 * (unsigned)width;
   while (stream->count >= FLIT_HALVES) {
     hflit_t flit;
-    for (int k = 0; k < 16; k++) flit.w[k] = (uint32_t)stream->halves[2 * k] | ((uint32_t)stream->halves[2 * k + 1] << 16);
+    for (int k = 0; k < 16; k++) {
+      flit.w[k] = (uint32_t)stream->halves[2 * k] | ((uint32_t)stream->halves[2 * k + 1] << 16);
+    }
     flit.w[16] = stream->halves[32];
     stream->count -= FLIT_HALVES;
     memmove(stream->halves, stream->halves + FLIT_HALVES, stream->count * sizeof stream->halves[0]);
@@ -1025,7 +1027,9 @@ void hphy_start(void) {
   for (unsigned lane = 0; lane < HEND_MAX_LANES; lane++) {
     uint64_t pair = ((uint64_t)lock_word(lane) << 32) | lock_word(lane);
     for (unsigned shift = 1; shift < 32; shift++) {
-      if (is_lock((uint32_t)(pair >> shift))) model_error("hphy: lock word of lane %u rotated by %u passes", lane, shift);
+      if (is_lock((uint32_t)(pair >> shift))) {
+        model_error("hphy: lock word of lane %u rotated by %u passes", lane, shift);
+      }
     }
   }
   if (sideband_crc(0x000012u) != 0xFCu) {

@@ -5,15 +5,15 @@ module tb_hend
 #(
   parameter int unsigned PhyLanes = 18
 ) (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  longint                       cycle_i,
-  input  logic [PhyLanes-1:0][31:0]    lane_data_i,
-  input  logic [PhyLanes-1:0]          lane_lock_i,
-  output logic [PhyLanes-1:0][31:0]    lane_data_o,
-  input  logic                         sb_rx_i,
-  output logic                         sb_tx_o,
-  output logic                         link_down_o
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  longint                      cycle_i,
+  input  logic   [PhyLanes-1:0][31:0] lane_data_i,
+  input  logic   [PhyLanes-1:0]       lane_lock_i,
+  output logic   [PhyLanes-1:0][31:0] lane_data_o,
+  input  logic                        sb_rx_i,
+  output logic                        sb_tx_o,
+  output logic                        link_down_o
 );
 
   bit [575:0] rx_words;
