@@ -142,6 +142,7 @@ static struct {
   uint64_t sb_bits;
   int sb_dropped_pending;
   int sb_prev_raw;
+  int64_t sb_prev_cycle;
 
   /* Counters */
   int64_t trainings;
@@ -441,7 +442,9 @@ static void far_frame(uint32_t message) {
     return;
   }
 
-  /* Consecutive frames show every state that the far end passed, unless a frame was lost */
+  /* Consecutive frames show every state that the far end passed, unless a frame was lost. A frame whose start
+     bit a wire error hid leaves no trace but the gap. */
+  if (phy.cycle - phy.sb_prev_cycle > SB_FRAME_BITS * SB_BIT_CYCLES + SB_BIT_CYCLES) phy.sb_dropped_pending = 1;
   if (phy.sb_prev_raw >= 0 && !phy.sb_dropped_pending && raw != phy.sb_prev_raw && raw != phy.sb_prev_raw + 1
       && raw != HT_RESET && raw != HT_HELLO && raw != HT_FAILED) {
     violation("Training, Sequence", "far end frames went from %s to %s, skipping a state",
@@ -449,6 +452,7 @@ static void far_frame(uint32_t message) {
   }
   phy.sb_dropped_pending = 0;
   phy.sb_prev_raw = raw;
+  phy.sb_prev_cycle = phy.cycle;
 
   /* Fresh flag rising */
   if (fresh && !phy.far_fresh) {
@@ -735,7 +739,9 @@ static void receive_data(const uint32_t *words) {
   stream->count += 2 * (unsigned)width;
   while (stream->count >= FLIT_HALVES) {
     hflit_t flit;
-    for (int k = 0; k < 16; k++) flit.w[k] = (uint32_t)stream->halves[2 * k] | ((uint32_t)stream->halves[2 * k + 1] << 16);
+    for (int k = 0; k < 16; k++) {
+      flit.w[k] = (uint32_t)stream->halves[2 * k] | ((uint32_t)stream->halves[2 * k + 1] << 16);
+    }
     flit.w[16] = stream->halves[32];
     stream->count -= FLIT_HALVES;
     memmove(stream->halves, stream->halves + FLIT_HALVES, stream->count * sizeof stream->halves[0]);
@@ -1021,7 +1027,9 @@ void hphy_start(void) {
   for (unsigned lane = 0; lane < HEND_MAX_LANES; lane++) {
     uint64_t pair = ((uint64_t)lock_word(lane) << 32) | lock_word(lane);
     for (unsigned shift = 1; shift < 32; shift++) {
-      if (is_lock((uint32_t)(pair >> shift))) model_error("hphy: lock word of lane %u rotated by %u passes", lane, shift);
+      if (is_lock((uint32_t)(pair >> shift))) {
+        model_error("hphy: lock word of lane %u rotated by %u passes", lane, shift);
+      }
     }
   }
   if (sideband_crc(0x000012u) != 0xFCu) {
