@@ -13,6 +13,7 @@
 #define RETRY_LIMIT 8
 #define REINIT_LIMIT 4
 #define DEFAULT_WRAP 9
+#define MIN_WRAP 22
 #define LINK_VERSION 1
 #define TX_QUEUE_DEPTH 4
 #define OWED_RING 16
@@ -41,7 +42,7 @@ enum { INIT_NOT_RDY, INIT_PARAM_EX, INIT_CRD_STALL, INIT_DONE };
 /* Uncorrectable causes, numbered as in the error status register */
 enum {
   UE_NONE, UE_EARLY_PROTO, UE_SECOND_INIT, UE_UNKNOWN_CTL, UE_NO_CREDIT, UE_MALFORMED, UE_REQ_RANGE,
-  UE_REINIT_LIMIT, UE_TRAIN_FAIL, UE_FAR_RESET
+  UE_REINIT_LIMIT, UE_TRAIN_FAIL, UE_FAR_RESET, UE_ACK_RANGE, UE_RETRY_ACK, UE_WRAP_VALUE
 };
 
 /* Kinds of flit a planned fault waits for, counted at this end's transmitter */
@@ -163,6 +164,7 @@ typedef struct {
   unsigned far_wrap;
   unsigned eseq;
   unsigned discard;
+  unsigned span;
   int after_frame;
   hflit_t rx_copy[LLRB_MAX];
   rx_pipe_t rx_pipe[RX_PIPE];
@@ -265,6 +267,7 @@ static void clear_session(void) {
   hl->far_wrap = DEFAULT_WRAP;
   hl->eseq = 0;
   hl->discard = 0;
+  hl->span = 0;
   hl->after_frame = 0;
   hl->rx_owed_head = 0;
   hl->rx_owed_count = 0;
@@ -299,8 +302,8 @@ void hlink_start(void) {
   hl->cache_en = (int)model_setting("cache_en", 1);
   hl->far_cache_en = (int)model_setting("far_cache_en", hl->cache_en);
   depth = model_setting("far_llrb_depth", LLRB_MAX);
-  if (depth < 2 || depth > LLRB_MAX) {
-    model_error("hlink: replay buffer depth %lld outside 2 to %d", (long long)depth, LLRB_MAX);
+  if (depth < MIN_WRAP + 1 || depth > LLRB_MAX) {
+    model_error("hlink: replay buffer depth %lld outside %d to %d", (long long)depth, MIN_WRAP + 1, LLRB_MAX);
     depth = LLRB_MAX;
   }
   hl->wrap = (unsigned)depth - 1;
@@ -865,14 +868,17 @@ static void rx_chunk(const uint32_t *words, int is_be) {
   hl->rx_owed_count--;
 }
 
-/* Acknowledgments and credits carried by an accepted flit */
-static void rx_acks(unsigned count) {
+/* Acknowledgments carried by an accepted flit; 0 when the flit is refused */
+static int rx_acks(unsigned count) {
   if (count > hl->unacked) {
-    model_error("hlink: device acknowledged %u flits with only %u unacknowledged (link layer Acknowledgments and "
-                "LLCRD)", count, hl->unacked);
-    count = hl->unacked;
+    char rule[128];
+    snprintf(rule, sizeof rule, "device acknowledged %u flits with only %u unacknowledged (link layer Values "
+             "received from the far end)", count, hl->unacked);
+    go_error(UE_ACK_RANGE, rule);
+    return 0;
   }
   hl->unacked -= count;
+  return 1;
 }
 
 static void rx_credits(int index, unsigned credits) {
@@ -946,8 +952,26 @@ static void rx_retry(const uint32_t *w) {
     unsigned echo = flit_bits(w, 24, 8);
     unsigned free_buf = flit_bits(w, 32, 8);
     unsigned num_retry = flit_bits(w, 40, 5);
+    unsigned discard = seq_distance(hl->eseq, echo, hl->far_wrap);
     int asked = 0;
     hl->acks_received++;
+
+    /* Refuse values out of range, before any state changes */
+    if (echo > hl->far_wrap || discard > hl->span) {
+      go_error(UE_RETRY_ACK, "Retry.Ack Echo_Eseq above W or older than the last one (link layer Values received "
+                             "from the far end)");
+      return;
+    }
+    if (hl->init_received) {
+      unsigned held = seq_distance(wr_ptr, hl->eseq, hl->far_wrap) + hl->ack_pending;
+      if (wr_ptr > hl->far_wrap || free_buf + held > hl->far_wrap) {
+        go_error(UE_RETRY_ACK, "Retry.Ack Wr_Ptr above W, or Num_Free_Buf above W less the flits still held (link "
+                               "layer Values received from the far end)");
+        return;
+      }
+    }
+
+    /* The device echoes the Eseq and Num_Retry of a Retry.Req this end sent */
     for (unsigned i = 0; i < REQ_HISTORY && i < hl->req_count; i++) {
       unsigned slot = (hl->req_count - 1 - i) % REQ_HISTORY;
       if (hl->req_eseq[slot] == echo && hl->req_retry[slot] == num_retry) asked = 1;
@@ -956,21 +980,8 @@ static void rx_retry(const uint32_t *w) {
       model_error("hlink: Retry.Ack with Echo_Eseq %u and Num_Retry %u answers no Retry.Req sent (link layer Retry.Ack "
                   "fields)", echo, num_retry);
     }
-    if (!hl->init_received) {
-      /* The device's wrap value is not known yet */
-    } else if (echo > hl->far_wrap || wr_ptr > hl->far_wrap || free_buf > hl->far_wrap) {
-      model_error("hlink: Retry.Ack Wr_Ptr %u, Echo_Eseq %u, Num_Free_Buf %u above the wrap value %u", wr_ptr, echo,
-                  free_buf, hl->far_wrap);
-    } else {
-      /* Flits from the first one this end has not acknowledged up to Wr_Ptr are still held by the device */
-      unsigned acked = (hl->eseq + hl->far_wrap + 1 - hl->ack_pending % (hl->far_wrap + 1)) % (hl->far_wrap + 1);
-      unsigned held = seq_distance(wr_ptr, acked, hl->far_wrap);
-      if (free_buf + held > hl->far_wrap) {
-        model_error("hlink: Retry.Ack Num_Free_Buf %u with at least %u flits unacknowledged up to Wr_Ptr %u, more "
-                    "than the wrap value %u (link layer Retry.Ack fields)", free_buf, held, wr_ptr, hl->far_wrap);
-      }
-    }
-    hl->discard = seq_distance(hl->eseq, echo, hl->far_wrap);
+    hl->discard = discard;
+    hl->span = discard;
     hl->local = LR_NORMAL;
     hl->req_due = 0;
     hl->num_retry = 0;
@@ -1000,6 +1011,10 @@ static void rx_control(const uint32_t *w) {
       go_error(UE_SECOND_INIT, "second INIT.Param in one session (link layer Initialization)");
       return;
     }
+    if (wrap < MIN_WRAP) {
+      go_error(UE_WRAP_VALUE, "INIT.Param wrap value below 22 (link layer Values received from the far end)");
+      return;
+    }
     if (version != LINK_VERSION) model_error("hlink: INIT.Param link version %u, expected %u", version, LINK_VERSION);
     if (hl->expect_far_wrap && wrap != hl->expect_far_wrap) {
       model_error("hlink: INIT.Param wrap value %u, expected LLRB_DEPTH - 1 = %u", wrap, hl->expect_far_wrap);
@@ -1014,7 +1029,7 @@ static void rx_control(const uint32_t *w) {
   }
   {
     unsigned full_ack = (flit_bits(w, 16, 8) & 0xf7) | (flit_bits(w, 1, 1) << 3);
-    rx_acks(full_ack);
+    if (!rx_acks(full_ack)) return;
     for (int c = 0; c < NUM_CLASSES; c++) rx_credits(c, flit_bits(w, 24 + 10 * c, 10));
   }
 }
@@ -1035,7 +1050,7 @@ static void rx_protocol(const uint32_t *w) {
     go_error(UE_MALFORMED, "flit header reserved bits 63:36 set (Flits and messages, Protocol flits)");
     return;
   }
-  if (ak) rx_acks(8);
+  if (ak && !rx_acks(8)) return;
   for (int c = 0; c < NUM_CLASSES; c++) rx_credits(c, flit_bits(w, 16 + 4 * c, 4));
 
   if (format0 == SF_MSG) {
@@ -1140,6 +1155,7 @@ static void rx_flit(const hflit_t *flit) {
   }
 
   /* Accept */
+  if (hl->span < 255) hl->span++;
   hl->rx_copy[hl->eseq] = *flit;
   hl->eseq = seq_next(hl->eseq, hl->far_wrap);
   hl->ack_pending++;
