@@ -253,11 +253,11 @@ The host end fails the test with the rule it names when the device sends a
 message for which it had no credit, acknowledges more flits than the host end
 has outstanding, returns more credits than it advertised plus the messages it
 received, or returns cache credits from a build without the cache classes. It
-also checks every fixed and reserved field of control flits and flit headers,
-the slot formats and data-owed rules, the INIT.Param version and wrap value,
-and the Wr_Ptr, Echo_Eseq, Num_Free_Buf and Num_Retry of every Retry.Ack
-against the Retry.Req it answers. A replayed flit that the host end discards
-must equal the copy it accepted first.
+refuses the values that :ref:`values-from-far-end` does not allow, with the
+outcome given there, and also checks that every Retry.Ack echoes the Eseq and
+Num_Retry of a Retry.Req that it sent, that INIT.Param carries link version 1
+and the device's own wrap value, and that a replayed flit that it discards
+equals the copy it accepted first.
 
 ``+host_faults=KIND.N.ACTION[=VALUE],...`` plans faults on the Nth flit of a
 kind that the host end sends, counted from the start. The kinds are those of
