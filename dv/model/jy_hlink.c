@@ -579,7 +579,7 @@ static int pick_class(int64_t ready_by, const int *placed, int data_set, int sz,
   return best;
 }
 
-/* Build a protocol or all-data flit from the class queues; 0 when there is nothing to carry */
+/* Build a protocol or all-data flit, or return 0 with nothing to carry */
 static int build_protocol(hflit_t *flit) {
   int64_t ready_by = hl->cycle + 1 - TX_TAKE_DELAY;
   int placed[NUM_CLASSES] = {0};
@@ -606,7 +606,7 @@ static int build_protocol(hflit_t *flit) {
     return 1;
   }
 
-  /* Assign messages to positions, oldest first; chunks owed go into generic slots first */
+  /* Place the oldest messages, with owed chunks first in each generic slot */
   for (;;) {
     int c;
     tx_entry_t *entry;
@@ -702,7 +702,7 @@ void hlink_tx_flit(hflit_t *flit) {
     return;
   }
 
-  /* Start a Retry sequence; the remote one first, since its replay holds new flits back */
+  /* Start a Retry sequence, the remote one first because its replay holds new flits back */
   if (hl->sequence == SEQ_NONE) {
     if (hl->ack_due) hl->sequence = SEQ_ACK;
     else if (hl->req_due) hl->sequence = SEQ_REQ;
@@ -868,7 +868,7 @@ static void rx_chunk(const uint32_t *words, int is_be) {
   hl->rx_owed_count--;
 }
 
-/* Acknowledgments carried by an accepted flit; 0 when the flit is refused */
+/* Apply the acknowledgments of an accepted flit, or return 0 and refuse it */
 static int rx_acks(unsigned count) {
   if (count > hl->unacked) {
     char rule[128];
@@ -898,7 +898,7 @@ static void rx_credits(int index, unsigned credits) {
   if (hl->tx_credit[index] > CREDIT_MAX) hl->tx_credit[index] = CREDIT_MAX;
 }
 
-/* Fixed fields of a control slot; returns 0 and names the rule when one is wrong */
+/* Name the fixed field of a control slot that is wrong, or return NULL */
 static const char *control_fault(const uint32_t *w, int retry) {
   unsigned type = ctl_type(w), subtype = ctl_subtype(w);
   if (flit_bits(w, 112, 16) != CTL_MARKER) return "control marker is not C35A";
