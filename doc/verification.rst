@@ -67,6 +67,21 @@ Testbench
      - Latency and bandwidth figures, each printed with its target and a
        pass or fail.
 
+Random streams
+~~~~~~~~~~~~~~
+
+Every part of the testbench that draws random numbers has a generator of its
+own (``tb_random_pkg``, xorshift64*), seeded from a hash of its instance name
+and the test's seed. The runners pass the seed of ``tests.txt`` to the
+testbench as ``+seed=N``, beside the simulator's own seed option. The C model
+keeps one stream for each testbench process that draws through it (the host
+agent, the host's Cache Req stall, the cache's request pacing, the memory
+responses and the flit monitors), each seeded from its name and the same
+seed. A process added to the testbench therefore leaves the stimulus of every
+other part unchanged, and the simulator of ``make test`` and Verilator draw
+the same numbers. Where the two simulators order the processes of one clock
+edge differently, the traffic can still differ.
+
 You run one test, or every test whose name matches a pattern, through the
 test runner, for example::
 
@@ -141,8 +156,13 @@ Plusargs
    * - ``+dead_lanes=MASK``
      - Physical lanes dead in both directions from the start
    * - ``+flip_spacing=N``
-     - Space the single bit errors exactly N cycles apart, so that their
-       gearbox phases step evenly
+     - Space the single bit errors at least N cycles apart, and place each
+       one on a gearbox phase of its direction from which no replay has
+       been timed yet, after the replay of the previous one
+   * - ``+even_mix=1``
+     - Spread the kinds of memory request evenly over the host's stream
+       instead of drawing each one, so that reads and writes keep both
+       directions loaded together
    * - ``+event=NAME``, ``+event_at=C``, ``+event_lane=L``
      - One event C cycles after link up: ``rst``, ``por``, ``far`` (reset of
        the host end), ``ll_reset``, ``retrain``, ``kill_lane``,
@@ -171,8 +191,11 @@ Plusargs
    * - ``+ack_timer=V``, ``+far_ack_timer=V``
      - ACK_TIMER value written at the device before link up, and the same
        fields at the host end
+   * - ``+seed=N``
+     - Seed of the test, from which every random stream is seeded. The
+       runners add it
    * - ``+model_seed=N``
-     - Seed of the C model instead of one drawn from the simulator's seed
+     - Seed of the C model instead of the test's seed
    * - ``+expect_corr=MASK``, ``+expect_err=V``, ``+proto_allowed=MASK``
      - Bits that CORR_STATUS must show at the end, the expected ERR_STATUS,
        and PROTO_STATUS bits that may be set
@@ -428,9 +451,10 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        and no protocol error may be logged
      - Credits for an omitted class
    * - ``c2c_llrb64_twoway``
-     - Reads and full writes at full rate with 64 replay entries at both
-       ends and slow acknowledgments (ACK_TIMER 0x10030), until both
-       buffers are within 4 entries of their limit at the same time
+     - Reads and full writes, spread evenly, at full rate with 64 replay
+       entries at both ends and slow acknowledgments (ACK_TIMER 0x10030),
+       until both buffers are within 4 entries of their limit at the same
+       time
      - DR2
    * - ``c2c_llrb64_lost_req``
      - With 64 replay entries, a host flit sent with the host buffer
@@ -438,15 +462,20 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        Retry.Req is lost. The device must time out and recover
      - DR3
    * - ``c2c_replay_sweep``
-     - 70 single bit errors 304 cycles apart at 6 cycles of skew, so each
-       direction sees bit errors at all 33 gearbox phases. Every replay is
-       timed against the round trip plus 20 cycles
+     - 70 single bit errors at least 304 cycles apart at 6 cycles of skew,
+       alternating in direction. Each one is placed on a gearbox phase of
+       its direction from which no replay has been timed yet, so each
+       direction sees bit errors at all 33 phases. Every replay is timed
+       against the round trip plus 20 cycles
      - DR12
    * - ``c2c_layout_held_evict``
      - Layout build with 40 host lines, the host's Cache Req port stalled
-       95 % of the time and many snoops, so the 32 tracker entries fill and
-       snoops take lines whose DirtyEvict is held on REQ. The write-back of
-       such a line must be bogus, and the case must occur
+       95 % of the time and many snoops, so the 32 tracker entries fill.
+       With every entry busy the cache writes a line it holds in E or M and
+       offers its DirtyEvict, and the host holds back its completions and
+       Cache Req receipt for four wire delays plus 100 cycles, then snoops
+       the line of the DirtyEvict held on REQ. The snoop must take the line,
+       and the write-back of such a line must be bogus
      - DR7
    * - ``c2c_error_ll_reset``
      - A malformed flit takes the link down with reads (200-cycle memory)

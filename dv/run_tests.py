@@ -42,7 +42,8 @@ def read_tests(path):
         if not seed.isdigit():
             problems.append(f"{where}: seed '{seed}' is not a number")
             continue
-        plusargs = []
+        # Pass the seed to the testbench too, which seeds its own random streams from it
+        plusargs = [f"+seed={seed}"]
         c_files = []
         for word in words[4:]:
             if word.startswith("+"):

@@ -12,7 +12,23 @@ int model_link_up;
 
 static int errors_new;
 static int errors_total;
-static uint64_t random_state = 0x9e3779b97f4a7c15ull;
+
+/* Random streams, each seeded from its name and the test seed, so that the order in which processes
+   call the model does not move one stream against another */
+static const char *const stream_names[NUM_STREAMS] = {"host", "rx_stall", "cache_allow", "mem_resp", "lanes"};
+static uint64_t random_state[NUM_STREAMS];
+
+static void seed_streams(uint64_t seed) {
+  for (int stream = 0; stream < NUM_STREAMS; stream++) {
+    uint64_t hash = 0xcbf29ce484222325ull;
+    for (const char *c = stream_names[stream]; *c; c++) hash = (hash ^ (uint8_t)*c) * 0x100000001b3ull;
+    hash ^= seed * 0x9e3779b97f4a7c15ull;
+    hash = (hash ^ (hash >> 30)) * 0xbf58476d1ce4e5b9ull;
+    hash = (hash ^ (hash >> 27)) * 0x94d049bb133111ebull;
+    hash ^= hash >> 31;
+    random_state[stream] = hash ? hash : 0x9e3779b97f4a7c15ull;
+  }
+}
 
 /* Settings */
 #define MAX_SETTINGS 256
@@ -34,7 +50,7 @@ void jy_model_set(const char *name, int64_t value) {
   snprintf(settings[settings_count].name, sizeof settings[0].name, "%s", name);
   settings[settings_count].value = value;
   settings_count++;
-  if (strcmp(name, "seed") == 0) random_state = (uint64_t)value * 0x9e3779b97f4a7c15ull + 1;
+  if (strcmp(name, "seed") == 0) seed_streams((uint64_t)value);
 }
 
 int64_t model_setting(const char *name, int64_t fallback) {
@@ -45,16 +61,26 @@ int64_t model_setting(const char *name, int64_t fallback) {
 }
 
 /* Random numbers, xorshift64* */
-uint64_t model_random(void) {
-  random_state ^= random_state >> 12;
-  random_state ^= random_state << 25;
-  random_state ^= random_state >> 27;
-  return random_state * 0x2545f4914f6cdd1dull;
+uint64_t model_random_in(int stream) {
+  uint64_t *state = &random_state[stream];
+  if (*state == 0) seed_streams(0);
+  *state ^= *state >> 12;
+  *state ^= *state << 25;
+  *state ^= *state >> 27;
+  return *state * 0x2545f4914f6cdd1dull;
 }
 
-unsigned model_below(unsigned limit) { return limit == 0 ? 0 : (unsigned)((model_random() >> 16) % limit); }
+unsigned model_below_in(int stream, unsigned limit) {
+  return limit == 0 ? 0 : (unsigned)((model_random_in(stream) >> 16) % limit);
+}
 
-int model_percent(unsigned percent) { return model_below(100) < percent; }
+int model_percent_in(int stream, unsigned percent) { return model_below_in(stream, 100) < percent; }
+
+uint64_t model_random(void) { return model_random_in(RS_HOST); }
+
+unsigned model_below(unsigned limit) { return model_below_in(RS_HOST, limit); }
+
+int model_percent(unsigned percent) { return model_percent_in(RS_HOST, percent); }
 
 /* Reports */
 void model_error(const char *format, ...) {

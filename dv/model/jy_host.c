@@ -78,6 +78,10 @@ static struct {
   int64_t cache_allowed;
   int64_t snoops;
   int64_t snoops_sent;
+  int snoop_held_evict;
+  int held_phase;
+  int64_t held_until;
+  unsigned held_tag;
   unsigned read_percent;
   unsigned write32_percent;
   unsigned partial_percent;
@@ -89,6 +93,7 @@ static struct {
   unsigned rx_stall_percent;
   unsigned burst;
   unsigned depth;
+  int even_mix;
   unsigned outstanding;
   int single_class;
   int64_t cache_quiet_until;
@@ -208,8 +213,10 @@ void host_start(const char *test, const char *case_name) {
   host.gap_percent = (unsigned)model_setting("gap_percent", gap);
   host.snoop_percent = host.cache_en ? (unsigned)model_setting("snoop_percent", snoop) : 0;
   host.rx_stall_percent = (unsigned)model_setting("rx_stall_percent", 0);
+  host.snoop_held_evict = host.cache_en && model_setting("snoop_held_evict", 0);
   host.burst = (unsigned)model_setting("burst", burst);
   host.depth = (unsigned)model_setting("depth", depth);
+  host.even_mix = (int)model_setting("even_mix", 0);
   if (host.mem_trackers > MAX_TAGS) host.mem_trackers = MAX_TAGS;
 
   host.mem = (mem_line_t *)calloc(host.mem_lines, sizeof *host.mem);
@@ -332,6 +339,9 @@ static void random_memory(void) {
     if (host.issued >= host.requests) return;
     if (model_percent(host.gap_percent)) return;
     draw = model_below(100);
+
+    /* Spread the kinds evenly over the stream instead, so that both directions stay loaded together */
+    if (host.even_mix) draw = (unsigned)((host.issued * 618034 / 10000) % 100);
     poison = model_percent(host.poison_percent);
     if (draw < host.read_percent) {
       if (!can_issue(CI_MEM_REQ_RSP) || !pick_free_line(&line)) return;
@@ -454,17 +464,12 @@ static void home_release(unsigned line) {
 }
 
 /* Home agent: snoop a line that has no completion in flight */
-static void home_snoop(void) {
-  unsigned line;
+static int send_snoop(unsigned line) {
   int tag;
-  home_line_t *home;
-  if (host.host_lines == 0 || !model_percent(host.snoop_percent)) return;
-  if (host.cache_allowed >= host.cache_requests) return;
-  line = model_below(host.host_lines);
-  home = &host.home[line];
-  if (home->busy != HOME_IDLE || host.tx[CI_CACHE_REQ].count >= 4) return;
+  home_line_t *home = &host.home[line];
+  if (home->busy != HOME_IDLE || host.tx[CI_CACHE_REQ].count >= 4) return 0;
   tag = alloc_snoop_tag();
-  if (tag < 0) return;
+  if (tag < 0) return 0;
   host.snoop_tags[tag].used = 1;
   host.snoop_tags[tag].line = line;
   home->busy = HOME_WAIT_SNOOP;
@@ -475,6 +480,51 @@ static void home_snoop(void) {
   queue_message(CI_CACHE_REQ, msg_make(CI_CACHE_REQ, home->snoop_op, (unsigned)tag, 0, 0, 0, HOST_BASE_LINE + line),
                 0, 0, 0, NULL);
   host.snoops_sent++;
+  return 1;
+}
+
+static void home_snoop(void) {
+  if (host.host_lines == 0 || !model_percent(host.snoop_percent)) return;
+  if (host.cache_allowed >= host.cache_requests) return;
+  send_snoop(model_below(host.host_lines));
+}
+
+/* Once every tracker entry at the device is busy, hold back completions and Cache Req receipt until those
+   already sent have landed, so that the request then held on REQ stays there. A DirtyEvict held there is
+   snooped, which the snoop must find still held. */
+enum { HELD_NONE, HELD_DRAIN, HELD_SNOOP };
+
+static void snoop_held_evict(void) {
+  int64_t held = model_setting("held_evict_line", -1);
+  uint64_t line = (uint64_t)held - HOST_BASE_LINE;
+  int64_t drain = 4 * model_setting("wire_cycles", 40) + 100;
+  switch (host.held_phase) {
+    case HELD_NONE:
+      if (!model_setting("cache_full", 0) || model_cycle < host.held_until) return;
+      host.held_until = model_cycle + drain;
+      host.held_phase = HELD_DRAIN;
+      return;
+    case HELD_DRAIN:
+      if (model_cycle < host.held_until) return;
+      if (held < 0 || line >= host.host_lines || !send_snoop((unsigned)line)) {
+        host.held_until = model_cycle + drain;
+        host.held_phase = HELD_NONE;
+        return;
+      }
+      host.held_tag = host.home[line].snoop_tag;
+      host.held_phase = HELD_SNOOP;
+      model_note("host: snoop to host line %llx, whose DirtyEvict the cache holds", (unsigned long long)held);
+      return;
+    default:
+      if (host.snoop_tags[host.held_tag].used) return;
+      host.held_until = model_cycle + drain;
+      host.held_phase = HELD_NONE;
+      return;
+  }
+}
+
+static int held_back(int index) {
+  return host.held_phase != HELD_NONE && (index == CI_CACHE_RSP || index == CI_CACHE_DATA);
 }
 
 static void snoop_finish_if_done(unsigned tag) {
@@ -490,11 +540,12 @@ void host_tick(void) {
   if (host.cache_quiet_until == INT64_MAX) host.cache_quiet_until = model_cycle + 300;
   if (host.steps.count) directed_memory();
   else random_memory();
+  if (host.snoop_held_evict) snoop_held_evict();
   home_snoop();
 }
 
 int host_next(int index, port_msg_t *msg) {
-  if (host.tx[index].count == 0) return 0;
+  if (host.tx[index].count == 0 || held_back(index)) return 0;
   *msg = *(port_msg_t *)fifo_at(&host.tx[index], 0);
   host.presented[index] = 1;
   return 1;
@@ -704,14 +755,17 @@ void host_link_down(void) {
   host.cache_quiet_until = INT64_MAX;
 }
 
-int host_rx_stall(int index) { return index == CI_CACHE_REQ && model_percent(host.rx_stall_percent); }
+int host_rx_stall(int index) {
+  if (index == CI_CACHE_REQ && host.held_phase != HELD_NONE) return 1;
+  return index == CI_CACHE_REQ && model_percent_in(RS_RX_STALL, host.rx_stall_percent);
+}
 
 int host_cache_allow(void) {
   if (!model_link_up || !model_setting("device_up", 0) || host.cache_allowed >= host.cache_requests
       || model_cycle < host.cache_quiet_until) {
     return 0;
   }
-  if (!model_percent(20)) return 0;
+  if (!model_percent_in(RS_CACHE_ALLOW, 20)) return 0;
   host.cache_allowed++;
   return 1;
 }
@@ -724,7 +778,7 @@ int host_mem_resp(int is_write, unsigned id, uint64_t addr) {
     host.mem[line].slverr_next = 0;
     return 2;
   }
-  if (host.slverr_permille && model_below(1000) < host.slverr_permille) return 2;
+  if (host.slverr_permille && model_below_in(RS_MEM_RESP, 1000) < host.slverr_permille) return 2;
   return 0;
 }
 

@@ -313,6 +313,9 @@ static void take_control(int side, const uint32_t *flit, int retry, unsigned *ki
       self->replay_left = (seen + self->wrap + 1 - echo) % (self->wrap + 1);
       self->replay_seq = echo;
 
+      /* An error that hit only a flit without a sequence number leaves nothing to replay and time */
+      if (self->replay_left == 0) self->corrupt_pending = 0;
+
       /* Rewind the owed chunks to where the replay starts */
       if (self->replay_left) {
         unsigned start = echo & 255;
@@ -556,6 +559,7 @@ typedef struct {
   int high_of[STREAM_HALVES];
   int64_t last_arrival[33];
   int last_lane_of[33];
+  int last_high_of[33];
   int halves;
   int64_t data_words;
 } phy_t;
@@ -564,18 +568,21 @@ static phy_t phys[2];
 static int current_lane[33];
 static int current_high[33];
 static int error_lane[2] = {-1, -1};
+static int error_high[2];
 
 /* A bit error entered the wire behind a transmitter, in the word it sent in this cycle */
-void jy_lane_error(int side, int64_t cycle, int lane) {
+void jy_lane_error(int side, int64_t cycle, int lane, int bit) {
   phy_t *phy;
   side &= 1;
   phy = &phys[side];
   error_cycle[side] = cycle;
   error_lane[side] = lane;
+  error_high[side] = bit >= 16;
 
   /* The word may end a flit that was decoded in this cycle already */
   for (int half = 0; half < 33; half++) {
-    if (phy->last_arrival[half] == cycle && phy->last_lane_of[half] == lane && !sides[side].recent_replay) {
+    if (phy->last_arrival[half] == cycle && phy->last_lane_of[half] == lane && phy->last_high_of[half] == error_high[side]
+        && !sides[side].recent_replay) {
       side_t *self = &sides[side];
       if (self->replay_left || self->corrupt_pending) return;
       self->corrupt_pending = 1;
@@ -586,6 +593,18 @@ void jy_lane_error(int side, int64_t cycle, int lane) {
       return;
     }
   }
+}
+
+/* A bit error in the word a transmitter sends in this cycle would fall on a gearbox phase with no timed replay
+   yet, and no earlier error waits for its replay. Once every phase is timed, any phase will do. */
+int jy_lane_phase_open(int side, int64_t cycle) {
+  int phase;
+  side &= 1;
+  if (!phys[side].data_mode || cycle < data_start[side] || sides[side].corrupt_pending || sides[side].replay_left) {
+    return 0;
+  }
+  phase = (int)((cycle - data_start[side]) % 33);
+  return replay_phases[side] == (1ull << 33) - 1 || !((replay_phases[side] >> phase) & 1);
 }
 
 static uint32_t scramble_seed(int lane) { return (0x1DBFBCu ^ ((uint32_t)lane * 0x0A1B3u)) & 0x7FFFFFu; }
@@ -634,7 +653,10 @@ static void take_flits(int side) {
     flit[16] = phy->stream[32];
     int corrupt = 0;
     for (int half = 0; half < 33; half++) {
-      if (phy->arrival[half] == error_cycle[side] && phy->lane_of[half] == error_lane[side]) corrupt = 1;
+      if (phy->arrival[half] == error_cycle[side] && phy->lane_of[half] == error_lane[side]
+          && phy->high_of[half] == error_high[side]) {
+        corrupt = 1;
+      }
     }
     memcpy(current_arrival, phy->arrival, sizeof current_arrival);
     memcpy(current_lane, phy->lane_of, sizeof current_lane);
@@ -642,6 +664,7 @@ static void take_flits(int side) {
     lanes_flit(side, flit, phy->arrival[0], phy->arrival[32], phy->lane_of[32], corrupt);
     memcpy(phy->last_arrival, phy->arrival, sizeof phy->last_arrival);
     memcpy(phy->last_lane_of, phy->lane_of, sizeof phy->last_lane_of);
+    memcpy(phy->last_high_of, phy->high_of, sizeof phy->last_high_of);
     memmove(phy->stream, phy->stream + 33, (size_t)(phy->halves - 33) * sizeof phy->stream[0]);
     memmove(phy->arrival, phy->arrival + 33, (size_t)(phy->halves - 33) * sizeof phy->arrival[0]);
     memmove(phy->lane_of, phy->lane_of + 33, (size_t)(phy->halves - 33) * sizeof phy->lane_of[0]);
@@ -843,7 +866,7 @@ static void plan_flit(int side, unsigned kinds) {
                (long long)fault->occurrence, (long long)current_arrival[32]);
     if (fault->action == ACT_FLIP) {
       /* Flip a CRC bit, so the payload stays legal and only the CRC check fails */
-      queue_flip(side, 512 + (unsigned)model_below(16));
+      queue_flip(side, 512 + model_below_in(RS_LANES, 16));
     } else if (fault->action == ACT_MALFORMED) {
       /* Set a reserved flit header bit and correct the CRC, so the flit passes the CRC and breaks the format */
       unsigned syndrome = crc_syndrome(40);

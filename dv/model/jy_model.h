@@ -82,6 +82,11 @@ void fifo_clear(fifo_t *f);
 int64_t model_setting(const char *name, int64_t fallback);
 extern int64_t model_cycle;
 extern int model_link_up;
+/* Random streams of the processes that draw through the model; the host agent's is the default */
+enum { RS_HOST, RS_RX_STALL, RS_CACHE_ALLOW, RS_MEM_RESP, RS_LANES, NUM_STREAMS };
+uint64_t model_random_in(int stream);
+unsigned model_below_in(int stream, unsigned limit);
+int model_percent_in(int stream, unsigned percent);
 uint64_t model_random(void);
 unsigned model_below(unsigned limit);
 int model_percent(unsigned percent);
@@ -171,7 +176,8 @@ void jy_dev_cache_srsp(int64_t cycle, int op, int tag);
 void jy_dev_cache_dat(int64_t cycle, int kind, int tag, int64_t line, int poison, const svBitVecVal *data);
 int jy_cache_allow(int64_t cycle);
 void jy_lane_tap(int side, int64_t cycle, const svBitVecVal *words, int lanes);
-void jy_lane_error(int side, int64_t cycle, int lane);
+void jy_lane_error(int side, int64_t cycle, int lane, int bit);
+int jy_lane_phase_open(int side, int64_t cycle);
 void jy_lane_plan(const char *text);
 int jy_lane_action(int side, int *lane, int *age, int *bit);
 #ifdef __cplusplus

@@ -1,4 +1,5 @@
 -f ${JY_ROOT}/rtl/jy_c2c.f
+${JY_ROOT}/dv/tb/tb_random_pkg.sv
 ${JY_ROOT}/dv/tb/tb_model_pkg.sv
 ${JY_ROOT}/dv/tb/tb_lane_channel.sv
 ${JY_ROOT}/dv/tb/tb_axi_mem.sv

@@ -3,6 +3,7 @@
 module tb_axi_mem
   import jy_pkg::*;
   import tb_model_pkg::*;
+  import tb_random_pkg::*;
 (
   input  logic                    clk_i,
   input  logic                    rst_ni,
@@ -77,6 +78,7 @@ module tb_axi_mem
   bit          write_busy[256];
   longint      reads_done = 0;
   longint      writes_done = 0;
+  tb_random    random = new($sformatf("%m"));
 
   function automatic logic [AxiDataWidth-1:0] read_line(longint line);
     logic [AxiDataWidth-1:0] data;
@@ -97,7 +99,7 @@ module tb_axi_mem
       end
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom_range(candidates.size() - 1)];
+    return candidates[random.upto(candidates.size() - 1)];
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -199,7 +201,7 @@ module tb_axi_mem
       if (!rvalid_o || rready_i) begin
         int index;
         index = pick_due(reads);
-        if (index >= 0 && $urandom_range(99) >= valid_stall_percent) begin
+        if (index >= 0 && random.upto(99) >= valid_stall_percent) begin
           rvalid_o <= 1'b1;
           rid_o <= reads[index].id;
           rresp_o <= reads[index].resp;
@@ -220,7 +222,7 @@ module tb_axi_mem
       if (!bvalid_o || bready_i) begin
         int index;
         index = pick_due(write_resps);
-        if (index >= 0 && $urandom_range(99) >= valid_stall_percent) begin
+        if (index >= 0 && random.upto(99) >= valid_stall_percent) begin
           bvalid_o <= 1'b1;
           bid_o <= write_resps[index].id;
           bresp_o <= write_resps[index].resp;
@@ -229,9 +231,9 @@ module tb_axi_mem
       end
 
       // Draw ready for the next cycle
-      arready_o <= $urandom_range(99) >= ready_stall_percent;
-      awready_o <= $urandom_range(99) >= ready_stall_percent;
-      wready_o <= $urandom_range(99) >= ready_stall_percent;
+      arready_o <= random.upto(99) >= ready_stall_percent;
+      awready_o <= random.upto(99) >= ready_stall_percent;
+      wready_o <= random.upto(99) >= ready_stall_percent;
     end
   end
 

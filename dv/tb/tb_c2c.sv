@@ -28,6 +28,7 @@ module tb;
   import jy_pkg::*;
   import jy_reg_pkg::*;
   import tb_model_pkg::*;
+  import tb_random_pkg::*;
 
   localparam bit          CacheEn = `JY_CACHE_EN;
   localparam int unsigned SpareLanes = `JY_SPARE_LANES;
@@ -132,7 +133,8 @@ module tb;
                                "read_percent", "write32_percent", "partial_percent", "inv_percent",
                                "poison_percent", "slverr_permille", "gap_percent", "rx_stall_percent",
                                "burst", "measure", "depth", "expect_full", "expect_wrap_ack",
-                               "expect_credit_llcrd", "expect_cache_credits", "expect_reuse", "expect_phases"};
+                               "expect_credit_llcrd", "expect_cache_credits", "expect_reuse", "expect_phases",
+                               "even_mix"};
   string  test_name;
   string  case_name;
   int     value;
@@ -166,6 +168,10 @@ module tb;
   longint cache_first_worst = 0;
   longint last_progress = 0;
   logic [ApbDataWidth-1:0] register_value;
+
+  // Random streams of the lane set-up and the single bit errors
+  tb_random lane_random = new($sformatf("%m.lanes"));
+  tb_random flip_random = new($sformatf("%m.flips"));
 
   // Far end
   logic      [NumClasses-1:0] far_tx_valid;
@@ -755,6 +761,7 @@ module tb;
     void'($value$plusargs("far_ack_timer=%h", far_ack_timer));
     if (!$value$plusargs("ack_timer=%h", ack_timer)) ack_timer = '0;
     expect_held_snoop = $test$plusargs("expect_held_snoop");
+    if (expect_held_snoop) jy_model_set("snoop_held_evict", 1);
     if ($value$plusargs("faults=%s", fault_plan)) jy_lane_plan(fault_plan);
     if (!$value$plusargs("event_at=%d", event_at)) event_at = 3000;
     if (!$value$plusargs("event_lane=%d", event_lane)) event_lane = 5;
@@ -774,8 +781,8 @@ module tb;
     // Lane skew, bit offsets and reversal
     if ($value$plusargs("skew=%d", value)) begin
       for (int lane = 0; lane < PhyLanes; lane++) begin
-        to_far.skew[lane] = $urandom_range(value);
-        to_dev.skew[lane] = $urandom_range(value);
+        to_far.skew[lane] = lane_random.upto(value);
+        to_dev.skew[lane] = lane_random.upto(value);
       end
       to_far.skew[0] = 0;
       to_dev.skew[0] = 0;
@@ -784,8 +791,8 @@ module tb;
     end
     if ($value$plusargs("bit_offset=%d", value) && value != 0) begin
       for (int lane = 0; lane < PhyLanes; lane++) begin
-        to_far.bit_offset[lane] = $urandom_range(LaneWidth - 1);
-        to_dev.bit_offset[lane] = $urandom_range(LaneWidth - 1);
+        to_far.bit_offset[lane] = lane_random.upto(LaneWidth - 1);
+        to_dev.bit_offset[lane] = lane_random.upto(LaneWidth - 1);
       end
     end
     if ($value$plusargs("reverse=%d", value)) begin
@@ -807,7 +814,7 @@ module tb;
     // Model settings
     jy_model_set("cache_en", longint'(CacheEn));
     jy_model_set("spare_lanes", longint'(SpareLanes));
-    jy_model_set("seed", longint'($urandom()));
+    jy_model_set("seed", longint'(test_seed()));
     if ($value$plusargs("model_seed=%d", value)) jy_model_set("seed", longint'(value));
     jy_model_set("wire_cycles", longint'(WireCycles));
     jy_model_set("mem_trackers", longint'(MemTrackers));
@@ -863,8 +870,8 @@ module tb;
       if (event_name != "" && !event_fired && cycle >= link_up_cycle + event_at) run_event();
       if (!flip_exact && flips_done < flips && cycle >= link_up_cycle + flip_at + flips_done * flip_spacing) begin
         @(negedge clk);
-        if (flips_done % 2 == 0) to_dev.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
-        else to_far.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
+        if (flips_done % 2 == 0) to_dev.flip_bit(flip_random.upto(Lanes - 1), flip_random.upto(LaneWidth - 1));
+        else to_far.flip_bit(flip_random.upto(Lanes - 1), flip_random.upto(LaneWidth - 1));
         flips_done++;
       end
       if (far_link_down === 1'b0) check_device_credits();
@@ -902,9 +909,6 @@ module tb;
     $finish;
   end
 
-  // Declare new processes below the test sequence. A process declared above it changes the
-  // simulator's random streams, and with them the stimulus of every existing test.
-
   // Apply planned faults to the words their flits left in, and kill a lane where the plan asks
   always @(negedge clk) begin
     int lane;
@@ -928,12 +932,14 @@ module tb;
     end
   end
 
-  // Single bit errors at exact spacing, so their gearbox phases step evenly
+  // Single bit errors at least the spacing apart, each placed on a gearbox phase of its direction that no
+  // replay has been timed from yet
   always @(negedge clk) begin
     if (flip_exact && link_up_cycle != 0 && flips_done < flips
-        && cycle == link_up_cycle + flip_at + flips_done * flip_spacing + 1) begin
-      if (flips_done % 2 == 0) to_dev.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
-      else to_far.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
+        && cycle > link_up_cycle + flip_at + flips_done * flip_spacing
+        && jy_lane_phase_open(flips_done % 2 == 0 ? 1 : 0, cycle - 1) != 0) begin
+      if (flips_done % 2 == 0) to_dev.flip_bit(flip_random.upto(Lanes - 1), flip_random.upto(LaneWidth - 1));
+      else to_far.flip_bit(flip_random.upto(Lanes - 1), flip_random.upto(LaneWidth - 1));
       flips_done++;
     end
   end

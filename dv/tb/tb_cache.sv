@@ -3,6 +3,7 @@
 module tb_cache
   import jy_pkg::*;
   import tb_model_pkg::*;
+  import tb_random_pkg::*;
 (
   input  logic        clk_i,
   input  logic        rst_ni,
@@ -38,6 +39,7 @@ module tb_cache
   // Settings
   int unsigned snoop_stall_percent = 0;
   int unsigned write_percent = 30;
+  bit          dirty_when_full = 1'b0;
 
   longint      line_base = 0;
   int unsigned line_count = 0;
@@ -58,10 +60,14 @@ module tb_cache
   longint      first_presented = 0;
   longint      first_done = 0;
   longint      first_accept_worst = 0;
+  bit          tracker_full = 1'b0;
+  longint      held_evict_line = -1;
+  tb_random    random = new($sformatf("%m"));
 
   initial begin
     void'($value$plusargs("snoop_stall=%d", snoop_stall_percent));
     first_request = $test$plusargs("first_cache_request");
+    dirty_when_full = $test$plusargs("expect_held_snoop");
   end
 
   // Read a line, absent lines are invalid
@@ -78,7 +84,7 @@ module tb_cache
 
   function automatic logic [LineWidth-1:0] random_line();
     logic [LineWidth-1:0] data;
-    for (int word = 0; word < LineWidth / 32; word++) data[32*word+:32] = $urandom();
+    for (int word = 0; word < LineWidth / 32; word++) data[32*word+:32] = random.word();
     return data;
   endfunction
 
@@ -91,7 +97,7 @@ module tb_cache
     line = get_line(longint'(snoop.addr));
     forward = (line.state == CS_M);
     response.tag = snoop.tag;
-    if (snoop.opcode == OP_SNP_DATA && line.state != CS_I && $urandom_range(1) == 0) begin
+    if (snoop.opcode == OP_SNP_DATA && line.state != CS_I && random.upto(1) == 0) begin
       response.opcode = forward ? OP_RSP_S_FWD_M : OP_RSP_S;
       line.state = CS_S;
     end else begin
@@ -183,14 +189,27 @@ module tb_cache
     longint      addr;
     line_t       line;
     d2h_req_op_e op;
-    addr = line_base + longint'($urandom_range(line_count - 1));
+    addr = line_base + longint'(random.upto(line_count - 1));
     line = get_line(addr);
+
+    // With every tracker entry busy, write a line held in E or M and offer its eviction, where there is one
+    if (dirty_when_full && trackers != 0 && requests_sent - requests_done >= trackers) begin
+      foreach (lines[candidate]) begin
+        if (lines[candidate].state inside {CS_E, CS_M} && !lines[candidate].pending) begin
+          addr = candidate;
+          line = lines[candidate];
+          if (line.state == CS_E) line.data = random_line();
+          line.state = CS_M;
+          break;
+        end
+      end
+    end
     if (line.pending) return;
     case (line.state)
-      CS_I: op = ($urandom_range(1) == 0) ? OP_RD_SHARED : OP_RD_OWN;
-      CS_S: op = ($urandom_range(1) == 0) ? OP_RD_OWN : OP_CLEAN_EVICT;
+      CS_I: op = (random.upto(1) == 0) ? OP_RD_SHARED : OP_RD_OWN;
+      CS_S: op = (random.upto(1) == 0) ? OP_RD_OWN : OP_CLEAN_EVICT;
       CS_E: begin
-        if ($urandom_range(99) < write_percent) begin
+        if (random.upto(99) < write_percent) begin
           line.state = CS_M;
           line.data = random_line();
           lines[addr] = line;
@@ -302,8 +321,25 @@ module tb_cache
       end
       flush_ack_o <= flush_req_i;
 
-      snp_ready_o <= $urandom_range(99) >= snoop_stall_percent;
+      snp_ready_o <= random.upto(99) >= snoop_stall_percent;
       cmp_ready_o <= 1'b1;
+    end
+  end
+
+  // Tell the host when every tracker entry is busy, and which line a DirtyEvict then held on REQ is for.
+  // This is done between edges so that the host sees it at the next edge in either simulator.
+  always @(negedge clk_i) begin
+    bit     full;
+    longint held;
+    full = rst_ni && trackers != 0 && requests_sent - requests_done >= trackers;
+    held = (full && req_valid_o && !req_ready_i && req_o.opcode == OP_DIRTY_EVICT) ? longint'(req_o.addr) : -1;
+    if (full != tracker_full) begin
+      tracker_full = full;
+      jy_model_set("cache_full", longint'(full));
+    end
+    if (held != held_evict_line) begin
+      held_evict_line = held;
+      jy_model_set("held_evict_line", held);
     end
   end
 

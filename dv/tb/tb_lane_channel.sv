@@ -3,6 +3,7 @@
 module tb_lane_channel
   import jy_pkg::*;
   import tb_model_pkg::*;
+  import tb_random_pkg::*;
 #(
   parameter int unsigned PhyLanes = Lanes + 2,
   parameter int unsigned WireCycles = 40
@@ -27,12 +28,13 @@ module tb_lane_channel
   longint               errors_injected = 0;
 
   logic [LaneWidth-1:0] history[PhyLanes][Depth] = '{default: '{default: '0}};
+  tb_random             random = new($sformatf("%m"));
 
   // Flip one bit of the word that has just entered the wire
   task automatic flip_bit(input int unsigned lane, input int unsigned bit_index);
     history[lane][0][bit_index] = ~history[lane][0][bit_index];
     errors_injected++;
-    jy_lane_error(side_i, cycle_i - 1, int'(lane));
+    jy_lane_error(side_i, cycle_i - 1, int'(lane), int'(bit_index));
   endtask
 
   // Flip one bit of a word sent age cycles ago and still on the wire
@@ -53,8 +55,8 @@ module tb_lane_channel
   end
 
   always @(negedge clk_i) begin
-    if (error_rate_ppm != 0 && $urandom_range(999_999) < error_rate_ppm) begin
-      flip_bit($urandom_range(PhyLanes - 1), $urandom_range(LaneWidth - 1));
+    if (error_rate_ppm != 0 && random.upto(999_999) < error_rate_ppm) begin
+      flip_bit(random.upto(PhyLanes - 1), random.upto(LaneWidth - 1));
     end
   end
 

@@ -104,7 +104,8 @@ package tb_model_pkg;
     input int         lanes
   );
 
-  import "DPI-C" function void jy_lane_error(input int side, input longint cycle, input int lane);
+  import "DPI-C" function void jy_lane_error(input int side, input longint cycle, input int lane, input int bit_index);
+  import "DPI-C" function int jy_lane_phase_open(input int side, input longint cycle);
 
   // Planned faults on the wire
   import "DPI-C" function void jy_lane_plan(input string text);
