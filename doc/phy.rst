@@ -323,6 +323,39 @@ the sender when the frame started.
      - Training failed at the sender. It counts as state 0 when the states
        are compared.
 
+Corrupted frames
+~~~~~~~~~~~~~~~~
+
+A bit error on the sideband inverts the line for up to one bit time. The
+receiver never takes a frame that such an error hits as valid:
+
+- An error in a message byte fails the CRC, which detects every error of up
+  to three bits in a message.
+- An error in a separator or in the stop bit fails the framing check.
+- An error in the start bit, where the receiver checks it, sends the
+  receiver back to wait for 10 bit times of idle, so it misses the frame.
+- An error in the idle bits resets the receiver's count of idle bit times.
+  When the error leaves fewer than 10 bit times of idle before the next start
+  bit, the receiver misses that frame.
+- An error in the last idle bits can make the receiver start early, by at
+  most 8 cycles. It then samples every bit either in that bit or in the bit
+  before. In the second case it reads the last separator as the stop bit, and
+  the frame fails the stop check.
+
+A receiver that has missed a start bit does not arm inside the frame, since
+the separators limit every run of ones there to 8 bits. It arms in the idle
+bits at the end of the frame. If an error in a separator joins two runs of
+ones and the receiver arms inside the frame, the bits it then reads place one
+of their separators among the 11 stop and idle bits, because the separators
+are 9 bits apart, and that frame is dropped too.
+
+One bit error therefore costs at most two frames: the frame that it falls in,
+and the next frame when the error falls in the idle bits before it. A frame
+that fails a check is counted by the frame error cover point of ``jy_train``,
+and a missed frame is not seen at all. Neither has any other effect. The far
+end's state, fresh flag, width and lanes good keep the values of the last
+valid frame.
+
 Training
 --------
 
@@ -436,6 +469,60 @@ attempt restarts from HELLO. The fourth failed attempt in a row, or fewer than
 good count, own lanes good count}`` (4, 5 and 5 bits, low bits last), sends idle
 words, and waits for ``retrain_request_i`` or ``phy_reinit_req_i``. HELLO has no
 timeout, so an end waits there for a far end that is not running.
+
+Lost frames
+~~~~~~~~~~~
+
+Training acts only on valid frames. Every frame repeats the sender's state, so
+a lost frame only delays what this end learns of the far end, by one frame
+time (384 cycles). Each condition of the sequence asks for the far end to be
+in a state or beyond it, so a far state whose frames were all lost is
+learned from a later frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Effect of a lost frame
+   * - RESET, MAP, FAILED
+     - None. These states wait for no frame.
+   * - HELLO
+     - The end stays in HELLO until the next valid frame.
+   * - LOCK, REPORT
+     - The move waits for the next valid frame that shows the far end in
+       LOCK (REPORT) or later.
+   * - DESKEW
+     - ``deskew_start_o`` waits for the next valid frame that shows the far
+       end in DESKEW or later. The far end sends deskew markers until it
+       has heard this end in DESKEWED.
+   * - DESKEWED
+     - The move to ACTIVE waits for the next valid frame that shows the far
+       end in DESKEWED or ACTIVE.
+   * - ACTIVE
+     - None. A far restart is seen in the next valid frame, because the
+       restarted end shows a state below DESKEWED until it has heard this
+       end again.
+
+Without lost frames, an end leaves HELLO, LOCK, REPORT and DESKEWED within two
+frame times plus the sideband delay after the later of the two ends entered
+it. With a 40-cycle wire and the synchronizer, that is 810 cycles, and 818 for
+HELLO, whose first frame starts up to 8 cycles after reset. DESKEW needs up to
+70 cycles more for the deskew measurement, and MAP takes 18 cycles. Training
+from both ends in reset to ACTIVE therefore takes at most 4,150 cycles.
+
+A lost frame delays every later step by at most one frame time. Each bit error
+on the sideband costs at most two frames, so it adds at most 768 cycles to
+training, as long as no timeout fires.
+
+Lost frames end an attempt only through a timeout. An end in ACTIVE waits
+4,096 cycles for the far end's start of data, which the far end sends once it
+has a valid frame from this end in DESKEWED or ACTIVE. Frames lost toward the
+far end for more than 4,096 cycles at that point (11 frames in a row)
+therefore fail the attempt. LOCK,
+REPORT, DESKEW and DESKEWED time out after 16,384 cycles, about 42 frames. The
+end that failed restarts from HELLO, the far end sees the restart in the next
+valid frame, and the next attempt has the bounds above.
 
 Fresh link layer
 ~~~~~~~~~~~~~~~~
@@ -579,3 +666,10 @@ Verilator, on fixed seeds.
        checks the take lookahead and rate, that flits arrive intact and in
        order and are lost only across a retrain, the Retry.Idle filler, and
        the events.
+   * - ``train_sideband``
+     - The same two ends, brought up, then the sideband line from A to B is
+       inverted in one frame out of three: for one bit time on each of the
+       48 frame bits in turn, starting at each cycle of the bit in turn,
+       then for single cycles spread over the frame. B must take no frame
+       that A did not send and lose at most two frames to each error, and
+       the link must stay up without a retrain.

@@ -42,6 +42,10 @@ Testbench
        one request per line, answers every snoop from its present state,
        accepts every completion, answers ``CK_PULL`` with the line and runs
        the flush handshake. It is reset with the device.
+   * - ``tb_sideband_faults``
+     - One per sideband wire. It follows the frames of the sender, reads
+       the training state in each, and inverts the line for one bit time
+       on the frame bits that a test plans.
    * - ``tb_host_agent``
      - Passes messages between the host end's class ports and the model.
    * - ``dv/model/jy_host.c``
@@ -221,6 +225,20 @@ Plusargs
      - Fail the test on a missed bandwidth, latency or replay target
    * - ``+max_cycles=N``
      - Watchdog bound, 400,000 cycles by default
+   * - ``+sb_faults=S.STATE.N.BIT[.FRAMES[.STEP]],...``
+     - Sideband bit errors. From the Nth frame that side S sends in STATE
+       (``hello``, ``lock``, ``report``, ``deskew``, ``deskewed`` or
+       ``active``), the line is inverted for one bit time on frame bit BIT
+       (5 to 47, where 0 is the start bit and 37 the stop bit) of that frame
+       and of the FRAMES - 1 frames after it. The bit moves on by STEP in
+       each frame. A planned error that is never made fails the test
+   * - ``+expect_restarts=N``
+     - Training must restart exactly N times before the link is first up.
+       Each time the device enters ACTIVE before that, the time since reset
+       must be within the training bound of the PHY specification (4,150
+       cycles), plus 768 cycles for each sideband bit error made so far,
+       plus the start-of-data timeout, 810 cycles and another 4,150 for each
+       restart
 
 Checks
 ------
@@ -513,6 +531,29 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        is accepted at the first rising edge after the functional reset ends
        and completed with ``err``
      - DR8, access in the first cycle after each reset
+   * - ``c2c_sb_train``
+     - One sideband bit error in a frame of each training state from
+       HELLO to DESKEWED on each wire during bring-up, on message bits,
+       separators, the start and stop bits and idle bits. Training must
+       complete without a restart within its bound, and traffic follows
+     - Sideband errors in training
+   * - ``c2c_sb_burst``
+     - Six host frames in a row lost from the host's first LOCK frame, and
+       ten device frames in a row from the device's first DESKEWED frame,
+       while the host waits for them. Training must complete without a
+       restart within its bound
+     - Sideband error bursts in training
+   * - ``c2c_sb_retry``
+     - Fourteen device frames in a row lost from the device's first
+       DESKEWED frame, so the device times out in ACTIVE. Training must
+       restart exactly once and complete within its bound
+     - Training retry after lost frames
+   * - ``c2c_sb_traffic``
+     - During mixed traffic, one bit error on every frame bit in turn on
+       each wire (48 frames each), then eight frames in a row on each wire.
+       The link must stay up with no retrain, and every message arrives
+       once
+     - Sideband errors while active
 
 Latencies are measured in cycles between the rising edges that sample the two
 events. The receive latency of each read is checked against 6 cycles plus the
@@ -616,6 +657,12 @@ The flit monitors count the cases that the design review asked for.
        (``+expect_credit_llcrd``)
      - ``c2c_llrb64_outage``
      - 20
+   * - Sideband frames that failed a check at the device during traffic
+     - ``c2c_sb_traffic``
+     - 38
+   * - Training restarts after lost sideband frames (``+expect_restarts``)
+     - ``c2c_sb_retry``
+     - 1
 
 Snoops to lines with a pending request, and snoop responses that give away a
 line with a pending eviction, are reached by ``c2c_cache_conflict`` but not yet

@@ -2,6 +2,7 @@
 ${JY_ROOT}/dv/tb/tb_random_pkg.sv
 ${JY_ROOT}/dv/tb/tb_model_pkg.sv
 ${JY_ROOT}/dv/tb/tb_lane_channel.sv
+${JY_ROOT}/dv/tb/tb_sideband_faults.sv
 ${JY_ROOT}/dv/tb/tb_axi_mem.sv
 ${JY_ROOT}/dv/tb/tb_cache.sv
 ${JY_ROOT}/dv/tb/tb_host_agent.sv

@@ -159,6 +159,9 @@ module tb;
   logic [ApbDataWidth-1:0] forbid_corr;
   bit     check_flush = 1'b0;
   bit     expect_held_snoop = 1'b0;
+  bit     check_training = 1'b0;
+  longint train_restarts = 0;
+  longint sb_frames_dropped = 0;
   int unsigned cache_flushes = 0;
   logic [ApbDataWidth-1:0] ack_timer;
   logic [ApbDataWidth-1:0] far_ack_timer = {14'h0, FlushTimerDefault, AckForceDefault};
@@ -321,9 +324,31 @@ module tb;
     .rx_lock_o(dev_lane_lock)
   );
 
+  // Sideband wires, with bit errors placed on the frames of each sender
+  logic sb_flip_to_far;
+  logic sb_flip_to_dev;
+
+  tb_sideband_faults #(
+    .Side(0)
+  ) sb_faults_to_far (
+    .clk_i  (clk),
+    .cycle_i(cycle),
+    .line_i (dev_sb_tx),
+    .flip_o (sb_flip_to_far)
+  );
+
+  tb_sideband_faults #(
+    .Side(1)
+  ) sb_faults_to_dev (
+    .clk_i  (clk),
+    .cycle_i(cycle),
+    .line_i (far_sb_tx),
+    .flip_o (sb_flip_to_dev)
+  );
+
   always @(posedge clk) begin
-    sb_to_far <= {sb_to_far[WireCycles-2:0], dev_sb_tx};
-    sb_to_dev <= {sb_to_dev[WireCycles-2:0], far_sb_tx};
+    sb_to_far <= {sb_to_far[WireCycles-2:0], dev_sb_tx ^ sb_flip_to_far};
+    sb_to_dev <= {sb_to_dev[WireCycles-2:0], far_sb_tx ^ sb_flip_to_dev};
   end
 
   // Memory and cache models
@@ -761,6 +786,7 @@ module tb;
     void'($value$plusargs("far_ack_timer=%h", far_ack_timer));
     if (!$value$plusargs("ack_timer=%h", ack_timer)) ack_timer = '0;
     expect_held_snoop = $test$plusargs("expect_held_snoop");
+    check_training = $test$plusargs("expect_restarts=");
     if (expect_held_snoop) jy_model_set("snoop_held_evict", 1);
     if ($value$plusargs("faults=%s", fault_plan)) jy_lane_plan(fault_plan);
     if (!$value$plusargs("event_at=%d", event_at)) event_at = 3000;
@@ -890,6 +916,11 @@ module tb;
     expect_register(RegCorrStatus, expect_corr, expect_corr, "CORR_STATUS");
     expect_register(RegCorrStatus, 32'h0, forbid_corr, "CORR_STATUS");
     $display("tb: %0d snoops took a line whose DirtyEvict was held on REQ with the tracker full", cache_held_snoops);
+    $display("tb: %0d and %0d sideband bit errors toward the host end and the device, %0d frame errors at the device",
+             sb_faults_to_far.errors, sb_faults_to_dev.errors, sb_frames_dropped);
+    if (check_training && $value$plusargs("expect_restarts=%d", value) && train_restarts != value) begin
+      $error("train: %0d training restart(s) before link up, expected %0d", train_restarts, value);
+    end
     if ($test$plusargs("first_cache_request")) begin
       $display("tb: %0d cache reads presented out of reset, %0d completed, accepted at most %0d cycles after",
                cache_first_presented, cache_first_done, cache_first_worst);
@@ -942,6 +973,43 @@ module tb;
       else to_far.flip_bit(flip_random.upto(Lanes - 1), flip_random.upto(LaneWidth - 1));
       flips_done++;
     end
+  end
+
+  // Training with sideband errors: the device reaches ACTIVE within the specification's training bound plus
+  // two frame times for each bit error. A restart after the start-of-data timeout adds the timeout, the far
+  // end's notice of the restart and another training.
+  localparam longint TrainBound = 4150;
+  localparam longint SbErrorDelay = 768;
+  localparam longint SbNotice = 810;
+  localparam longint SodTimeout = 4096;
+  localparam logic [3:0] StateHello = 4'(jy_phy_pkg::TS_HELLO);
+  localparam logic [3:0] StateActive = 4'(jy_phy_pkg::TS_ACTIVE);
+  logic [3:0] train_state_seen = '0;
+  longint     train_start = -1;
+
+  always @(posedge clk) begin
+    logic [3:0] state;
+    state = dut.phy_status.train_state;
+    if (rst_n && por_rst_n && train_start < 0) train_start = cycle;
+    if (!check_training || !rst_n || !por_rst_n || link_up_cycle != 0) begin
+      train_state_seen = state;
+    end else if (state != train_state_seen) begin
+      longint errors;
+      longint bound;
+      errors = sb_faults_to_far.errors + sb_faults_to_dev.errors;
+      if (state == StateHello && train_state_seen > StateHello) begin
+        train_restarts++;
+        $display("tb: training restarts at cycle %0d", cycle);
+      end
+      if (state == StateActive) begin
+        bound = TrainBound + (SodTimeout + SbNotice + TrainBound) * train_restarts + SbErrorDelay * errors;
+        $display("tb: device in ACTIVE %0d cycles after reset, %0d restart(s), %0d sideband bit error(s), bound %0d",
+                 cycle - train_start, train_restarts, errors, bound);
+        if (cycle - train_start > bound) $error("train: ACTIVE after %0d cycles, bound %0d", cycle - train_start, bound);
+      end
+      train_state_seen = state;
+    end
+    if (dut.u_link.u_train.rx_error) sb_frames_dropped++;
   end
 
   // Cache model counters

@@ -19,6 +19,8 @@ module tb_train;
   localparam int unsigned TrainBound = 20_000;
   localparam int unsigned LatencyBound = 1 + 1 + WireCycles + MaxSkew + 1 + 2;
   localparam longint WatchdogCycles = 600_000;
+  localparam int unsigned SbBitCycles = jy_phy_pkg::SbBitCycles;
+  localparam int unsigned FrameCycles = 48 * SbBitCycles;
 
   logic clk = 1'b0;
   logic rst_a_n = 1'b0;
@@ -36,6 +38,9 @@ module tb_train;
   logic sb_b;
   logic [SidebandDelay-1:0] sb_a_line = '1;
   logic [SidebandDelay-1:0] sb_b_line = '1;
+  logic sb_flip_a = 1'b0;
+  bit sb_check = 1'b0;
+  longint sb_valid_b = 0;
 
   logic reinit_a = 1'b0;
   logic reinit_b = 1'b0;
@@ -130,10 +135,20 @@ module tb_train;
       .rx_lock_o(lock_a)
   );
 
-  // Sideband wires, each with its own delay
+  // Sideband wires, each with its own delay, and bit errors on A's line
   always @(posedge clk) begin
-    sb_a_line <= {sb_a_line[SidebandDelay-2:0], rst_a_n ? sb_a : 1'b1};
+    sb_a_line <= {sb_a_line[SidebandDelay-2:0], (rst_a_n ? sb_a : 1'b1) ^ sb_flip_a};
     sb_b_line <= {sb_b_line[SidebandDelay-2:0], rst_b_n ? sb_b : 1'b1};
+  end
+
+  // Every frame that B takes from A is one that A sent
+  always @(posedge clk) begin
+    if (rst_b_n && u_b.u_train.rx_valid) begin
+      sb_valid_b++;
+      if (sb_check && u_b.u_train.rx_msg != u_a.u_train.tx_msg) begin
+        `TB_ERROR(("sideband: B took frame %h, A sends %h", u_b.u_train.rx_msg, u_a.u_train.tx_msg));
+      end
+    end
   end
 
   // Count events and measure flit latency from A to B
@@ -229,6 +244,36 @@ module tb_train;
     u_b.tolerate = 1'b0;
   endtask
 
+  // Invert A's sideband line for a window in a number of frames, one frame in three, with the window moving
+  // through the frame and through the cycles of a bit. The hit frame and the one after it may be lost, but the
+  // third must arrive, and the link must stay up.
+  task automatic sideband_sweep(int unsigned width, int unsigned trials);
+    int unsigned stride;
+    longint lost;
+    longint worst;
+    stride = FrameCycles / trials;
+    worst = 0;
+    sb_check = 1'b1;
+    for (int unsigned trial = 0; trial < trials; trial++) begin
+      int unsigned offset;
+      longint valid_before;
+      offset = stride * trial + (5 * trial) % stride;
+      while (!u_a.u_train.tx_load) wait_cycles(1);
+      valid_before = sb_valid_b;
+      wait_cycles(offset + 1);
+      sb_flip_a = 1'b1;
+      wait_cycles(width);
+      sb_flip_a = 1'b0;
+      wait_cycles(3 * FrameCycles - offset - width - 8);
+      lost = 3 - (sb_valid_b - valid_before);
+      if (lost > worst) worst = lost;
+      if (lost > 2) `TB_ERROR(("sideband: %0d frames lost to an error of %0d cycles at offset %0d", lost, width, offset));
+      if (!(up_a && up_b)) `TB_ERROR(("sideband: link dropped after an error at offset %0d", offset));
+    end
+    sb_check = 1'b0;
+    $display("  %0d errors of %0d cycles across the frame: at most %0d frames lost to one", trials, width, worst);
+  endtask
+
   task automatic pulse(ref logic signal);
     signal = 1'b1;
     wait_cycles(1);
@@ -241,6 +286,22 @@ module tb_train;
     int unsigned dead_b;
     if ($value$plusargs("seed=%d", seed_value)) process::self().srandom(seed_value);
     shuffle_lanes();
+
+    // Only bring-up and sideband errors in this run
+    if ($test$plusargs("sideband_sweep")) begin
+      $display("sideband errors toward B while the link is up");
+      wait_cycles(4);
+      rst_a_n = 1'b1;
+      rst_b_n = 1'b1;
+      expect_up("bring-up", 1'b0, 1000);
+      sideband_sweep(SbBitCycles, 48);
+      sideband_sweep(1, 24);
+      if (retrains[0] != 0 || retrains[1] != 0) `TB_ERROR(("retrain events %0d %0d", retrains[0], retrains[1]));
+      errors += u_a.errors + u_b.errors;
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     $display("bring-up, B leaves reset later");
     wait_cycles(4);

@@ -1,0 +1,167 @@
+// Sideband bit errors, one wire
+
+module tb_sideband_faults
+  import jy_phy_pkg::*;
+#(
+  parameter int unsigned Side = 0
+) (
+  input  logic   clk_i,
+  input  longint cycle_i,
+  input  logic   line_i,
+  output logic   flip_o
+);
+
+  localparam int unsigned FrameBits = 48;
+  localparam int unsigned FrameCycles = FrameBits * SbBitCycles;
+
+  // One planned burst: one bit time in the Nth frame sent in a state and in each of the frames after it
+  typedef struct {
+    train_state_e state;
+    int unsigned  occurrence;
+    int unsigned  first_bit;
+    int unsigned  frames;
+    int unsigned  step;
+    int unsigned  seen;
+    int unsigned  done;
+    longint       base;
+  } fault_t;
+
+  fault_t      faults[$];
+  longint      errors = 0;
+  int unsigned high_run = 0;
+  longint      frame_start = -1;
+  logic [3:0]  state_bits = '0;
+  logic        flip_q = 1'b0;
+
+  assign flip_o = flip_q;
+
+  function automatic string state_name(int unsigned state);
+    case (state)
+      TS_RESET: return "reset";
+      TS_HELLO: return "hello";
+      TS_LOCK: return "lock";
+      TS_REPORT: return "report";
+      TS_MAP: return "map";
+      TS_DESKEW: return "deskew";
+      TS_DESKEWED: return "deskewed";
+      TS_ACTIVE: return "active";
+      TS_FAILED: return "failed";
+      default: return "";
+    endcase
+  endfunction
+
+  function automatic void split(string text, byte separator, ref string parts[$]);
+    int start;
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == separator) begin
+        parts.push_back(i > start ? text.substr(start, i - 1) : "");
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // Bit of the frame that the jth error of a fault falls on
+  function automatic int unsigned error_bit(fault_t fault, int unsigned j);
+    return (fault.first_bit + fault.step * j) % FrameBits;
+  endfunction
+
+  // Read the entries "side.state.frame.bit[.frames[.step]]" for this wire's sender. The state of a frame is
+  // known from its bit 4 on, so the first error falls on bit 5 or later.
+  initial begin
+    string plan;
+    string entries[$];
+    if ($value$plusargs("sb_faults=%s", plan)) split(plan, ",", entries);
+    foreach (entries[e]) begin
+      string  fields[$];
+      fault_t fault;
+      int     state;
+      fields.delete();
+      split(entries[e], ".", fields);
+      state = -1;
+      for (int value = 0; value <= int'(TS_FAILED); value++) begin
+        if (fields.size() >= 2 && state_name(value) == fields[1]) state = value;
+      end
+      if (fields.size() < 4 || fields.size() > 6 || state < 0 || fields[2].atoi() < 1 || fields[3].atoi() < 5
+          || fields[3].atoi() >= FrameBits) begin
+        $fatal(1, "sideband: cannot read fault '%s'", entries[e]);
+      end
+      fault.state = train_state_e'(state);
+      fault.occurrence = fields[2].atoi();
+      fault.first_bit = fields[3].atoi();
+      fault.frames = (fields.size() >= 5) ? fields[4].atoi() : 1;
+      fault.step = (fields.size() >= 6) ? fields[5].atoi() : 0;
+      fault.seen = 0;
+      fault.done = 0;
+      fault.base = -1;
+      if (fault.frames < 1) $fatal(1, "sideband: cannot read fault '%s'", entries[e]);
+      if (fields[0].atoi() == Side) begin
+        faults.push_back(fault);
+        $display("sideband: planned %0d bit error(s) from side %0d from %s frame %0d on, bit %0d first",
+                 fault.frames, Side, fields[1], fault.occurrence, fault.first_bit);
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    longint next;
+
+    // Find each frame start after the idle, and its state in the first four message bits
+    if (line_i) begin
+      high_run <= high_run + 1;
+    end else begin
+      high_run <= 0;
+      if (high_run >= SbArmBits * SbBitCycles) frame_start <= cycle_i;
+    end
+    for (int k = 0; k < 4; k++) begin
+      if (frame_start >= 0 && cycle_i == frame_start + (k + 1) * SbBitCycles + SbBitCycles / 2) begin
+        state_bits[k] <= line_i;
+        if (k == 3) count_frame(train_state_e'({line_i, state_bits[2:0]}));
+      end
+    end
+
+    // Count the errors made, and invert the line in the next cycle where a planned bit time covers it
+    next = cycle_i + 1;
+    flip_q <= 1'b0;
+    foreach (faults[f]) begin
+      if (faults[f].base >= 0 && faults[f].done < faults[f].frames) begin
+        longint offset;
+        offset = cycle_i - faults[f].base - FrameCycles * faults[f].done
+            - SbBitCycles * error_bit(faults[f], faults[f].done);
+        if (offset == 0) begin
+          errors++;
+          $display("sideband: bit error from side %0d at cycle %0d, frame bit %0d", Side, cycle_i,
+                   error_bit(faults[f], faults[f].done));
+        end
+        if (offset == SbBitCycles - 1) faults[f].done++;
+      end
+      if (faults[f].base >= 0 && faults[f].done < faults[f].frames) begin
+        longint offset;
+        offset = next - faults[f].base - FrameCycles * faults[f].done
+            - SbBitCycles * error_bit(faults[f], faults[f].done);
+        if (offset >= 0 && offset < SbBitCycles) flip_q <= 1'b1;
+      end
+    end
+  end
+
+  // A frame has shown its state: arm the faults waiting for it, from this frame on
+  task automatic count_frame(train_state_e state);
+    foreach (faults[f]) begin
+      if (faults[f].state == state && faults[f].seen < faults[f].occurrence) begin
+        faults[f].seen++;
+        if (faults[f].seen == faults[f].occurrence) faults[f].base = frame_start;
+      end
+    end
+  endtask
+
+  // Every planned error must have been made
+  final begin
+    foreach (faults[f]) begin
+      if (faults[f].done < faults[f].frames) begin
+        $error("sideband: %0d of %0d planned bit error(s) from side %0d made from %s frame %0d on", faults[f].done,
+               faults[f].frames, Side, state_name(faults[f].state), faults[f].occurrence);
+      end
+    end
+  end
+
+endmodule
