@@ -217,7 +217,9 @@ Plusargs
        ``+expect_cache_credits=1``, ``+expect_reuse=1``, ``+expect_phases=N``,
        ``+expect_held_snoop``
      - Cover points that must be reached, as the Cover points section
-       describes
+       describes. ``+expect_wrap_ack`` and ``+expect_held_snoop`` also
+       turn on the stimulus that places their case, as the tests below
+       describe
    * - ``+first_access``
      - Check the value of the APB read that completes at the first rising
        edge after the functional reset ends
@@ -456,7 +458,10 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
    * - ``c2c_wrap_ack``
      - With 64 replay entries, the first device flit of the third sequence
        lap is corrupted, and so is the first host LLCRD at the Ack Force
-       Threshold that acknowledges the device's sequence number W
+       Threshold that acknowledges the device's sequence number W. The host
+       offers no message while it receives the last 20 and the first 16
+       flits of a lap (at most 600 cycles a lap), until two such LLCRDs
+       have been sent, so that it acknowledges the wrap by LLCRD
      - Sequence wrap as the Ack Force Threshold fires
    * - ``c2c_replay_lane_die``
      - A host flit is corrupted, and a lane dies in both directions at the

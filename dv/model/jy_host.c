@@ -79,6 +79,9 @@ static struct {
   int64_t snoops;
   int64_t snoops_sent;
   int snoop_held_evict;
+  int quiet_at_wrap;
+  int64_t quiet_lap;
+  int64_t quiet_until;
   int held_phase;
   int64_t held_until;
   unsigned held_tag;
@@ -214,6 +217,8 @@ void host_start(const char *test, const char *case_name) {
   host.snoop_percent = host.cache_en ? (unsigned)model_setting("snoop_percent", snoop) : 0;
   host.rx_stall_percent = (unsigned)model_setting("rx_stall_percent", 0);
   host.snoop_held_evict = host.cache_en && model_setting("snoop_held_evict", 0);
+  host.quiet_at_wrap = (int)model_setting("expect_wrap_ack", 0);
+  host.quiet_lap = -1;
   host.burst = (unsigned)model_setting("burst", burst);
   host.depth = (unsigned)model_setting("depth", depth);
   host.even_mix = (int)model_setting("even_mix", 0);
@@ -544,8 +549,23 @@ void host_tick(void) {
   home_snoop();
 }
 
+/* While the host receives the last 20 and the first 16 flits of a lap of the device's sequence numbers, it
+   offers no message, so that the host end acknowledges the wrap by LLCRD at the Ack Force Threshold. This
+   stops after two such LLCRDs, and lasts at most 600 cycles a lap, since the device may run out of flits. */
+static int quiet_at_wrap(void) {
+  int64_t period = (int64_t)lanes_wrap(0) + 1;
+  int64_t received = lanes_delivered(0) + 20;
+  int64_t lap = received / period;
+  if (!host.quiet_at_wrap || lanes_wrap_llcrds(1) >= 2 || lap == 0 || received % period >= 36) return 0;
+  if (lap != host.quiet_lap) {
+    host.quiet_lap = lap;
+    host.quiet_until = model_cycle + 600;
+  }
+  return model_cycle < host.quiet_until;
+}
+
 int host_next(int index, port_msg_t *msg) {
-  if (host.tx[index].count == 0 || held_back(index)) return 0;
+  if (host.tx[index].count == 0 || held_back(index) || quiet_at_wrap()) return 0;
   *msg = *(port_msg_t *)fifo_at(&host.tx[index], 0);
   host.presented[index] = 1;
   return 1;

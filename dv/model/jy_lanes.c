@@ -89,6 +89,14 @@ static int64_t error_cycle[2] = {-1, -1};
 static int64_t both_full;
 static int64_t current_arrival[33];
 
+/* Retryable flits each transmitter has sent, with the cycle, to tell what has reached the far end */
+#define SENT_HISTORY 1024
+static struct {
+  int64_t cycle[SENT_HISTORY];
+  int64_t count[SENT_HISTORY];
+  unsigned next;
+} sent_history[2];
+
 /* Acknowledgments each transmitter has sent, with the cycle, to tell what has reached the far end */
 #define ACK_HISTORY 1024
 static struct {
@@ -497,6 +505,9 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
   } else {
     if (self->retryable > (int64_t)self->wrap && self->retryable % (self->wrap + 1) == 0) kinds |= 1u << FK_WRAP;
     self->retryable++;
+    sent_history[side].cycle[sent_history[side].next % SENT_HISTORY] = last_cycle;
+    sent_history[side].count[sent_history[side].next % SENT_HISTORY] = self->retryable;
+    sent_history[side].next++;
   }
 
   memset(self->completed_in_flit, 0, sizeof self->completed_in_flit);
@@ -896,6 +907,21 @@ int jy_lane_action(int side, int *lane, int *age, int *bit) {
   *bit = action.bit;
   return action.action == ACT_KILL ? 2 : 1;
 }
+
+/* Retryable flits of a side that the far end has had time to receive, and the side's wrap value */
+int64_t lanes_delivered(int side) {
+  int64_t cutoff = model_cycle - model_setting("wire_cycles", 40) - 10;
+  unsigned count = sent_history[side].next < SENT_HISTORY ? sent_history[side].next : SENT_HISTORY;
+  for (unsigned i = 1; i <= count; i++) {
+    unsigned slot = (sent_history[side].next - i) % SENT_HISTORY;
+    if (sent_history[side].cycle[slot] <= cutoff) return sent_history[side].count[slot];
+  }
+  return 0;
+}
+
+unsigned lanes_wrap(int side) { return sides[side].wrap; }
+
+int64_t lanes_wrap_llcrds(int side) { return sides[side].wrap_llcrds; }
 
 /* Planned faults that never fired, and the cover points that a test asks for */
 int lanes_check_plan(void) {

@@ -135,6 +135,9 @@ void lanes_start(void);
 void lanes_final(void);
 void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t last_cycle, int last_lane, int corrupt);
 int lanes_check_plan(void);
+int64_t lanes_delivered(int side);
+unsigned lanes_wrap(int side);
+int64_t lanes_wrap_llcrds(int side);
 
 /* Measurements */
 void measure_read_sent(unsigned tag, int64_t cycle);
