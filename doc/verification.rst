@@ -568,9 +568,10 @@ reported in lines per cycle and in GB/s at 400 MHz.
 Results
 -------
 
-The figures below are from the simulator on the seeds of ``tests.txt``. 51 of
-the 52 top-level tests pass. The one that fails is in
-``dv/tests/known_issues.txt``.
+The figures below are from the simulator on the seeds of ``tests.txt``
+(``make test JOBS=3 TESTS='^c2c_'``, run on the 52 top-level tests that
+precede the sideband tests, and the sideband tests run on their own). All 56
+top-level tests pass.
 
 .. list-table::
    :header-rows: 1
@@ -582,7 +583,7 @@ the 52 top-level tests pass. The one that fails is in
      - Result
    * - Idle message to the lanes, at most 5 cycles
      - ``c2c_latency``, ``c2c_latency_skew``
-     - 4 and 5 cycles to the first lane word (7 to the last)
+     - 4 and 5 cycles to the first lane word (6 and 7 to the last)
      - pass
    * - Last lane word to the on-chip port, at most 6 cycles plus the deskew
      - ``c2c_latency``, ``c2c_latency_skew``
@@ -590,25 +591,13 @@ the 52 top-level tests pass. The one that fails is in
      - pass
    * - Replay, at most the round trip plus 20 cycles
      - ``c2c_replay``, ``c2c_replay_skew``, ``c2c_replay_sweep``
-     - 104 cycles (bound 122), 118 at 6 cycles of skew (bound 134), 122
+     - 104 cycles (bound 122), 119 at 6 cycles of skew (bound 134), 120
        at 6 cycles of skew over all 33 gearbox phases (bound 134)
      - pass
    * - Read bandwidth, at least 0.684 lines per cycle (17.5 GB/s)
      - ``c2c_bw_read``
      - 0.776 lines per cycle (19.9 GB/s)
      - pass
-
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Test
-     - Failure
-   * - ``c2c_error_ll_reset``
-     - When the malformed flit takes the link down at cycle 5247, the Mem
-       Data transmit valid into ``jy_pack`` falls without a handshake, and
-       the assertion ``tx_hs_a_hold`` of ``jy_pack`` fires. The link then
-       restarts after LL_Reset and every other check passes.
 
 Cover points
 ~~~~~~~~~~~~
@@ -624,7 +613,7 @@ The flit monitors count the cases that the design review asked for.
      - Count
    * - Flits with four requests of one class
      - ``c2c_pack_reads``
-     - 90
+     - 86
    * - Flits completing two data messages of one class
      - ``c2c_pack_write32``
      - 92
@@ -633,15 +622,15 @@ The flit monitors count the cases that the design review asked for.
      - 1,500
    * - All-data flits in the write stream
      - ``c2c_alldata``
-     - 1,137
+     - 1,132
    * - Flits sent while both replay buffers of 64 entries were within 4
        entries of their limit (``+expect_full``)
      - ``c2c_llrb64_twoway``
-     - 51
+     - 131
    * - Host LLCRDs at the threshold that acknowledge the device's sequence
        number W (``+expect_wrap_ack``)
      - ``c2c_wrap_ack``
-     - 4
+     - 5
    * - Bit error gearbox phases with a timed replay, per direction
        (``+expect_phases``)
      - ``c2c_replay_sweep``
@@ -653,11 +642,11 @@ The flit monitors count the cases that the design review asked for.
    * - Cache tracker indices taken for another line while the old
        write-back was still owed to the host (``+expect_reuse``)
      - ``c2c_layout_index_reuse``
-     - 171
+     - 191
    * - Snoops that took the line of a DirtyEvict held on REQ with every
        tracker entry busy (``+expect_held_snoop``)
      - ``c2c_layout_held_evict``
-     - 1
+     - 14
    * - Credit-only LLCRDs from the device during the outage
        (``+expect_credit_llcrd``)
      - ``c2c_llrb64_outage``
@@ -1160,8 +1149,8 @@ Coverage results
 The figures below are from ``make coverage`` on 92 tests in 20 builds, run on
 the committed design with eight jobs in 3.3 minutes. An earlier run took 11.3
 minutes with ``JOBS=2`` on two cores of a loaded machine, about 9 minutes of
-it compilation. Three of the tests fail under Verilator and are known issues
-(see below), and their coverage is missing from the figures.
+it compilation. Three of the tests failed under Verilator in that run (see
+below), and their coverage is missing from the figures.
 
 .. list-table::
    :header-rows: 1
@@ -1306,25 +1295,19 @@ it compilation. Three of the tests fail under Verilator and are known issues
      - ``c2c_wrap_ack``
      - no count (the test stops first)
 
-Every test runs under coverage, and none is dropped. The following tests pass
-in the simulator of ``make test`` but fail under Verilator on the same seed.
-Verilator draws a different random sequence from the same seed, so the
-traffic differs. Each one is listed in ``dv/tests/known_issues.txt`` with a
-``coverage:`` prefix, so it counts as a known failure of the coverage run only.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Failure under Verilator
-   * - ``c2c_wrap_ack``
-     - CORR_STATUS reads 0x2 at the end, not 0x7.
-   * - ``c2c_replay_sweep``
-     - Replays are timed from 30 of the 33 gearbox phases in one direction.
-   * - ``c2c_layout_held_evict``
-     - No snoop takes the line of a DirtyEvict held on REQ with the tracker
-       full, so the test's cover point is not reached.
+Every test runs under coverage, and none is dropped. In the run above,
+``c2c_wrap_ack``, ``c2c_replay_sweep`` and ``c2c_layout_held_evict`` failed
+under Verilator, which then drew other random numbers from the same seed. With
+the random streams seeded from the test seed and each of the three cases placed
+by construction, the three pass under Verilator and reach their cover points,
+as do the sideband tests (``make coverage`` with ``TESTS`` naming those tests
+and the training unit tests, 10 tests in 4 builds, all passing). In that run
+``c2c_wrap_ack`` counted 5 LLCRDs across the wrap, ``c2c_replay_sweep`` 33
+gearbox phases in each direction, ``c2c_layout_held_evict`` 14 snoops on a
+held DirtyEvict, ``c2c_sb_traffic`` 38 frames failing a check and
+``c2c_sb_retry`` one restart, the same counts as in the simulator of
+``make test``. The full run has not been repeated since, so the figures above
+include neither those three tests nor the sideband tests.
 
 The lines and branches that no test reaches are listed per file at the end of
 ``summary.txt``. Most are error paths that need a misbehaving far end or a

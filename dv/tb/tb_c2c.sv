@@ -1005,7 +1005,9 @@ module tb;
         bound = TrainBound + (SodTimeout + SbNotice + TrainBound) * train_restarts + SbErrorDelay * errors;
         $display("tb: device in ACTIVE %0d cycles after reset, %0d restart(s), %0d sideband bit error(s), bound %0d",
                  cycle - train_start, train_restarts, errors, bound);
-        if (cycle - train_start > bound) $error("train: ACTIVE after %0d cycles, bound %0d", cycle - train_start, bound);
+        if (cycle - train_start > bound) begin
+          $error("train: ACTIVE after %0d cycles, bound %0d", cycle - train_start, bound);
+        end
       end
       train_state_seen = state;
     end

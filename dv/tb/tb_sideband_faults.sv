@@ -26,12 +26,12 @@ module tb_sideband_faults
     longint       base;
   } fault_t;
 
-  fault_t      faults[$];
-  longint      errors = 0;
-  int unsigned high_run = 0;
-  longint      frame_start = -1;
-  logic [3:0]  state_bits = '0;
-  logic        flip_q = 1'b0;
+  fault_t            faults           [$];
+  longint            errors = 0;
+  int unsigned       high_run = 0;
+  longint            frame_start = -1;
+  logic        [3:0] state_bits = '0;
+  logic              flip_q = 1'b0;
 
   assign flip_o = flip_q;
 
@@ -97,8 +97,9 @@ module tb_sideband_faults
       if (fault.frames < 1) $fatal(1, "sideband: cannot read fault '%s'", entries[e]);
       if (fields[0].atoi() == Side) begin
         faults.push_back(fault);
-        $display("sideband: planned %0d bit error(s) from side %0d from %s frame %0d on, bit %0d first",
-                 fault.frames, Side, fields[1], fault.occurrence, fault.first_bit);
+        $display(
+          "sideband: planned %0d bit error(s) from side %0d from %s frame %0d on, bit %0d first",
+          fault.frames, Side, fields[1], fault.occurrence, fault.first_bit);
       end
     end
   end
@@ -126,8 +127,8 @@ module tb_sideband_faults
     foreach (faults[f]) begin
       if (faults[f].base >= 0 && faults[f].done < faults[f].frames) begin
         longint offset;
-        offset = cycle_i - faults[f].base - FrameCycles * faults[f].done
-            - SbBitCycles * error_bit(faults[f], faults[f].done);
+        offset = cycle_i - faults[f].base - FrameCycles * faults[f].done -
+          SbBitCycles * error_bit(faults[f], faults[f].done);
         if (offset == 0) begin
           errors++;
           $display("sideband: bit error from side %0d at cycle %0d, frame bit %0d", Side, cycle_i,
@@ -137,8 +138,8 @@ module tb_sideband_faults
       end
       if (faults[f].base >= 0 && faults[f].done < faults[f].frames) begin
         longint offset;
-        offset = next - faults[f].base - FrameCycles * faults[f].done
-            - SbBitCycles * error_bit(faults[f], faults[f].done);
+        offset = next - faults[f].base - FrameCycles * faults[f].done -
+          SbBitCycles * error_bit(faults[f], faults[f].done);
         if (offset >= 0 && offset < SbBitCycles) flip_q <= 1'b1;
       end
     end
@@ -158,8 +159,9 @@ module tb_sideband_faults
   final begin
     foreach (faults[f]) begin
       if (faults[f].done < faults[f].frames) begin
-        $error("sideband: %0d of %0d planned bit error(s) from side %0d made from %s frame %0d on", faults[f].done,
-               faults[f].frames, Side, state_name(faults[f].state), faults[f].occurrence);
+        $error("sideband: %0d of %0d planned bit error(s) from side %0d made from %s frame %0d on",
+               faults[f].done, faults[f].frames, Side, state_name(faults[f].state),
+               faults[f].occurrence);
       end
     end
   end

@@ -146,7 +146,8 @@ module tb_train;
     if (rst_b_n && u_b.u_train.rx_valid) begin
       sb_valid_b++;
       if (sb_check && u_b.u_train.rx_msg != u_a.u_train.tx_msg) begin
-        `TB_ERROR(("sideband: B took frame %h, A sends %h", u_b.u_train.rx_msg, u_a.u_train.tx_msg));
+        `TB_ERROR(
+          ("sideband: B took frame %h, A sends %h", u_b.u_train.rx_msg, u_a.u_train.tx_msg));
       end
     end
   end
@@ -244,9 +245,9 @@ module tb_train;
     u_b.tolerate = 1'b0;
   endtask
 
-  // Invert A's sideband line for a window in a number of frames, one frame in three, with the window moving
-  // through the frame and through the cycles of a bit. The hit frame and the one after it may be lost, but the
-  // third must arrive, and the link must stay up.
+  // Invert A's sideband line for a window in a number of frames, one frame in three, with the
+  // window moving through the frame and through the cycles of a bit. The hit frame and the one
+  // after it may be lost, but the third must arrive, and the link must stay up.
   task automatic sideband_sweep(int unsigned width, int unsigned trials);
     int unsigned stride;
     longint lost;
@@ -267,11 +268,15 @@ module tb_train;
       wait_cycles(3 * FrameCycles - offset - width - 8);
       lost = 3 - (sb_valid_b - valid_before);
       if (lost > worst) worst = lost;
-      if (lost > 2) `TB_ERROR(("sideband: %0d frames lost to an error of %0d cycles at offset %0d", lost, width, offset));
-      if (!(up_a && up_b)) `TB_ERROR(("sideband: link dropped after an error at offset %0d", offset));
+      if (lost > 2)
+        `TB_ERROR(
+          ("sideband: %0d frames lost to an error of %0d cycles at offset %0d", lost, width, offset));
+      if (!(up_a && up_b))
+        `TB_ERROR(("sideband: link dropped after an error at offset %0d", offset));
     end
     sb_check = 1'b0;
-    $display("  %0d errors of %0d cycles across the frame: at most %0d frames lost to one", trials, width, worst);
+    $display("  %0d errors of %0d cycles across the frame: at most %0d frames lost to one", trials,
+             width, worst);
   endtask
 
   task automatic pulse(ref logic signal);
@@ -296,7 +301,8 @@ module tb_train;
       expect_up("bring-up", 1'b0, 1000);
       sideband_sweep(SbBitCycles, 48);
       sideband_sweep(1, 24);
-      if (retrains[0] != 0 || retrains[1] != 0) `TB_ERROR(("retrain events %0d %0d", retrains[0], retrains[1]));
+      if (retrains[0] != 0 || retrains[1] != 0)
+        `TB_ERROR(("retrain events %0d %0d", retrains[0], retrains[1]));
       errors += u_a.errors + u_b.errors;
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED");

@@ -75,7 +75,7 @@ to back over a 40-cycle wire.
 |---|---|---|---|
 | Idle transmit latency | at most 5 cycles | 4 cycles, 5 with 6 cycles of lane skew | `make test` (c2c_latency, c2c_latency_skew) |
 | Receive latency | at most 6 cycles plus the deskew | 5 cycles without skew, 11 with 6 cycles of skew (bound 12) | `make test` (c2c_latency, c2c_latency_skew) |
-| Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 104 cycles (bound 122), 122 with 6 cycles of skew over all gearbox phases (bound 134) | `make test` (c2c_replay, c2c_replay_sweep) |
+| Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 104 cycles (bound 122), 120 with 6 cycles of skew over all gearbox phases (bound 134) | `make test` (c2c_replay, c2c_replay_sweep) |
 | Read bandwidth, 64-byte lines, 200 ns memory | at least 17.5 GB/s | 19.9 GB/s (0.776 lines per cycle) at the host's default credits and 6 cycles of skew | `make test` (c2c_bw_read) |
 | Line and branch coverage | at least 90 % | 98.1 % of lines, 96.3 % of branches | `make coverage` |
 | Formal proofs | every proof passes | all pass | `make formal` |
