@@ -1,3 +1,5 @@
+.. _lane-phy:
+
 Lane PHY and training
 =====================
 
@@ -365,8 +367,9 @@ Training
 Sequence
 ~~~~~~~~
 
-After reset ``jy_train`` passes through RESET into HELLO. It then moves
-forward one state at a time, as follows.
+After reset ``jy_train`` spends one cycle in RESET and enters HELLO, so no
+frame carries RESET after a reset. It then moves forward one state at a time, as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -386,7 +389,8 @@ forward one state at a time, as follows.
        FAILED. Otherwise the width is x8 when either report has fewer than 16
        lanes, and x16 when both have 16 or more.
    * - MAP
-     - the maps are built, in 18 cycles.
+     - the maps are built, in 18 cycles, and a whole frame has been sent in
+       MAP.
    * - DESKEW
      - the receiver reports ``deskew_done_o``. ``deskew_start_o`` is pulsed once
        the far end is in DESKEW or later, so that its markers are on the wire.
@@ -403,8 +407,8 @@ directions come up within about one frame of each other.
 Three rules make the exchange safe whichever end starts first and however
 frames cross:
 
-- A state is left only after one whole frame has been sent in it, so the far
-  end always hears every state that carries information.
+- A state after RESET is left only after one whole frame has been sent in it,
+  so the far end always hears every state that carries information.
 - Each state has a prerequisite, the far state that allowed this end to enter
   it (LOCK for REPORT, REPORT for MAP and DESKEW, DESKEW for DESKEWED,
   DESKEWED for ACTIVE). A far state whose own prerequisite is ahead of this
@@ -511,8 +515,9 @@ Without lost frames, an end leaves HELLO, LOCK, REPORT and DESKEWED within two
 frame times plus the sideband delay after the later of the two ends entered
 it. With a 40-cycle wire and the synchronizer, that is 810 cycles, and 818 for
 HELLO, whose first frame starts up to 8 cycles after reset. DESKEW needs up to
-70 cycles more for the deskew measurement, and MAP takes 18 cycles. Training
-from both ends in reset to ACTIVE therefore takes at most 4,150 cycles.
+70 cycles more for the deskew measurement, and MAP needs up to two frame times
+(768 cycles) to send a whole frame. Training from both ends in reset to ACTIVE
+therefore takes at most 4,900 cycles.
 
 A lost frame delays every later step by at most one frame time. Each bit error
 on the sideband costs at most two frames, so it adds at most 768 cycles to
