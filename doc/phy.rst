@@ -355,11 +355,12 @@ One bit error therefore costs at most two frames: the frame that it falls in,
 and the next frame when the error falls in the idle bits before it. Two errors
 in one frame, one that starts the receiver early and one on the last
 separator, can pass the stop check, and the frame then rests on the CRC and
-on the separators. A frame
-that fails a check is counted by the frame error cover point of ``jy_train``,
-and a missed frame is not seen at all. Neither has any other effect. The far
-end's state, fresh flag, width and lanes good keep the values of the last
-valid frame.
+on the separators.
+
+A frame that fails a check is counted by the frame error cover point of
+``jy_train``, and a missed frame is not seen at all. Neither has any other
+effect. The far end's state, fresh flag, width and lanes good keep the values
+of the last valid frame.
 
 Training
 --------
