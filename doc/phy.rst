@@ -639,9 +639,9 @@ Timing
      - 2
    * - Sideband frame
      - 384
-   * - Training from both ends in reset to ``phy_up_o`` (measured, 40-cycle
-       wire)
-     - about 3,100 to 3,700
+   * - Training from both ends in reset to ``phy_up_o`` (measured by
+       ``make test``, 40-cycle wire)
+     - about 4,200 to 4,300
 
 Verification
 ------------

@@ -655,7 +655,7 @@ The flit monitors count the cases that the design review asked for.
      - Count
    * - Flits with four requests of one class
      - ``c2c_pack_reads``
-     - 86
+     - 89
    * - Flits completing two data messages of one class
      - ``c2c_pack_write32``
      - 92
@@ -672,7 +672,7 @@ The flit monitors count the cases that the design review asked for.
    * - Host LLCRDs at the threshold that acknowledge the device's sequence
        number W (``+expect_wrap_ack``)
      - ``c2c_wrap_ack``
-     - 5
+     - 4
    * - Bit error gearbox phases with a timed replay, per direction
        (``+expect_phases``)
      - ``c2c_replay_sweep``
@@ -684,15 +684,15 @@ The flit monitors count the cases that the design review asked for.
    * - Cache tracker indices taken for another line while the old
        write-back was still owed to the host (``+expect_reuse``)
      - ``c2c_layout_index_reuse``
-     - 191
+     - 175
    * - Snoops that took the line of a DirtyEvict held on REQ with every
        tracker entry busy (``+expect_held_snoop``)
      - ``c2c_layout_held_evict``
-     - 14
+     - 16
    * - Credit-only LLCRDs from the device during the outage
        (``+expect_credit_llcrd``)
      - ``c2c_llrb64_outage``
-     - 20
+     - 15
    * - Sideband frames that failed a check at the device during traffic
      - ``c2c_sb_traffic``
      - 38
@@ -1348,8 +1348,8 @@ the random streams seeded from the test seed and each of the three cases placed
 by construction, the three pass under Verilator and reach their cover points,
 as do the sideband tests (``make coverage`` with ``TESTS`` naming those tests
 and the training unit tests, 10 tests in 4 builds, all passing). In that run
-``c2c_wrap_ack`` counted 5 LLCRDs across the wrap, ``c2c_replay_sweep`` 33
-gearbox phases in each direction, ``c2c_layout_held_evict`` 14 snoops on a
+``c2c_wrap_ack`` counted 4 LLCRDs across the wrap, ``c2c_replay_sweep`` 33
+gearbox phases in each direction, ``c2c_layout_held_evict`` 16 snoops on a
 held DirtyEvict, ``c2c_sb_traffic`` 38 frames failing a check and
 ``c2c_sb_retry`` one restart, the same counts as in the simulator of
 ``make test``. The full run has not been repeated since, so the figures above
