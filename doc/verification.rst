@@ -66,6 +66,10 @@ Testbench
        one request per line, answers every snoop from its present state,
        accepts every completion, answers ``CK_PULL`` with the line and runs
        the flush handshake. It is reset with the device.
+   * - ``tb_sideband_faults``
+     - One per sideband wire. It follows the frames of the sender, reads
+       the training state in each, and inverts the line for one bit time
+       on the frame bits that a test plans.
    * - ``tb_host_agent``
      - Passes messages between the RTL far end's class ports and the model
        (``tb_far_rtl.f`` only).
@@ -105,6 +109,21 @@ Testbench
    * - ``dv/model/jy_measure.c``
      - Latency and bandwidth figures, each printed with its target and a
        pass or fail.
+
+Random streams
+~~~~~~~~~~~~~~
+
+Every part of the testbench that draws random numbers has a generator of its
+own (``tb_random_pkg``, xorshift64*), seeded from a hash of its instance name
+and the test's seed. The runners pass the seed of ``tests.txt`` to the
+testbench as ``+seed=N``, beside the simulator's own seed option. The C model
+keeps one stream for each testbench process that draws through it (the host
+agent, the host's Cache Req stall, the cache's request pacing, the memory
+responses and the flit monitors), each seeded from its name and the same
+seed. A process added to the testbench therefore leaves the stimulus of every
+other part unchanged, and the simulator of ``make test`` and Verilator draw
+the same numbers. Where the two simulators order the processes of one clock
+edge differently, the traffic can still differ.
 
 You run one test, or every test whose name matches a pattern, through the
 test runner, for example::
@@ -184,8 +203,13 @@ Plusargs
    * - ``+dead_lanes=MASK``
      - Physical lanes dead in both directions from the start
    * - ``+flip_spacing=N``
-     - Space the single bit errors exactly N cycles apart, so that their
-       gearbox phases step evenly
+     - Space the single bit errors at least N cycles apart, and place each
+       one on a gearbox phase of its direction from which no replay has
+       been timed yet, after the replay of the previous one
+   * - ``+even_mix=1``
+     - Spread the kinds of memory request evenly over the host's stream
+       instead of drawing each one, so that reads and writes keep both
+       directions loaded together
    * - ``+event=NAME``, ``+event_at=C``, ``+event_lane=L``
      - One event C cycles after link up: ``rst``, ``por``, ``far`` (reset of
        the host end), ``ll_reset``, ``retrain``, ``kill_lane``,
@@ -228,8 +252,11 @@ Plusargs
    * - ``+ack_timer=V``, ``+far_ack_timer=V``
      - ACK_TIMER value written at the device before link up, and the same
        fields at the host end
+   * - ``+seed=N``
+     - Seed of the test, from which every random stream is seeded. The
+       runners add it
    * - ``+model_seed=N``
-     - Seed of the C model instead of one drawn from the simulator's seed
+     - Seed of the C model instead of the test's seed
    * - ``+expect_corr=MASK``, ``+expect_err=V``, ``+proto_allowed=MASK``
      - Bits that CORR_STATUS must show at the end, the expected ERR_STATUS,
        and PROTO_STATUS bits that may be set
@@ -247,7 +274,9 @@ Plusargs
        ``+expect_cache_credits=1``, ``+expect_reuse=1``, ``+expect_phases=N``,
        ``+expect_held_snoop``
      - Cover points that must be reached, as the Cover points section
-       describes
+       describes. ``+expect_wrap_ack`` and ``+expect_held_snoop`` also
+       turn on the stimulus that places their case, as the tests below
+       describe
    * - ``+first_access``
      - Check the value of the APB read that completes at the first rising
        edge after the functional reset ends
@@ -255,6 +284,20 @@ Plusargs
      - Fail the test on a missed bandwidth, latency or replay target
    * - ``+max_cycles=N``
      - Watchdog bound, 400,000 cycles by default
+   * - ``+sb_faults=S.STATE.N.BIT[.FRAMES[.STEP]],...``
+     - Sideband bit errors. From the Nth frame that side S sends in STATE
+       (``hello``, ``lock``, ``report``, ``deskew``, ``deskewed`` or
+       ``active``), the line is inverted for one bit time on frame bit BIT
+       (5 to 47, where 0 is the start bit and 37 the stop bit) of that frame
+       and of the FRAMES - 1 frames after it. The bit moves on by STEP in
+       each frame. A planned error that is never made fails the test
+   * - ``+expect_restarts=N``
+     - Training must restart exactly N times before the link is first up.
+       Each time the device enters ACTIVE before that, the time since reset
+       must be within the training bound of the PHY specification (4,900
+       cycles), plus 768 cycles for each sideband bit error made so far,
+       plus the start-of-data timeout, 810 cycles and another 4,900 for each
+       restart
 
 Link layer of the host end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -557,7 +600,10 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
    * - ``c2c_wrap_ack``
      - With 64 replay entries, the first device flit of the third sequence
        lap is corrupted, and so is the first host LLCRD at the Ack Force
-       Threshold that acknowledges the device's sequence number W
+       Threshold that acknowledges the device's sequence number W. The host
+       offers no message while it receives the last 20 and the first 16
+       flits of a lap (at most 600 cycles a lap), until two such LLCRDs
+       have been sent, so that it acknowledges the wrap by LLCRD
      - Sequence wrap as the Ack Force Threshold fires
    * - ``c2c_replay_lane_die``
      - A host flit is corrupted, and a lane dies in both directions at the
@@ -570,9 +616,10 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        and no protocol error may be logged
      - Credits for an omitted class
    * - ``c2c_llrb64_twoway``
-     - Reads and full writes at full rate with 64 replay entries at both
-       ends and slow acknowledgments (ACK_TIMER 0x10030), until both
-       buffers are within 4 entries of their limit at the same time
+     - Reads and full writes, spread evenly, at full rate with 64 replay
+       entries at both ends and slow acknowledgments (ACK_TIMER 0x10030),
+       until both buffers are within 4 entries of their limit at the same
+       time
      - DR2
    * - ``c2c_llrb64_lost_req``
      - With 64 replay entries, a host flit sent with the host buffer
@@ -580,15 +627,20 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        Retry.Req is lost. The device must time out and recover
      - DR3
    * - ``c2c_replay_sweep``
-     - 70 single bit errors 304 cycles apart at 6 cycles of skew, so each
-       direction sees bit errors at all 33 gearbox phases. Every replay is
-       timed against the round trip plus 20 cycles
+     - 70 single bit errors at least 304 cycles apart at 6 cycles of skew,
+       alternating in direction. Each one is placed on a gearbox phase of
+       its direction from which no replay has been timed yet, so each
+       direction sees bit errors at all 33 phases. Every replay is timed
+       against the round trip plus 20 cycles
      - DR12
    * - ``c2c_layout_held_evict``
      - Layout build with 40 host lines, the host's Cache Req port stalled
-       95 % of the time and many snoops, so the 32 tracker entries fill and
-       snoops take lines whose DirtyEvict is held on REQ. The write-back of
-       such a line must be bogus, and the case must occur
+       95 % of the time and many snoops, so the 32 tracker entries fill.
+       With every entry busy the cache writes a line it holds in E or M and
+       offers its DirtyEvict, and the host holds back its completions and
+       Cache Req receipt for four wire delays plus 100 cycles, then snoops
+       the line of the DirtyEvict held on REQ. The snoop must take the line,
+       and the write-back of such a line must be bogus
      - DR7
    * - ``c2c_error_ll_reset``
      - A malformed flit takes the link down with reads (200-cycle memory)
@@ -664,6 +716,29 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        host's new INIT.Param to 9. The device must log ``UE_WRAP_VALUE`` and
        keep the received wrap value of the first session in LL_CAP
      - INIT.Param wrap value
+   * - ``c2c_sb_train``
+     - One sideband bit error in a frame of each training state from
+       HELLO to DESKEWED on each wire during bring-up, on message bits,
+       separators, the start and stop bits and idle bits. Training must
+       complete without a restart within its bound, and traffic follows
+     - Sideband errors in training
+   * - ``c2c_sb_burst``
+     - Six host frames in a row lost from the host's first LOCK frame, and
+       ten device frames in a row from the device's first DESKEWED frame,
+       while the host waits for them. Training must complete without a
+       restart within its bound
+     - Sideband error bursts in training
+   * - ``c2c_sb_retry``
+     - Fourteen device frames in a row lost from the device's first
+       DESKEWED frame, so the device times out in ACTIVE. Training must
+       restart exactly once and complete within its bound
+     - Training retry after lost frames
+   * - ``c2c_sb_traffic``
+     - During mixed traffic, one bit error on every frame bit in turn on
+       each wire (48 frames each), then eight frames in a row on each wire.
+       The link must stay up with no retrain, and every message arrives
+       once
+     - Sideband errors while active
 
 Latencies are measured in cycles between the rising edges that sample the two
 events. The receive latency of each read is checked against 6 cycles plus the
@@ -687,7 +762,7 @@ pass.
      - Result
    * - Idle message to the lanes, at most 5 cycles
      - ``c2c_latency``, ``c2c_latency_skew``
-     - 4 and 5 cycles to the first lane word (7 to the last)
+     - 4 and 5 cycles to the first lane word (6 and 7 to the last)
      - pass
    * - Last lane word to the on-chip port, at most 6 cycles plus the deskew
      - ``c2c_latency``, ``c2c_latency_skew``
@@ -761,7 +836,7 @@ The flit monitors count the cases that the design review asked for.
    * - Snoops that took the line of a DirtyEvict held on REQ with every
        tracker entry busy (``+expect_held_snoop``)
      - ``c2c_layout_held_evict``
-     - 1
+     - 16
    * - Credit-only LLCRDs from the device during the outage
        (``+expect_credit_llcrd``)
      - ``c2c_llrb64_outage``
@@ -1421,14 +1496,19 @@ their coverage is missing from the figures.
      - ``c2c_wrap_ack``
      - no count (the test stops first)
 
-Every test runs under coverage, and none is dropped. Verilator draws a
-different random sequence from the same seed, so the traffic differs from
-that of ``make test``. In ``c2c_layout_held_evict`` no snoop then takes the
-line of a DirtyEvict held on REQ with the tracker full, so its cover point is
-not reached. It is listed in ``dv/tests/known_issues.txt`` with a
-``coverage:`` prefix, so it counts as a known failure of the coverage run
-only. ``c2c_wrap_ack`` and ``c2c_replay_sweep``, which failed under Verilator
-with the RTL far end for the same reason, pass there against the C host end.
+Every test runs under coverage, and none is dropped. In the run above,
+``c2c_wrap_ack``, ``c2c_replay_sweep`` and ``c2c_layout_held_evict`` failed
+under Verilator, which then drew other random numbers from the same seed. With
+the random streams seeded from the test seed and each of the three cases placed
+by construction, the three pass under Verilator and reach their cover points,
+as do the sideband tests (``make coverage`` with ``TESTS`` naming those tests
+and the training unit tests, 10 tests in 4 builds, all passing). In that run
+``c2c_wrap_ack`` counted 4 LLCRDs across the wrap, ``c2c_replay_sweep`` 33
+gearbox phases in each direction, ``c2c_layout_held_evict`` 16 snoops on a
+held DirtyEvict, ``c2c_sb_traffic`` 38 frames failing a check and
+``c2c_sb_retry`` one restart, the same counts as in the simulator of
+``make test``. The full run has not been repeated since, so the figures above
+include neither those three tests nor the sideband tests.
 
 The lines and branches that no test reaches are listed per file at the end of
 ``summary.txt``. Most are error paths that need a misbehaving far end or a
