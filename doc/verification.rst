@@ -272,7 +272,7 @@ Plusargs
        link up
    * - ``+expect_full=1``, ``+expect_wrap_ack=1``, ``+expect_credit_llcrd=1``,
        ``+expect_cache_credits=1``, ``+expect_reuse=1``, ``+expect_phases=N``,
-       ``+expect_held_snoop``
+       ``+expect_held_snoop``, ``+expect_host_reinit=N``
      - Cover points that must be reached, as the Cover points section
        describes. ``+expect_wrap_ack`` and ``+expect_held_snoop`` also
        turn on the stimulus that places their case, as the tests below
@@ -555,6 +555,11 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
    * - ``c2c_lock_drop``, ``c2c_retrain``
      - A lane loses lock for 20 cycles, and software requests a retrain
      - Retrain with the link layer kept
+   * - ``c2c_host_reinit``
+     - Every bit in both directions is corrupted for 7,000 cycles, so the
+       host end's retry reaches its limit and asks its PHY to retrain
+       (``+expect_host_reinit=1``)
+     - Retrain started by the host end, link layer kept, no message lost
    * - ``c2c_first_access``
      - The APB read that completes at the first rising edge after the
        functional reset ends

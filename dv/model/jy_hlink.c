@@ -1352,6 +1352,12 @@ int hlink_final(void) {
              (long long)hl->flits_received, (long long)hl->crc_errors, (long long)hl->retries, (long long)hl->timeouts,
              (long long)hl->phy_reinits, (long long)hl->reqs_received, (long long)hl->acks_received,
              (long long)hl->discarded);
+  /* Check the escalation that a test plans */
+  if (hl->phy_reinits < model_setting("expect_host_reinit", 0)) {
+    model_error("hlink: %lld PHY reinitializations asked by the host end's retry, expected at least %lld",
+                (long long)hl->phy_reinits, (long long)model_setting("expect_host_reinit", 0));
+    failed = 1;
+  }
   for (int i = 0; i < hl->fault_count; i++) {
     if (hl->faults[i].fired_cycle < 0) {
       model_error("hlink: planned fault %s at host %s %lld never fired (%lld seen)",

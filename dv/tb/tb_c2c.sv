@@ -134,7 +134,7 @@ module tb;
                                "poison_percent", "slverr_permille", "gap_percent", "rx_stall_percent",
                                "burst", "measure", "depth", "expect_full", "expect_wrap_ack",
                                "expect_credit_llcrd", "expect_cache_credits", "expect_reuse", "expect_phases",
-                               "even_mix"};
+                               "even_mix", "expect_host_reinit"};
   string  test_name;
   string  case_name;
   int     value;
