@@ -50,6 +50,12 @@ module jy_rst_ctrl (
   // Close the ports as soon as rst_ni falls.
   // Neighbours reset by rst_ni drop their valids at once, and nothing may be taken from them
   // while the block runs on for two more edges. Only the enables use the raw input.
-  assign port_en_o = rst_ni && por_sync_q && warm_first_q && warm_second_q;
+  // warm_second_q is set only once por_sync_q is, so the enable leaves por_sync_q out and
+  // stays off the reset net that it drives.
+  assign port_en_o = rst_ni && warm_first_q && warm_second_q;
+
+  // Waive SYNCASYNCNET, because the check reads the released power-on reset as a plain signal
+  /* verilator lint_off SYNCASYNCNET */
+  `JY_ASSERT_CLK(warm_after_por_a, warm_second_q |-> por_sync_q, clk_i, por_rst_ni)
 
 endmodule
