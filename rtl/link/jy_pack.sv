@@ -43,6 +43,7 @@ module jy_pack
   logic [NumClasses-1:0][CountWidth-1:0] used_q;
   logic [NumClasses-1:0][TxDepth-1:0][NumClasses-1:0][AgeWidth-1:0] ahead_q;
   logic [NumClasses-1:0][PassWidth-1:0] pass_q;
+  logic [NumClasses-1:0] starve_q;
   msg_t [NumClasses-1:0][TxDepth-1:0] hdr_q;
   logic [1:0][TxDepth-1:0][LineWidth-1:0] line_q;
   logic [1:0][TxDepth-1:0][LineBytes-1:0] be_mask_q;
@@ -92,26 +93,6 @@ module jy_pack
   logic [1:0][TxDepth-1:0] head_full_q;
   logic [1:0][TxDepth-1:0] head_be_en_q;
 
-  // Compare head ages and flag starving classes
-  logic [NumClasses-1:0][NumClasses-1:0] older;
-  logic [NumClasses-1:0] starve;
-
-  always_comb begin
-    for (int a = 0; a < NumClasses; a++) begin
-      starve[a] = pass_q[a] >= PassWidth'(StarveBound);
-      for (int b = 0; b < NumClasses; b++) begin
-        older[a][b] = older_q[a][b];
-      end
-    end
-  end
-
-  // Data entry sizes in head order
-  logic [1:0][TxDepth-1:0] pend_full;
-  logic [1:0][TxDepth-1:0] pend_be_en;
-
-  assign pend_full  = head_full_q;
-  assign pend_be_en = head_be_en_q;
-
   // Assign slots from registered state
   logic build;
   logic all_data;
@@ -126,6 +107,7 @@ module jy_pack
   logic [SlotsPerFlit-1:0][ChunkNumWidth-1:0] chunk_num;
   logic [NumClasses-1:0] eligible;
   logic [NumClasses-1:0][TakeWidth-1:0] taken;
+  logic [NumClasses-1:0][MaxHdrPerClass:0] take_hot;
   logic [1:0][TakeWidth-1:0] release_count;
   logic [OwedWidth-1:0] owed_next;
   logic [ItemCountWidth-1:0] owed_items_next;
@@ -148,10 +130,10 @@ module jy_pack
       .llr_free_i       (llr_free_i),
       .avail_i          (avail_q),
       .head_i           (head_q),
-      .older_i          (older),
-      .starve_i         (starve),
-      .pend_full_i      (pend_full),
-      .pend_be_en_i     (pend_be_en),
+      .older_i          (older_q),
+      .starve_i         (starve_q),
+      .pend_full_i      (head_full_q),
+      .pend_be_en_i     (head_be_en_q),
       .owed_i           (owed_q),
       .owed_items_i     (owed_items_q),
       .owed_mem_i       (owed_mem_q),
@@ -172,6 +154,7 @@ module jy_pack
       .chunk_num_o      (chunk_num),
       .eligible_o       (eligible),
       .taken_o          (taken),
+      .take_hot_o       (take_hot),
       .release_o        (release_count),
       .owed_next_o      (owed_next),
       .owed_items_next_o(owed_items_next),
@@ -182,18 +165,38 @@ module jy_pack
       .owed_sent_next_o (owed_sent_next)
   );
 
-  // Take credits with the build
+  // Take credits with the build. The takes come late, so the state they move is formed
+  // for every take value and picked by the one-hot take.
   logic [NumClasses-1:0][TakeWidth-1:0] sent;
+  logic [NumClasses-1:0][MaxHdrPerClass:0] sent_hot;
   logic [NumClasses-1:0][TakeWidth-1:0] freed;
   logic [NumClasses-1:0][TakeWidth-1:0] freed_q;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      sent[c]  = build ? taken[c] : '0;
+      sent[c] = build ? taken[c] : '0;
+      sent_hot[c] = build ? take_hot[c] : (MaxHdrPerClass + 1)'(1);
       freed[c] = sent[c];
     end
     freed[CiCacheData] = build ? release_count[0] : '0;
     freed[CiMemData]   = build ? release_count[1] : '0;
+  end
+
+  // Move the heads and the unsent counts
+  logic [NumClasses-1:0][PtrWidth-1:0] head_d;
+  logic [NumClasses-1:0][CountWidth-1:0] avail_d;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      head_d[c]  = '0;
+      avail_d[c] = '0;
+      for (int t = 0; t <= MaxHdrPerClass; t++) begin
+        if (sent_hot[c][t]) begin
+          head_d[c]  = head_d[c] | (head_q[c] + PtrWidth'(t));
+          avail_d[c] = avail_d[c] | (avail_q[c] + CountWidth'(push[c]) - CountWidth'(t));
+        end
+      end
+    end
   end
 
   assign credit_take_o = sent;
@@ -216,10 +219,10 @@ module jy_pack
       freed_q  <= '0;
     end else begin
       freed_q <= freed;
+      head_q  <= head_d;
+      avail_q <= avail_d;
       for (int c = 0; c < NumClasses; c++) begin
         wr_ptr_q[c] <= wr_ptr_q[c] + PtrWidth'(push[c]);
-        head_q[c]   <= head_q[c] + PtrWidth'(sent[c]);
-        avail_q[c]  <= avail_q[c] + CountWidth'(push[c]) - CountWidth'(sent[c]);
         used_q[c]   <= used_q[c] + CountWidth'(push[c]) - CountWidth'(freed_q[c]);
       end
     end
@@ -253,11 +256,27 @@ module jy_pack
           end
         end
       end
+      // Class j is older than the next head of class c while that head still counts more
+      // class j messages ahead than class j sends now. The compare is formed for every take of
+      // both classes, and for an entry written now it waits only for the push of class j.
       for (int j = 0; j < NumClasses; j++) begin
-        // Class j is older than the next head of class c while that head still counts more
-        // class j messages ahead than class j sends now
-        older_d[j][c] = (j != c) &&
-                        (ahead_d[c][head_q[c]+PtrWidth'(sent[c])][j] > AgeWidth'(sent[j]));
+        older_d[j][c] = 1'b0;
+        for (int s = 0; s <= MaxHdrPerClass; s++) begin
+          logic [PtrWidth-1:0] entry;
+          logic written;
+          entry = head_q[c] + PtrWidth'(s);
+          written = room[c] && (wr_ptr_q[c] == entry);
+          for (int t = 0; t <= MaxHdrPerClass; t++) begin
+            logic ahead;
+            if (written) begin
+              ahead = (avail_q[j] > CountWidth'(t)) ||
+                      (push[j] && (j < c) && (avail_q[j] == CountWidth'(t)));
+            end else begin
+              ahead = age_less(ahead_q[c][entry][j], sent_q[j]) > AgeWidth'(t);
+            end
+            if (j != c && sent_hot[c][s] && sent_hot[j][t] && ahead) older_d[j][c] = 1'b1;
+          end
+        end
       end
     end
     for (int d = 0; d < 2; d++) begin
@@ -294,24 +313,38 @@ module jy_pack
       int unsigned cls;
       cls = (d == 1) ? CiMemData : CiCacheData;
       for (int o = 0; o < TxDepth; o++) begin
-        head_full_q[d][o] <= full_d[d][head_q[cls]+PtrWidth'(sent[cls])+PtrWidth'(o)];
-        head_be_en_q[d][o] <= be_en_d[d][head_q[cls]+PtrWidth'(sent[cls])+PtrWidth'(o)];
+        logic full;
+        logic be_en;
+        full  = 1'b0;
+        be_en = 1'b0;
+        for (int t = 0; t <= MaxHdrPerClass; t++) begin
+          if (sent_hot[cls][t]) begin
+            full  = full | full_d[d][head_q[cls]+PtrWidth'(t+o)];
+            be_en = be_en | be_en_d[d][head_q[cls]+PtrWidth'(t+o)];
+          end
+        end
+        head_full_q[d][o]  <= full;
+        head_be_en_q[d][o] <= be_en;
       end
     end
   end
 
-  // Count flits that pass over an eligible class
+  // Count flits that pass over an eligible class, and flag the starving ones a cycle ahead
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pass_q <= '0;
+      pass_q   <= '0;
+      starve_q <= '0;
     end else if (ll_clear_i) begin
-      pass_q <= '0;
+      pass_q   <= '0;
+      starve_q <= '0;
     end else if (build && !all_data) begin
       for (int c = 0; c < NumClasses; c++) begin
-        if (taken[c] != '0) begin
-          pass_q[c] <= '0;
-        end else if (eligible[c] && !starve[c]) begin
-          pass_q[c] <= pass_q[c] + 1'b1;
+        if (!take_hot[c][0]) begin
+          pass_q[c]   <= '0;
+          starve_q[c] <= 1'b0;
+        end else if (eligible[c] && !starve_q[c]) begin
+          pass_q[c]   <= pass_q[c] + 1'b1;
+          starve_q[c] <= (pass_q[c] == PassWidth'(StarveBound - 1));
         end
       end
     end
@@ -456,6 +489,18 @@ module jy_pack
     `JY_ASSERT(take_credit_a, (credit_take_o[c] != '0) |-> credit_ge_i[c][credit_take_o[c]-1])
     `JY_ASSERT(take_avail_a, credit_take_o[c] <= TakeWidth'(avail_q[c]))
     `JY_ASSERT(starve_bound_a, pass_q[c] <= PassWidth'(StarveBound))
+    `JY_ASSERT(starve_copy_a, starve_q[c] == (pass_q[c] >= PassWidth'(StarveBound)))
+    `JY_ASSERT(sent_hot_a, sent_hot[c] == ((MaxHdrPerClass + 1)'(1) << sent[c]))
+  end
+
+  // The state picked by the one-hot takes is the state the takes stand for
+  for (genvar c = 0; c < NumClasses; c++) begin : g_pick_checks
+    `JY_ASSERT(head_pick_a, head_d[c] == head_q[c] + PtrWidth'(sent[c]))
+    `JY_ASSERT(avail_pick_a, avail_d[c] == avail_q[c] + CountWidth'(push[c]) - CountWidth'(sent[c]))
+    for (genvar j = 0; j < NumClasses; j++) begin : g_older
+      `JY_ASSERT(older_pick_a, older_d[j][c] == ((j != c) &&
+                 (ahead_d[c][head_q[c]+PtrWidth'(sent[c])][j] > AgeWidth'(sent[j]))))
+    end
   end
 
   // The head copies match the entries at the heads

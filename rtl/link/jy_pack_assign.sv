@@ -46,6 +46,7 @@ module jy_pack_assign
     output logic      [  SlotsPerFlit-1:0][ChunkNumWidth-1:0] chunk_num_o,
     output logic      [    NumClasses-1:0]                    eligible_o,
     output logic      [    NumClasses-1:0][    TakeWidth-1:0] taken_o,
+    output logic      [    NumClasses-1:0][ MaxHdrPerClass:0] take_hot_o,
     output logic      [               1:0][    TakeWidth-1:0] release_o,
     output logic      [     OwedWidth-1:0]                    owed_next_o,
     output logic      [ItemCountWidth-1:0]                    owed_items_next_o,
@@ -56,12 +57,18 @@ module jy_pack_assign
     output logic      [ ChunkNumWidth-1:0]                    owed_sent_next_o
 );
 
-  localparam int unsigned SeqWidth5 = 5;
+  localparam int unsigned PosWidth = 5;
+  localparam int unsigned GenericSlots = SlotsPerFlit - 1;
+  localparam int unsigned SlotCountWidth = 2;
   localparam int unsigned NewDataMax = 3;
   localparam int unsigned FinishFree = 3;
   localparam int unsigned HeaderFree = 5;
   // Worst-case chunks owed after a flit with new data headers is 10, so 5 + ceil(10 / 4)
   localparam int unsigned DataFree = 8;
+
+  if (TxDepth < MaxHdrPerClass) begin : g_depth_check
+    $error("jy_pack_assign: TxDepth must hold the most messages a class places in one flit");
+  end
 
   // Compare replay space with the reserve a cycle early
   // At most one flit is written per cycle, so last cycle's count less one is a
@@ -87,108 +94,251 @@ module jy_pack_assign
     return (full ? ChunkNumWidth'(4) : ChunkNumWidth'(2)) + ChunkNumWidth'(be_en);
   endfunction
 
-  // Find eligible classes and their caps
+  // Count the set bits of a thermometer code
+  function automatic logic [TakeWidth-1:0] thermo_count(logic [MaxHdrPerClass-1:0] gt);
+    return {gt[3], gt[1] && !gt[3], (gt[0] && !gt[1]) || (gt[2] && !gt[3])};
+  endfunction
+
+  // Find eligible classes and their caps. Bit k of cap_gt is set when the class may place
+  // more than k messages. The message reserve (header_ok) holds back every class at once, so
+  // it gates the takes at the end and stays off the sums.
   logic [NumClasses-1:0] eligible;
-  logic [NumClasses-1:0][TakeWidth-1:0] cap;
+  logic [NumClasses-1:0][MaxHdrPerClass-1:0] cap_gt;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      logic present;
-      logic [TakeWidth-1:0] credits;
-      present = CacheEn || !index_is_cache(c);
-      credits = credit_ge_i[c][3] ? 3'd4 : credit_ge_i[c][2] ? 3'd3 :
-                credit_ge_i[c][1] ? 3'd2 : credit_ge_i[c][0] ? 3'd1 : 3'd0;
-      eligible[c] = present && (avail_i[c] != '0) && credit_ge_i[c][0] && header_ok &&
-                    (!index_has_data(c) || data_ok);
-      cap[c] = (TakeWidth'(avail_i[c]) < credits) ? TakeWidth'(avail_i[c]) : credits;
-      if (cap[c] > TakeWidth'(MaxHdrPerClass)) cap[c] = TakeWidth'(MaxHdrPerClass);
+      logic open;
+      open = (CacheEn || !index_is_cache(c)) && (!index_has_data(c) || data_ok);
+      for (int k = 0; k < MaxHdrPerClass; k++) begin
+        cap_gt[c][k] = open && (avail_i[c] > CountWidth'(k)) && credit_ge_i[c][k];
+      end
+      eligible[c] = header_ok && cap_gt[c][0];
     end
   end
 
-  // Order classes, starving first, then by head age
+  // Order classes, starving first, then by head age. A class that is not eligible places
+  // nothing, so the sums below need the order alone.
+  logic [NumClasses-1:0][NumClasses-1:0] order;
   logic [NumClasses-1:0][NumClasses-1:0] precedes;
 
   always_comb begin
     for (int a = 0; a < NumClasses; a++) begin
       for (int b = 0; b < NumClasses; b++) begin
-        precedes[a][b] = (a != b) && eligible[a] && eligible[b] &&
-                       ((starve_i[a] && !starve_i[b]) ||
-                        ((starve_i[a] == starve_i[b]) && older_i[a][b]));
+        order[a][b] = (a != b) && ((starve_i[a] && !starve_i[b]) ||
+                                   ((starve_i[a] == starve_i[b]) && older_i[a][b]));
+        precedes[a][b] = eligible[a] && eligible[b] && order[a][b];
       end
     end
   end
 
-  // Take sz and be from the first data class
+  // Take sz and be from the first data class. The lead is picked from the caps alone, since
+  // nothing is placed while the message reserve is short.
+  logic any_data;
   logic lead_mem;
   logic group_full;
   logic group_be;
+  logic group_short;
   logic [ChunkNumWidth-1:0] group_chunks;
 
-  assign lead_mem = eligible[CiMemData] && (!eligible[CiCacheData] || precedes[CiMemData][CiCacheData]);
+  assign any_data = cap_gt[CiMemData][0] || cap_gt[CiCacheData][0];
+  assign lead_mem = cap_gt[CiMemData][0] &&
+                    (!cap_gt[CiCacheData][0] || order[CiMemData][CiCacheData]);
   assign group_full = pend_full_i[lead_mem][0];
   assign group_be = pend_be_en_i[lead_mem][0];
+  assign group_short = !group_full && !group_be;
   assign group_chunks = chunk_count(group_full, group_be);
 
-  // Limit the messages each class places
-  logic [NumClasses-1:0][TakeWidth-1:0] limit;
+  // Measure the runs of each data queue that match its own oldest entry and the other's
+  logic [1:0][MaxHdrPerClass-1:0] run_own;
+  logic [1:0][MaxHdrPerClass-1:0] run_other;
 
   always_comb begin
-    for (int c = 0; c < NumClasses; c++) begin
-      limit[c] = eligible[c] ? cap[c] : '0;
-    end
     for (int d = 0; d < 2; d++) begin
       int unsigned cls;
-      logic [TakeWidth-1:0] match;
-      logic run;
-      cls   = (d == 1) ? CiMemData : CiCacheData;
-      match = '0;
-      run   = eligible[cls];
-      for (int o = 0; o < TxDepth; o++) begin
-        if (o >= int'(cap[cls]) ||
-            pend_full_i[d][o] != group_full || pend_be_en_i[d][o] != group_be) begin
-          run = 1'b0;
-        end
-        if (run) match = match + 1'b1;
-      end
-      if (mdh_disable_i) begin
-        limit[cls] = ((d == 1) == lead_mem && match != '0) ? TakeWidth'(1) : '0;
-      end else begin
-        limit[cls] = match;
+      logic own_match;
+      logic other_match;
+      cls = (d == 1) ? CiMemData : CiCacheData;
+      own_match = 1'b1;
+      other_match = 1'b1;
+      for (int o = 0; o < MaxHdrPerClass; o++) begin
+        own_match = own_match && (pend_full_i[d][o] == pend_full_i[d][0]) &&
+                    (pend_be_en_i[d][o] == pend_be_en_i[d][0]);
+        other_match = other_match && (pend_full_i[d][o] == pend_full_i[1-d][0]) &&
+                      (pend_be_en_i[d][o] == pend_be_en_i[1-d][0]);
+        run_own[d][o] = cap_gt[cls][o] && own_match;
+        run_other[d][o] = cap_gt[cls][o] && other_match;
       end
     end
   end
 
-  // Find where each class starts in the sequence
-  logic [NumClasses-1:0][SeqWidth5-1:0] start;
+  // Limit the messages each class places, for either data class in the lead
+  logic [1:0][NumClasses-1:0][MaxHdrPerClass-1:0] limit_gt_by_lead;
+  logic [1:0][NumClasses-1:0][TakeWidth-1:0] limit_by_lead;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      limit_gt_by_lead[l] = cap_gt;
+      for (int d = 0; d < 2; d++) begin
+        int unsigned cls;
+        cls = (d == 1) ? CiMemData : CiCacheData;
+        if (mdh_disable_i) begin
+          limit_gt_by_lead[l][cls] = MaxHdrPerClass'(d == l && cap_gt[cls][0]);
+        end else begin
+          limit_gt_by_lead[l][cls] = (d == l) ? run_own[d] : run_other[d];
+        end
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        limit_by_lead[l][c] = thermo_count(limit_gt_by_lead[l][c]);
+      end
+    end
+  end
+
+  // Find where each class starts in the sequence, for either data class in the lead
+  logic [1:0][NumClasses-1:0][PosWidth-1:0] start_by_lead;
+  logic [1:0][NumClasses-1:0][MaxMsgsPerFlit-1:0] start_le_by_lead;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        start_by_lead[l][c] = '0;
+        for (int a = 0; a < NumClasses; a++) begin
+          if (order[a][c])
+            start_by_lead[l][c] = start_by_lead[l][c] + PosWidth'(limit_by_lead[l][a]);
+        end
+        for (int v = 0; v < MaxMsgsPerFlit; v++) begin
+          start_le_by_lead[l][c][v] = start_by_lead[l][c] <= PosWidth'(v);
+        end
+      end
+    end
+  end
+
+  // Pick the limits and starts of the lead
+  logic [NumClasses-1:0][MaxHdrPerClass-1:0] limit_gt;
+  logic [NumClasses-1:0][TakeWidth-1:0] limit;
+  logic [NumClasses-1:0][PosWidth-1:0] start;
+  logic [NumClasses-1:0][MaxMsgsPerFlit-1:0] start_le;
+
+  assign limit_gt = limit_gt_by_lead[lead_mem];
+  assign limit = limit_by_lead[lead_mem];
+  assign start = start_by_lead[lead_mem];
+  assign start_le = start_le_by_lead[lead_mem];
+
+  // Find where the first data message falls. Only header classes can come before the first
+  // data class, and their limits do not wait for the group, so this sum is early.
+  logic [1:0][PosWidth-1:0] data_start;
+  logic [1:0][2:0] data_within;
+  logic [PosWidth-1:0] data_pos;
+  logic data_first;
+  logic data_by_2;
+  logic data_by_4;
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      data_start[d] = '0;
+      for (int h = 0; h < NumClasses; h++) begin
+        if (!index_has_data(h) && order[h][(d==1)?CiMemData : CiCacheData]) begin
+          data_start[d] = data_start[d] + PosWidth'(thermo_count(cap_gt[h]));
+        end
+      end
+      data_within[d] = {data_start[d] <= PosWidth'(4), data_start[d] <= PosWidth'(2),
+                        data_start[d] == '0};
+    end
+  end
+
+  assign data_pos = data_start[lead_mem];
+  assign {data_by_4, data_by_2, data_first} = any_data ? data_within[lead_mem] : '0;
+
+  // Count the generic slots that carry messages. Chunks owed at flit start fill the first
+  // generic slots, and a data message sends its chunks in the slots after its own, so the
+  // count depends only on the owed count, the first data position and a two-chunk group.
+  logic all_data;
+  logic [1:0] owed_low;
+  logic [SlotCountWidth-1:0] msg_slots;
+  logic [GenericSlots:0] msg_slots_hot;
+  logic data_placed;
+  logic [PosWidth-1:0] open_end;
+
+  assign all_data = owed_i >= OwedWidth'(SlotsPerFlit);
+  assign owed_low = owed_i[1:0];
+
+  always_comb begin
+    unique case (owed_low)
+      2'd0: begin
+        if (data_first) msg_slots = group_short ? 2'd1 : 2'd0;
+        else if (data_by_2) msg_slots = 2'd1;
+        else if (data_by_4) msg_slots = 2'd2;
+        else msg_slots = 2'd3;
+      end
+      2'd1: begin
+        if (data_first) msg_slots = 2'd0;
+        else if (data_by_2) msg_slots = 2'd1;
+        else msg_slots = 2'd2;
+      end
+      2'd2: msg_slots = data_first ? 2'd0 : 2'd1;
+      default: msg_slots = 2'd0;
+    endcase
+    for (int m = 0; m <= GenericSlots; m++) begin
+      msg_slots_hot[m] = (msg_slots == SlotCountWidth'(m));
+    end
+  end
+
+  // The sequence positions the flit opens end at 2 * msg_slots
+  assign open_end = PosWidth'({msg_slots, 1'b0});
+  assign data_placed = header_ok && !all_data && any_data && (data_pos <= open_end);
+
+  // Count the messages each class places, the part of its run below the open positions.
+  // Bit t of take_gt is set when the class places more than t messages.
+  logic [NumClasses-1:0][MaxHdrPerClass-1:0] take_gt;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      start[c] = '0;
-      for (int a = 0; a < NumClasses; a++) begin
-        if (precedes[a][c]) start[c] = start[c] + SeqWidth5'(limit[a]);
+      for (int t = 0; t < MaxHdrPerClass; t++) begin
+        logic fits;
+        fits = 1'b0;
+        for (int m = 0; m <= GenericSlots; m++) begin
+          if (2 * m >= t) fits = fits || (msg_slots_hot[m] && start_le[c][2*m-t]);
+        end
+        take_gt[c][t] = header_ok && !all_data && limit_gt[c][t] && fits;
       end
+      take_hot_o[c][0] = !take_gt[c][0];
+      for (int t = 1; t < MaxHdrPerClass; t++) begin
+        take_hot_o[c][t] = take_gt[c][t-1] && !take_gt[c][t];
+      end
+      take_hot_o[c][MaxHdrPerClass] = take_gt[c][MaxHdrPerClass-1];
+      taken_o[c] = thermo_count(take_gt[c]);
     end
   end
 
-  // Map sequence positions to queue entries
+  // Count the data messages placed and the chunks the first one sends in this flit
+  logic [TakeWidth-1:0] lead_taken;
+  logic [TakeWidth-1:0] other_taken;
+  logic [2:0] new_count;
+  logic [ChunkNumWidth-1:0] new_chunks;
+  logic first_done;
+
+  assign lead_taken = lead_mem ? taken_o[CiMemData] : taken_o[CiCacheData];
+  assign other_taken = lead_mem ? taken_o[CiCacheData] : taken_o[CiMemData];
+  assign new_count = 3'(lead_taken + other_taken);
+  assign new_chunks = data_placed ?
+      ChunkNumWidth'(GenericSlots) - ChunkNumWidth'(msg_slots) - ChunkNumWidth'(owed_low) : '0;
+  assign first_done = data_placed && (new_chunks == group_chunks);
+
+  // Map sequence positions to classes and entries
   logic [MaxMsgsPerFlit-1:0] seq_valid;
   logic [MaxMsgsPerFlit-1:0][2:0] seq_class;
   logic [MaxMsgsPerFlit-1:0][PtrWidth-1:0] seq_entry;
-  logic [MaxMsgsPerFlit-1:0] seq_data;
 
   always_comb begin
     for (int k = 0; k < MaxMsgsPerFlit; k++) begin
       seq_valid[k] = 1'b0;
       seq_class[k] = '0;
       seq_entry[k] = '0;
-      seq_data[k]  = 1'b0;
       for (int c = 0; c < NumClasses; c++) begin
-        if (limit[c] != '0 && SeqWidth5'(k) >= start[c] &&
-            SeqWidth5'(k) < start[c] + SeqWidth5'(limit[c])) begin
+        if (header_ok && limit[c] != '0 && PosWidth'(k) >= start[c] &&
+            PosWidth'(k) < start[c] + PosWidth'(limit[c])) begin
           seq_valid[k] = 1'b1;
           seq_class[k] = 3'(c);
-          seq_entry[k] = head_i[c] + PtrWidth'(SeqWidth5'(k) - start[c]);
-          seq_data[k]  = index_has_data(c);
+          seq_entry[k] = head_i[c] + PtrWidth'(PosWidth'(k) - start[c]);
         end
       end
     end
@@ -219,8 +369,10 @@ module jy_pack_assign
     end
   end
 
-  // Lay out the slots
-  logic all_data;
+  // Lay out the slots. The generic slots that carry messages follow the owed chunks, or the
+  // chunks of a data message in the header slot, and hold sequence positions in order.
+  logic [SlotCountWidth-1:0] msg_after;
+  logic [SlotCountWidth-1:0] new_after;
   logic [MaxMsgsPerFlit-1:0] place_valid;
   logic [MaxMsgsPerFlit-1:0][2:0] place_class;
   logic [MaxMsgsPerFlit-1:0][PtrWidth-1:0] place_entry;
@@ -228,23 +380,16 @@ module jy_pack_assign
   logic [SlotsPerFlit-1:0] chunk_mem;
   logic [SlotsPerFlit-1:0][PtrWidth-1:0] chunk_entry;
   logic [SlotsPerFlit-1:0][ChunkNumWidth-1:0] chunk_num;
-  logic [3:0] used;
   logic [OwedWidth-1:0] owed_after;
-  logic [ChunkNumWidth-1:0] new_chunks;
-  logic [NewDataMax-1:0] new_valid;
-  logic [NewDataMax-1:0][2:0] new_class;
-  logic [NewDataMax-1:0][PtrWidth-1:0] new_entry;
-  logic [2:0] new_count;
 
-  assign all_data = owed_i >= OwedWidth'(SlotsPerFlit);
+  assign msg_after = (data_placed && data_first) ? 2'd2 : owed_low;
+  assign new_after = data_first ? owed_low : owed_low + msg_slots;
 
   always_comb begin
-    int unsigned k;
-    int unsigned found;
     int unsigned p;
-    logic [OwedWidth-1:0] owed;
-
+    int unsigned k;
     p = 0;
+    k = 0;
     place_valid = '0;
     place_class = '0;
     place_entry = '0;
@@ -252,13 +397,6 @@ module jy_pack_assign
     chunk_mem = '0;
     chunk_entry = '0;
     chunk_num = '0;
-    new_chunks = '0;
-    new_valid = '0;
-    new_class = '0;
-    new_entry = '0;
-    k = 0;
-    found = 0;
-    owed = owed_i;
 
     if (all_data) begin
       // Take four chunks from the owed stream
@@ -268,7 +406,6 @@ module jy_pack_assign
         chunk_entry[s] = old_entry[s];
         chunk_num[s] = old_num[s];
       end
-      owed = owed - OwedWidth'(SlotsPerFlit);
     end else begin
       // Place the header slot message
       if (seq_valid[0]) begin
@@ -276,57 +413,34 @@ module jy_pack_assign
         place_valid[0] = 1'b1;
         place_class[0] = seq_class[0];
         place_entry[0] = seq_entry[0];
-        k = 1;
-        if (seq_data[0]) begin
-          owed = owed + OwedWidth'(group_chunks);
-          new_valid[0] = 1'b1;
-          new_class[0] = seq_class[0];
-          new_entry[0] = seq_entry[0];
-          found = 1;
-        end
       end
 
-      // Walk the generic slots
+      // Fill the generic slots
       for (int s = 1; s < SlotsPerFlit; s++) begin
-        if (owed != '0) begin
-          fmt[s] = SF_DATA;
-          if (OwedWidth'(s) <= owed_i) begin
-            chunk_mem[s]   = old_mem[s-1];
-            chunk_entry[s] = old_entry[s-1];
-            chunk_num[s]   = old_num[s-1];
-          end else begin
-            chunk_mem[s] = (new_class[0] == 3'(CiMemData));
-            chunk_entry[s] = new_entry[0];
-            chunk_num[s] = new_chunks;
-            new_chunks = new_chunks + 1'b1;
-          end
-          owed = owed - 1'b1;
-        end else begin
+        if (s > int'(msg_after) && s <= int'(msg_after) + int'(msg_slots)) begin
           for (int h = 0; h < MsgsPerSlot; h++) begin
             p = 2 * s - 1 + h;
-            if (k < MaxMsgsPerFlit && seq_valid[k]) begin
+            k = p - 2 * int'(msg_after);
+            if (seq_valid[k]) begin
               fmt[s] = SF_MSG;
               place_valid[p] = 1'b1;
               place_class[p] = seq_class[k];
               place_entry[p] = seq_entry[k];
-              if (seq_data[k]) begin
-                owed = owed + OwedWidth'(group_chunks);
-                if (found < NewDataMax) begin
-                  new_valid[found] = 1'b1;
-                  new_class[found] = seq_class[k];
-                  new_entry[found] = seq_entry[k];
-                end
-                found++;
-              end
-              k++;
             end
           end
+        end else if (s <= int'(owed_low)) begin
+          fmt[s] = SF_DATA;
+          chunk_mem[s] = old_mem[s-1];
+          chunk_entry[s] = old_entry[s-1];
+          chunk_num[s] = old_num[s-1];
+        end else if (data_placed) begin
+          fmt[s] = SF_DATA;
+          chunk_mem[s] = lead_mem;
+          chunk_entry[s] = head_i[lead_mem ? CiMemData : CiCacheData];
+          chunk_num[s] = ChunkNumWidth'(s - 1 - int'(new_after));
         end
       end
     end
-    used = 4'(k);
-    owed_after = owed;
-    new_count = 3'(found);
   end
 
   // Mark byte-enable chunks
@@ -355,20 +469,44 @@ module jy_pack_assign
     end
   end
 
-  // Count headers taken per class
+  // Count the chunks owed after the flit, formed for every count of data messages and picked
+  // by the late takes
+  logic [NewDataMax:1] new_ge;
+  logic [NewDataMax:0][OwedWidth-1:0] owed_by_count;
+
   always_comb begin
-    for (int c = 0; c < NumClasses; c++) begin
-      logic [SeqWidth5-1:0] past;
-      past = (SeqWidth5'(used) > start[c]) ? SeqWidth5'(used) - start[c] : '0;
-      taken_o[c] = (past > SeqWidth5'(limit[c])) ? limit[c] : TakeWidth'(past);
+    logic [MaxHdrPerClass:0] lead_gt;
+    logic [MaxHdrPerClass:0] other_gt;
+    logic [OwedWidth-1:0] added;
+    lead_gt  = {lead_mem ? take_gt[CiMemData] : take_gt[CiCacheData], 1'b1};
+    other_gt = {lead_mem ? take_gt[CiCacheData] : take_gt[CiMemData], 1'b1};
+    for (int n = 1; n <= NewDataMax; n++) begin
+      new_ge[n] = 1'b0;
+      for (int l = 0; l <= n; l++) begin
+        new_ge[n] = new_ge[n] || (lead_gt[l] && other_gt[n-l]);
+      end
+    end
+    added = '0;
+    for (int n = 0; n <= NewDataMax; n++) begin
+      owed_by_count[n] = added - OwedWidth'(new_chunks);
+      added = added + OwedWidth'(group_chunks);
+    end
+    if (all_data) begin
+      owed_after = owed_i - OwedWidth'(SlotsPerFlit);
+    end else begin
+      owed_after = owed_by_count[0];
+      for (int n = 1; n <= NewDataMax; n++) begin
+        if (new_ge[n]) owed_after = owed_by_count[n];
+      end
     end
   end
 
   // Update the owed list
   always_comb begin
     logic [ChunkNumWidth-1:0] second_left;
-    int unsigned slot;
-    slot = 0;
+    logic [TakeWidth-1:0] skip;
+    logic [TakeWidth-1:0] index;
+    index = '0;
     owed_items_next_o = owed_items_i;
     owed_mem_next_o = owed_mem_i;
     owed_entry_next_o = owed_entry_i;
@@ -377,6 +515,7 @@ module jy_pack_assign
     owed_sent_next_o = owed_sent_i;
     release_o = '0;
     second_left = chunk_count(owed_full_i[1], owed_be_en_i[1]);
+    skip = '0;
 
     if (all_data) begin
       if (front_left > ChunkNumWidth'(SlotsPerFlit)) begin
@@ -402,19 +541,29 @@ module jy_pack_assign
           release_o[owed_mem_i[i]] = release_o[owed_mem_i[i]] + 1'b1;
         end
       end
-      owed_items_next_o = '0;
-      owed_sent_next_o  = new_chunks;
-      for (int i = 0; i < NewDataMax; i++) begin
-        slot = (new_chunks == group_chunks) ? i - 1 : i;
-        if (i == 0 && new_valid[0] && new_chunks == group_chunks) begin
-          release_o[new_class[0]==3'(CiMemData)] = release_o[new_class[0]==3'(CiMemData)] + 1'b1;
-          owed_sent_next_o = '0;
-        end else if (new_valid[i] && slot < OwedItems) begin
-          owed_mem_next_o[slot] = (new_class[i] == 3'(CiMemData));
-          owed_entry_next_o[slot] = new_entry[i];
-          owed_full_next_o[slot] = group_full;
-          owed_be_en_next_o[slot] = group_be;
-          owed_items_next_o = owed_items_next_o + 1'b1;
+
+      // The data messages of the flit are the lead class's run, then the other class's. The
+      // first one is released when its last chunk goes in this flit, and the rest stay owed.
+      owed_sent_next_o = first_done ? '0 : new_chunks;
+      if (first_done) begin
+        release_o[lead_mem] = release_o[lead_mem] + 1'b1;
+        skip = TakeWidth'(1);
+      end
+      owed_items_next_o = ItemCountWidth'(new_count - skip);
+      for (int i = 0; i < OwedItems; i++) begin
+        index = TakeWidth'(i) + skip;
+        if (index < new_count) begin
+          if (index < lead_taken) begin
+            owed_mem_next_o[i] = lead_mem;
+            owed_entry_next_o[i] = head_i[lead_mem ? CiMemData : CiCacheData] +
+                                   PtrWidth'(index);
+          end else begin
+            owed_mem_next_o[i] = !lead_mem;
+            owed_entry_next_o[i] = head_i[lead_mem ? CiCacheData : CiMemData] +
+                                   PtrWidth'(index - lead_taken);
+          end
+          owed_full_next_o[i]  = group_full;
+          owed_be_en_next_o[i] = group_be;
         end
       end
     end
@@ -423,11 +572,11 @@ module jy_pack_assign
   // Decide whether to build
   logic carry;
 
-  assign carry = all_data ? finish_ok : (seq_valid[0] || ((owed_i != '0) && finish_ok));
+  assign carry = all_data ? finish_ok : ((eligible != '0) || ((owed_i != '0) && finish_ok));
   assign build_o = enable_i && carry;
   assign all_data_o = all_data;
-  assign be_o = (new_count != '0) ? group_be : 1'b0;
-  assign sz_o = (new_count != '0) ? group_full : 1'b0;
+  assign be_o = data_placed && group_be;
+  assign sz_o = data_placed && group_full;
   assign pos_valid_o = place_valid;
   assign pos_class_o = place_class;
   assign pos_entry_o = place_entry;
@@ -441,9 +590,35 @@ module jy_pack_assign
   `JY_ASSERT(data_reserve_a, data_ok |-> llr_free_i >= SeqCountWidth'(DataFree))
   `JY_ASSERT(owed_items_bound_a, build_o |-> (owed_items_next_o <= ItemCountWidth'(OwedItems)))
   `JY_ASSERT(new_data_bound_a, build_o && !all_data |-> (new_count <= 3'(NewDataMax)))
+  `JY_ASSERT(new_items_bound_a, build_o && !all_data && !first_done |->
+             (new_count <= 3'(OwedItems)))
   `JY_ASSERT(owed_after_bound_a, build_o && (new_count != '0) |-> (owed_after <= OwedWidth'(10)))
   `JY_ASSERT(
       protocol_owed_paid_a,
       build_o && !all_data |-> (owed_i == '0) || (fmt_o[owed_i[1:0]] inside {SF_DATA, SF_BE}))
+
+  // The closed forms match the sequence they stand for
+  for (genvar c = 0; c < NumClasses; c++) begin : g_class_checks
+    for (genvar k = 1; k < MaxHdrPerClass; k++) begin : g_thermo
+      `JY_ASSERT(credit_thermo_a, credit_ge_i[c][k] |-> credit_ge_i[c][k-1])
+      `JY_ASSERT(limit_thermo_a, limit_gt[c][k] |-> limit_gt[c][k-1])
+    end
+    for (genvar b = 0; b < NumClasses; b++) begin : g_order
+      if (b != c) begin : g_pair
+        `JY_ASSERT(order_total_a, eligible[c] && eligible[b] |->
+                   (precedes[c][b] != precedes[b][c]))
+      end
+    end
+    `JY_ASSERT(take_hot_a, $onehot(take_hot_o[c]))
+    `JY_ASSERT(take_reserve_a, !header_ok |-> (taken_o[c] == '0))
+    `JY_ASSERT(take_run_a, header_ok && !all_data |-> (taken_o[c] == ((open_end >= start[c]) ?
+               ((PosWidth'(limit[c]) < open_end - start[c] + 1'b1) ? limit[c] :
+               TakeWidth'(open_end - start[c] + 1'b1)) : '0)))
+  end
+  `JY_ASSERT(data_start_a, any_data |-> (data_pos == start[lead_mem ? CiMemData : CiCacheData]))
+  `JY_ASSERT(data_placed_a, !all_data |-> (data_placed == (new_count != '0)))
+  `JY_ASSERT(new_count_a, !all_data |-> (new_ge == {new_count >= 3'd3, new_count >= 3'd2,
+                                                     new_count >= 3'd1}))
+  `JY_ASSERT(lead_first_a, !all_data && data_placed |-> (lead_taken != '0))
 
 endmodule
