@@ -182,20 +182,32 @@ module jy_pack
     freed[CiMemData]   = build ? release_count[1] : '0;
   end
 
-  // Move the heads and the unsent counts
+  // Move the heads and the unsent counts. The push comes late from the port, so it only
+  // picks between the counts with and without it.
   logic [NumClasses-1:0][PtrWidth-1:0] head_d;
   logic [NumClasses-1:0][CountWidth-1:0] avail_d;
+  logic [NumClasses-1:0][CountWidth-1:0] used_d;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      head_d[c]  = '0;
-      avail_d[c] = '0;
+      logic [CountWidth-1:0] kept;
+      logic [CountWidth-1:0] added;
+      logic [CountWidth-1:0] used_kept;
+      logic [CountWidth-1:0] used_added;
+      head_d[c] = '0;
+      kept = '0;
+      added = '0;
       for (int t = 0; t <= MaxHdrPerClass; t++) begin
         if (sent_hot[c][t]) begin
-          head_d[c]  = head_d[c] | (head_q[c] + PtrWidth'(t));
-          avail_d[c] = avail_d[c] | (avail_q[c] + CountWidth'(push[c]) - CountWidth'(t));
+          head_d[c] = head_d[c] | (head_q[c] + PtrWidth'(t));
+          kept = kept | (avail_q[c] - CountWidth'(t));
+          added = added | (avail_q[c] + 1'b1 - CountWidth'(t));
         end
       end
+      used_kept = used_q[c] - CountWidth'(freed_q[c]);
+      used_added = used_q[c] + 1'b1 - CountWidth'(freed_q[c]);
+      avail_d[c] = ({CountWidth{push[c]}} & added) | ({CountWidth{!push[c]}} & kept);
+      used_d[c] = ({CountWidth{push[c]}} & used_added) | ({CountWidth{!push[c]}} & used_kept);
     end
   end
 
@@ -221,9 +233,9 @@ module jy_pack
       freed_q <= freed;
       head_q  <= head_d;
       avail_q <= avail_d;
+      used_q  <= used_d;
       for (int c = 0; c < NumClasses; c++) begin
         wr_ptr_q[c] <= wr_ptr_q[c] + PtrWidth'(push[c]);
-        used_q[c]   <= used_q[c] + CountWidth'(push[c]) - CountWidth'(freed_q[c]);
       end
     end
   end
@@ -258,25 +270,46 @@ module jy_pack
       end
       // Class j is older than the next head of class c while that head still counts more
       // class j messages ahead than class j sends now. The compare is formed for every take of
-      // both classes, and for an entry written now it waits only for the push of class j.
+      // both classes and picked by the take of class c, then by that of class j. For an entry
+      // written now, a push of class j in the same cycle counts too, and it only enables the
+      // last gate.
       for (int j = 0; j < NumClasses; j++) begin
-        older_d[j][c] = 1'b0;
+        logic [MaxHdrPerClass:0][MaxHdrPerClass:0] kept_by;
+        logic [MaxHdrPerClass:0][MaxHdrPerClass:0] pushed_by;
+        logic [MaxHdrPerClass:0] kept_at;
+        logic [MaxHdrPerClass:0] pushed_at;
+        logic ahead_kept;
+        logic ahead_pushed;
         for (int s = 0; s <= MaxHdrPerClass; s++) begin
           logic [PtrWidth-1:0] entry;
           logic written;
           entry = head_q[c] + PtrWidth'(s);
           written = room[c] && (wr_ptr_q[c] == entry);
           for (int t = 0; t <= MaxHdrPerClass; t++) begin
-            logic ahead;
             if (written) begin
-              ahead = (avail_q[j] > CountWidth'(t)) ||
-                      (push[j] && (j < c) && (avail_q[j] == CountWidth'(t)));
+              kept_by[s][t] = avail_q[j] > CountWidth'(t);
+              pushed_by[s][t] = (j < c) && (avail_q[j] == CountWidth'(t));
             end else begin
-              ahead = age_less(ahead_q[c][entry][j], sent_q[j]) > AgeWidth'(t);
+              kept_by[s][t] = age_less(ahead_q[c][entry][j], sent_q[j]) > AgeWidth'(t);
+              pushed_by[s][t] = 1'b0;
             end
-            if (j != c && sent_hot[c][s] && sent_hot[j][t] && ahead) older_d[j][c] = 1'b1;
           end
         end
+        kept_at = '0;
+        pushed_at = '0;
+        for (int t = 0; t <= MaxHdrPerClass; t++) begin
+          for (int s = 0; s <= MaxHdrPerClass; s++) begin
+            kept_at[t] = kept_at[t] || (sent_hot[c][s] && kept_by[s][t]);
+            pushed_at[t] = pushed_at[t] || (sent_hot[c][s] && pushed_by[s][t]);
+          end
+        end
+        ahead_kept = 1'b0;
+        ahead_pushed = 1'b0;
+        for (int t = 0; t <= MaxHdrPerClass; t++) begin
+          ahead_kept = ahead_kept || (sent_hot[j][t] && kept_at[t]);
+          ahead_pushed = ahead_pushed || (sent_hot[j][t] && pushed_at[t]);
+        end
+        older_d[j][c] = (j != c) && (ahead_kept || (push[j] && ahead_pushed));
       end
     end
     for (int d = 0; d < 2; d++) begin
@@ -497,6 +530,7 @@ module jy_pack
   for (genvar c = 0; c < NumClasses; c++) begin : g_pick_checks
     `JY_ASSERT(head_pick_a, head_d[c] == head_q[c] + PtrWidth'(sent[c]))
     `JY_ASSERT(avail_pick_a, avail_d[c] == avail_q[c] + CountWidth'(push[c]) - CountWidth'(sent[c]))
+    `JY_ASSERT(used_pick_a, used_d[c] == used_q[c] + CountWidth'(push[c]) - CountWidth'(freed_q[c]))
     for (genvar j = 0; j < NumClasses; j++) begin : g_older
       `JY_ASSERT(older_pick_a, older_d[j][c] == ((j != c) &&
                  (ahead_d[c][head_q[c]+PtrWidth'(sent[c])][j] > AgeWidth'(sent[j]))))

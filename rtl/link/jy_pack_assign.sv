@@ -99,6 +99,22 @@ module jy_pack_assign
     return {gt[3], gt[1] && !gt[3], (gt[0] && !gt[1]) || (gt[2] && !gt[3])};
   endfunction
 
+  // Add two thermometer codes, bit k set when the value exceeds k. Only the positions of one
+  // flit are kept, which is exact for every bit kept.
+  function automatic logic [MaxMsgsPerFlit-1:0] thermo_add(logic [MaxMsgsPerFlit-1:0] a,
+                                                          logic [MaxMsgsPerFlit-1:0] b);
+    logic [MaxMsgsPerFlit:0] a_ge;
+    logic [MaxMsgsPerFlit:0] b_ge;
+    logic [MaxMsgsPerFlit-1:0] sum;
+    a_ge = {a, 1'b1};
+    b_ge = {b, 1'b1};
+    for (int k = 0; k < MaxMsgsPerFlit; k++) begin
+      sum[k] = 1'b0;
+      for (int i = 0; i <= k + 1; i++) sum[k] = sum[k] || (a_ge[i] && b_ge[k+1-i]);
+    end
+    return sum;
+  endfunction
+
   // Find eligible classes and their caps. Bit k of cap_gt is set when the class may place
   // more than k messages. The message reserve (header_ok) holds back every class at once, so
   // it gates the takes at the end and stays off the sums.
@@ -193,21 +209,29 @@ module jy_pack_assign
     end
   end
 
-  // Find where each class starts in the sequence, for either data class in the lead
+  // Find where each class starts in the sequence, for either data class in the lead. The
+  // takes compare the starts in thermometer form, summed in pairs, and the slot layout reads
+  // the binary sums.
   logic [1:0][NumClasses-1:0][PosWidth-1:0] start_by_lead;
   logic [1:0][NumClasses-1:0][MaxMsgsPerFlit-1:0] start_le_by_lead;
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
       for (int c = 0; c < NumClasses; c++) begin
+        logic [NumClasses-2:0][MaxMsgsPerFlit-1:0] ahead;
+        int unsigned n;
         start_by_lead[l][c] = '0;
+        n = 0;
         for (int a = 0; a < NumClasses; a++) begin
+          if (a != c) begin
+            ahead[n] = order[a][c] ? MaxMsgsPerFlit'(limit_gt_by_lead[l][a]) : '0;
+            n++;
+          end
           if (order[a][c])
             start_by_lead[l][c] = start_by_lead[l][c] + PosWidth'(limit_by_lead[l][a]);
         end
-        for (int v = 0; v < MaxMsgsPerFlit; v++) begin
-          start_le_by_lead[l][c][v] = start_by_lead[l][c] <= PosWidth'(v);
-        end
+        start_le_by_lead[l][c] = ~thermo_add(thermo_add(ahead[0], ahead[1]),
+                                             thermo_add(ahead[2], ahead[3]));
       end
     end
   end
@@ -226,27 +250,38 @@ module jy_pack_assign
   // Find where the first data message falls. Only header classes can come before the first
   // data class, and their limits do not wait for the group, so this sum is early.
   logic [1:0][PosWidth-1:0] data_start;
-  logic [1:0][2:0] data_within;
+  logic [1:0][MaxMsgsPerFlit-1:0] data_start_gt;
   logic [PosWidth-1:0] data_pos;
+  logic [MaxMsgsPerFlit-1:0] data_pos_gt;
   logic data_first;
   logic data_by_2;
   logic data_by_4;
 
   always_comb begin
     for (int d = 0; d < 2; d++) begin
+      logic [2:0][MaxMsgsPerFlit-1:0] ahead;
+      int unsigned n;
       data_start[d] = '0;
+      n = 0;
       for (int h = 0; h < NumClasses; h++) begin
-        if (!index_has_data(h) && order[h][(d==1)?CiMemData : CiCacheData]) begin
-          data_start[d] = data_start[d] + PosWidth'(thermo_count(cap_gt[h]));
+        if (!index_has_data(h)) begin
+          ahead[n] = order[h][(d==1)?CiMemData : CiCacheData] ?
+              MaxMsgsPerFlit'(cap_gt[h]) : '0;
+          n++;
+          if (order[h][(d==1)?CiMemData : CiCacheData]) begin
+            data_start[d] = data_start[d] + PosWidth'(thermo_count(cap_gt[h]));
+          end
         end
       end
-      data_within[d] = {data_start[d] <= PosWidth'(4), data_start[d] <= PosWidth'(2),
-                        data_start[d] == '0};
+      data_start_gt[d] = thermo_add(thermo_add(ahead[0], ahead[1]), ahead[2]);
     end
   end
 
   assign data_pos = data_start[lead_mem];
-  assign {data_by_4, data_by_2, data_first} = any_data ? data_within[lead_mem] : '0;
+  assign data_pos_gt = data_start_gt[lead_mem];
+  assign data_first = any_data && !data_pos_gt[0];
+  assign data_by_2 = any_data && !data_pos_gt[2];
+  assign data_by_4 = any_data && !data_pos_gt[4];
 
   // Count the generic slots that carry messages. Chunks owed at flit start fill the first
   // generic slots, and a data message sends its chunks in the slots after its own, so the
@@ -284,7 +319,7 @@ module jy_pack_assign
 
   // The sequence positions the flit opens end at 2 * msg_slots
   assign open_end = PosWidth'({msg_slots, 1'b0});
-  assign data_placed = header_ok && !all_data && any_data && (data_pos <= open_end);
+  assign data_placed = header_ok && !all_data && any_data && !data_pos_gt[2*msg_slots];
 
   // Count the messages each class places, the part of its run below the open positions.
   // Bit t of take_gt is set when the class places more than t messages.
@@ -610,12 +645,18 @@ module jy_pack_assign
       end
     end
     `JY_ASSERT(take_hot_a, $onehot(take_hot_o[c]))
+    for (genvar v = 0; v < MaxMsgsPerFlit; v++) begin : g_start
+      `JY_ASSERT(start_le_a, start_le[c][v] == (start[c] <= PosWidth'(v)))
+    end
     `JY_ASSERT(take_reserve_a, !header_ok |-> (taken_o[c] == '0))
     `JY_ASSERT(take_run_a, header_ok && !all_data |-> (taken_o[c] == ((open_end >= start[c]) ?
                ((PosWidth'(limit[c]) < open_end - start[c] + 1'b1) ? limit[c] :
                TakeWidth'(open_end - start[c] + 1'b1)) : '0)))
   end
   `JY_ASSERT(data_start_a, any_data |-> (data_pos == start[lead_mem ? CiMemData : CiCacheData]))
+  for (genvar v = 0; v < MaxMsgsPerFlit; v++) begin : g_data_pos
+    `JY_ASSERT(data_pos_a, data_pos_gt[v] == (data_pos > PosWidth'(v)))
+  end
   `JY_ASSERT(data_placed_a, !all_data |-> (data_placed == (new_count != '0)))
   `JY_ASSERT(new_count_a, !all_data |-> (new_ge == {new_count >= 3'd3, new_count >= 3'd2,
                                                      new_count >= 3'd1}))
