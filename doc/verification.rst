@@ -3,14 +3,26 @@
 Verification
 ============
 
-The top-level testbench connects ``jy_c2c`` in the device role, back to back
-through a lane model, to a second ``jy_c2c_link`` in the host role. A C
-reference model, called over DPI, drives the host end's five class ports as
-the host agent and predicts every transfer that the device end must make at
-its AXI4 and cache ports. Flit monitors decode the lane words of both
-transmitters. The expected values come from the model, which was written from
-this specification without reference to the RTL. Where the two disagree, the
-specification decides.
+The top-level testbench connects ``jy_c2c`` through a lane model to the host
+end of the link, which is a C reference model called over DPI once per clock.
+The host end works on lane words. Its PHY trains over the lanes and the
+sideband, its link layer builds, checks and replays flits, and its host agent
+issues memory requests and serves the accelerator cache as home agent. The
+same model predicts every transfer that the device must make at its AXI4 and
+cache ports, and flit monitors decode the lane words of both transmitters.
+
+The host end is written from this specification and shares no code with the
+RTL. A fault in a slot format, the CRC bit order, a credit or acknowledgment
+rule, a retry step or a training step would be hidden if the device only met
+a second copy of its own link layer, and here it shows up as a disagreement
+between the two ends. The expected values come from the model, which was
+written from this specification without reference to the RTL. Where the two
+disagree, the specification decides.
+
+The host-role ``jy_c2c_link`` instance, with ``tb_host_agent`` on its class
+ports, can still be the far end. The file list ``dv/tb/tb_far_rtl.f`` defines
+``JY_FAR_RTL`` and selects it, and three tests keep it: mixed traffic,
+single bit errors with their replays, and a retrain.
 
 Testbench
 ---------
@@ -25,9 +37,19 @@ Testbench
      - Clock (2.5 ns), ``por_rst_ni`` and ``rst_ni`` of the device, the
        reset of the host end, the 40-cycle sideband wires, the APB driver,
        register checks, the watchdog and the test sequence. The host end's
-       register controls are tied to the register defaults: credits of 32,
+       link layer controls default to the register defaults: credits of 32,
        64, 64, 128 and 128 (0 for the cache classes when ``CACHE_EN`` is 0),
-       Ack Force Threshold 0x10 and flush timer 0x20.
+       Ack Force Threshold 0x10 and flush timer 0x20. They are passed to the
+       C host end as model settings (``far_credits_0`` to ``far_credits_4``,
+       ``far_cache_en``, ``far_ack_force_threshold``, ``far_flush_timer``
+       and ``far_llrb_depth``) and to the RTL far end as its register
+       controls.
+   * - ``tb_hend``
+     - Pins of the C host end. On every rising edge it passes the received
+       lane words, lane locks and sideband level to ``jy_hend_tick`` and
+       registers the lane words and sideband level that come back. While
+       its reset is low it holds the host end in reset and shows the link
+       down.
    * - ``tb_lane_channel``
      - One direction of the lanes: a 40-cycle wire, a skew of 0 to 6 cycles
        per lane, a bit offset per lane, lane reversal, dead lanes, lost lock
@@ -44,15 +66,33 @@ Testbench
        one request per line, answers every snoop from its present state,
        accepts every completion, answers ``CK_PULL`` with the line and runs
        the flush handshake. It is reset with the device.
+   * - ``tb_sideband_faults``
+     - One per sideband wire. It follows the frames of the sender, reads
+       the training state in each, and inverts the line for one bit time
+       on the frame bits that a test plans.
    * - ``tb_host_agent``
-     - Passes messages between the host end's class ports and the model.
+     - Passes messages between the RTL far end's class ports and the model
+       (``tb_far_rtl.f`` only).
+   * - ``dv/model/jy_hphy.c``
+     - PHY of the host end: sideband frames, training, lane judgment and
+       maps, deskew, scrambler, striping and both gearboxes. It checks the
+       device's training words and frames against the training sequence.
+   * - ``dv/model/jy_hlink.c``
+     - Link layer of the host end: INIT.Param, the packer, credits,
+       acknowledgments and LLCRD, the replay buffer and both retry state
+       machines. Its receive side checks every flit that the device sends.
+   * - ``dv/model/jy_hend.c``
+     - Starts, resets and ticks the PHY, the link layer and the host agent,
+       and gives the testbench its entry points.
    * - ``dv/model/jy_host.c``
      - Host agent. It issues memory reads, full, 32-byte and partial writes
        and ``MEM_INV`` with 8-bit tags, never two requests to one line in
        flight, and keeps the expected contents of accelerator memory. As
        home agent for host lines it answers the cache's requests with GO and
        data, or ``GO_I`` and ``GO_WRITEPULL`` for evictions, under the
-       snoop-conflict rule, with completion IDs, and sends snoops.
+       snoop-conflict rule, with completion IDs, and sends snoops. It keeps
+       a directory of the lines that the device cache holds and sinks every
+       response at once.
    * - ``dv/model/jy_device.c``
      - Transaction-level model of the device end. From each host message it
        predicts the AXI transfer (address, ID, strobes, data, user bits) or
@@ -70,6 +110,21 @@ Testbench
      - Latency and bandwidth figures, each printed with its target and a
        pass or fail.
 
+Random streams
+~~~~~~~~~~~~~~
+
+Every part of the testbench that draws random numbers has a generator of its
+own (``tb_random_pkg``, xorshift64*), seeded from a hash of its instance name
+and the test's seed. The runners pass the seed of ``tests.txt`` to the
+testbench as ``+seed=N``, beside the simulator's own seed option. The C model
+keeps one stream for each testbench process that draws through it (the host
+agent, the host's Cache Req stall, the cache's request pacing, the memory
+responses and the flit monitors), each seeded from its name and the same
+seed. A process added to the testbench therefore leaves the stimulus of every
+other part unchanged, and the simulator of ``make test`` and Verilator draw
+the same numbers. Where the two simulators order the processes of one clock
+edge differently, the traffic can still differ.
+
 You run one test, or every test whose name matches a pattern, through the
 test runner, for example::
 
@@ -80,7 +135,8 @@ log under ``build/tests``.
 
 ``make test`` runs every line of ``dv/tests/tests.txt``. The same sources
 build with Verilator 5.052 (``--binary --timing --assert`` with the C files
-and ``-Wno-TIMESCALEMOD``), which is used for coverage. Further file lists
+and ``-Wno-TIMESCALEMOD``), which is used for coverage. Verilator compiles the
+C files as C++, so the model is kept valid in both languages. Further file lists
 build the testbench with other parameters:
 
 .. list-table::
@@ -89,6 +145,9 @@ build the testbench with other parameters:
 
    * - File list
      - Build
+   * - ``dv/tb/tb_far_rtl.f``
+     - The host-role ``jy_c2c_link`` instance as the far end, in place of
+       the C host end
    * - ``dv/tb/tb_nocache.f``
      - ``CACHE_EN`` at 0 at both ends
    * - ``dv/tb/tb_nocache_far.f``
@@ -144,8 +203,13 @@ Plusargs
    * - ``+dead_lanes=MASK``
      - Physical lanes dead in both directions from the start
    * - ``+flip_spacing=N``
-     - Space the single bit errors exactly N cycles apart, so that their
-       gearbox phases step evenly
+     - Space the single bit errors at least N cycles apart, and place each
+       one on a gearbox phase of its direction from which no replay has
+       been timed yet, after the replay of the previous one
+   * - ``+even_mix=1``
+     - Spread the kinds of memory request evenly over the host's stream
+       instead of drawing each one, so that reads and writes keep both
+       directions loaded together
    * - ``+event=NAME``, ``+event_at=C``, ``+event_lane=L``
      - One event C cycles after link up: ``rst``, ``por``, ``far`` (reset of
        the host end), ``ll_reset``, ``retrain``, ``kill_lane``,
@@ -188,8 +252,11 @@ Plusargs
    * - ``+ack_timer=V``, ``+far_ack_timer=V``
      - ACK_TIMER value written at the device before link up, and the same
        fields at the host end
+   * - ``+seed=N``
+     - Seed of the test, from which every random stream is seeded. The
+       runners add it
    * - ``+model_seed=N``
-     - Seed of the C model instead of one drawn from the simulator's seed
+     - Seed of the C model instead of the test's seed
    * - ``+expect_corr=MASK``, ``+expect_err=V``, ``+proto_allowed=MASK``
      - Bits that CORR_STATUS must show at the end, the expected ERR_STATUS,
        and PROTO_STATUS bits that may be set
@@ -207,7 +274,9 @@ Plusargs
        ``+expect_cache_credits=1``, ``+expect_reuse=1``, ``+expect_phases=N``,
        ``+expect_held_snoop``
      - Cover points that must be reached, as the Cover points section
-       describes
+       describes. ``+expect_wrap_ack`` and ``+expect_held_snoop`` also
+       turn on the stimulus that places their case, as the tests below
+       describe
    * - ``+first_access``
      - Check the value of the APB read that completes at the first rising
        edge after the functional reset ends
@@ -215,6 +284,91 @@ Plusargs
      - Fail the test on a missed bandwidth, latency or replay target
    * - ``+max_cycles=N``
      - Watchdog bound, 400,000 cycles by default
+   * - ``+sb_faults=S.STATE.N.BIT[.FRAMES[.STEP]],...``
+     - Sideband bit errors. From the Nth frame that side S sends in STATE
+       (``hello``, ``lock``, ``report``, ``deskew``, ``deskewed`` or
+       ``active``), the line is inverted for one bit time on frame bit BIT
+       (5 to 47, where 0 is the start bit and 37 the stop bit) of that frame
+       and of the FRAMES - 1 frames after it. The bit moves on by STEP in
+       each frame. A planned error that is never made fails the test
+   * - ``+expect_restarts=N``
+     - Training must restart exactly N times before the link is first up.
+       Each time the device enters ACTIVE before that, the time since reset
+       must be within the training bound of the PHY specification (4,900
+       cycles), plus 768 cycles for each sideband bit error made so far,
+       plus the start-of-data timeout, 810 cycles and another 4,900 for each
+       restart
+
+Link layer of the host end
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link layer of the C host end (``dv/model/jy_hlink.c``) is written from
+flit.rst and link_layer.rst. It packs host-to-device flits, unpacks
+device-to-host flits, and runs INIT.Param, acknowledgments, LLCRD, credits, a
+replay buffer and both retry state machines. Its replay buffer has
+``LLRB_DEPTH`` entries of the build, and it advertises the credits of the
+``tb`` row above. It takes a message from the host agent only when it holds a
+credit for it, and it delivers every device message to the host agent once
+and in order within its class. Its stages are timed to the budgets of the
+device, so the round trip that the replay target counts is the one the
+targets assume.
+
+.. list-table:: Host end pipeline
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Cycle
+   * - Message taken from the host agent
+     - 0
+   * - Slot assignment, then payload, header fields and CRC
+     - 1 and 2
+   * - Flit taken by the gearbox into the lane register
+     - 3 at the earliest
+   * - Flit out of the receive gearbox
+     - 0
+   * - CRC check, sequence number, acknowledgments and credits
+     - 1
+   * - Slot decode, then the port register, message delivered
+     - 2 to 4
+
+The host end fails the test with the rule it names when the device sends a
+message for which it had no credit, acknowledges more flits than the host end
+has outstanding, returns more credits than it advertised plus the messages it
+received, or returns cache credits from a build without the cache classes. It
+refuses the values that :ref:`values-from-far-end` does not allow, with the
+outcome given there, and also checks that every Retry.Ack echoes the Eseq and
+Num_Retry of a Retry.Req that it sent, that INIT.Param carries link version 1
+and the device's own wrap value, and that a replayed flit that it discards
+equals the copy it accepted first.
+
+``+host_faults=KIND.N.ACTION[=VALUE],...`` plans faults on the Nth flit of a
+kind that the host end sends, counted from the start. The kinds are those of
+``+faults`` from ``init`` to ``replay``.
+
+.. list-table:: Host end faults
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Action
+     - Kinds
+     - Effect
+   * - ``crc``
+     - any
+     - The same as the ``+faults`` entry ``1.KIND.N``: a CRC bit is flipped
+       on the wire.
+   * - ``ack=V``
+     - ``llcrd``
+     - Full_Ack is V, whatever is pending.
+   * - ``echo=V``, ``freebuf=V``, ``wrptr=V``
+     - ``ack``
+     - Echo_Eseq, Num_Free_Buf or Wr_Ptr is V.
+   * - ``wrap=V``
+     - ``init``
+     - INIT.Param carries the wrap value V, while the host end keeps its own.
+   * - ``drop``
+     - ``frame``, ``req``, ``ack``, ``idle``
+     - A Retry.Idle is sent in place of the flit.
 
 Checks
 ------
@@ -259,6 +413,20 @@ model's final check that nothing is left outstanding.
        Retry CRC for a Retry flit, and follow every slot format and
        data-owed rule. No protocol flit precedes INIT.Param, and LLCRD and
        INIT.Param go out only where no data is owed.
+   * - Host end receive side
+     - The C host end's link layer checks every device flit, as the link
+       layer section above describes. With the model's ordered expectations,
+       every message must arrive once and in order within its class across
+       replays and retrains.
+   * - Training
+     - The C host end checks the device's sideband frames (framing, CRC, and
+       every state passed in order with a whole frame sent in it) and the
+       training words on its lanes.
+   * - Home agent
+     - The host agent never sends a snoop of a line whose GO still waits for
+       its CompAck or write-back data, and never sends a GO for a line while
+       a snoop of that line waits for its response. Both rules are checked
+       as each message leaves the host agent, with either far end.
    * - Credits
      - Counted from the decoded flits of one link-layer session: neither end
        sends more messages of a class than the other end has returned
@@ -286,8 +454,8 @@ model's final check that nothing is left outstanding.
        shows the link up, and at the end ERR_STATUS, PROTO_STATUS,
        CORR_STATUS and INIT_State hold what the test expects.
    * - Link errors
-     - An uncorrectable event at the host end fails the test, except a fresh
-       far link layer after a reset of the device.
+     - An uncorrectable event at the host end fails the test, and so does a
+       fresh device link layer, except after a reset of the device.
 
 Across a link down the model drops what was in flight. Requests that the
 device had already taken may still reach AXI and the cache, and completions
@@ -432,7 +600,10 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
    * - ``c2c_wrap_ack``
      - With 64 replay entries, the first device flit of the third sequence
        lap is corrupted, and so is the first host LLCRD at the Ack Force
-       Threshold that acknowledges the device's sequence number W
+       Threshold that acknowledges the device's sequence number W. The host
+       offers no message while it receives the last 20 and the first 16
+       flits of a lap (at most 600 cycles a lap), until two such LLCRDs
+       have been sent, so that it acknowledges the wrap by LLCRD
      - Sequence wrap as the Ack Force Threshold fires
    * - ``c2c_replay_lane_die``
      - A host flit is corrupted, and a lane dies in both directions at the
@@ -445,9 +616,10 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        and no protocol error may be logged
      - Credits for an omitted class
    * - ``c2c_llrb64_twoway``
-     - Reads and full writes at full rate with 64 replay entries at both
-       ends and slow acknowledgments (ACK_TIMER 0x10030), until both
-       buffers are within 4 entries of their limit at the same time
+     - Reads and full writes, spread evenly, at full rate with 64 replay
+       entries at both ends and slow acknowledgments (ACK_TIMER 0x10030),
+       until both buffers are within 4 entries of their limit at the same
+       time
      - DR2
    * - ``c2c_llrb64_lost_req``
      - With 64 replay entries, a host flit sent with the host buffer
@@ -455,15 +627,20 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        Retry.Req is lost. The device must time out and recover
      - DR3
    * - ``c2c_replay_sweep``
-     - 70 single bit errors 304 cycles apart at 6 cycles of skew, so each
-       direction sees bit errors at all 33 gearbox phases. Every replay is
-       timed against the round trip plus 20 cycles
+     - 70 single bit errors at least 304 cycles apart at 6 cycles of skew,
+       alternating in direction. Each one is placed on a gearbox phase of
+       its direction from which no replay has been timed yet, so each
+       direction sees bit errors at all 33 phases. Every replay is timed
+       against the round trip plus 20 cycles
      - DR12
    * - ``c2c_layout_held_evict``
      - Layout build with 40 host lines, the host's Cache Req port stalled
-       95 % of the time and many snoops, so the 32 tracker entries fill and
-       snoops take lines whose DirtyEvict is held on REQ. The write-back of
-       such a line must be bogus, and the case must occur
+       95 % of the time and many snoops, so the 32 tracker entries fill.
+       With every entry busy the cache writes a line it holds in E or M and
+       offers its DirtyEvict, and the host holds back its completions and
+       Cache Req receipt for four wire delays plus 100 cycles, then snoops
+       the line of the DirtyEvict held on REQ. The snoop must take the line,
+       and the write-back of such a line must be bogus
      - DR7
    * - ``c2c_error_ll_reset``
      - A malformed flit takes the link down with reads (200-cycle memory)
@@ -495,6 +672,17 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
      - ``rst_ni`` in mid-traffic amid random bit errors. No uncorrectable
        error may be logged
      - SR5, DR8
+   * - ``c2c_far_rtl_mix``, ``c2c_far_rtl_replay``, ``c2c_far_rtl_retrain``
+     - Shorter forms of ``c2c_mix``, ``c2c_replay`` (two single bit errors,
+       each replay timed) and ``c2c_retrain``, with 1,500 memory and 600
+       cache requests, against the host-role RTL instance (``tb_far_rtl.f``)
+     - Back-to-back path, replay and retrain between two RTL ends
+   * - ``c2c_train_sequence``, ``c2c_train_sequence_retrain``
+     - The directed steps of ``c2c_mem_basic`` on another seed, and mixed
+       traffic with a retrain. The host end checks that the device announces
+       every training state in a whole sideband frame, at start and on the
+       retrain
+     - Training sequence
    * - ``c2c_reset_rst_cache``, ``c2c_reset_por_cache``
      - ``rst_ni`` alone, then ``por_rst_ni`` alone, in mid-traffic, with a
        cache read presented in the cache's first cycle out of each reset. It
@@ -528,6 +716,29 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        host's new INIT.Param to 9. The device must log ``UE_WRAP_VALUE`` and
        keep the received wrap value of the first session in LL_CAP
      - INIT.Param wrap value
+   * - ``c2c_sb_train``
+     - One sideband bit error in a frame of each training state from
+       HELLO to DESKEWED on each wire during bring-up, on message bits,
+       separators, the start and stop bits and idle bits. Training must
+       complete without a restart within its bound, and traffic follows
+     - Sideband errors in training
+   * - ``c2c_sb_burst``
+     - Six host frames in a row lost from the host's first LOCK frame, and
+       ten device frames in a row from the device's first DESKEWED frame,
+       while the host waits for them. Training must complete without a
+       restart within its bound
+     - Sideband error bursts in training
+   * - ``c2c_sb_retry``
+     - Fourteen device frames in a row lost from the device's first
+       DESKEWED frame, so the device times out in ACTIVE. Training must
+       restart exactly once and complete within its bound
+     - Training retry after lost frames
+   * - ``c2c_sb_traffic``
+     - During mixed traffic, one bit error on every frame bit in turn on
+       each wire (48 frames each), then eight frames in a row on each wire.
+       The link must stay up with no retrain, and every message arrives
+       once
+     - Sideband errors while active
 
 Latencies are measured in cycles between the rising edges that sample the two
 events. The receive latency of each read is checked against 6 cycles plus the
@@ -537,8 +748,9 @@ reported in lines per cycle and in GB/s at 400 MHz.
 Results
 -------
 
-The figures below are from the simulator on the seeds of ``tests.txt``. In the
-latest ``make test`` run all 57 top-level tests passed.
+The figures below are from ``make test`` in the simulator, on the seeds of
+``tests.txt``, with the C host end as the far end. All 62 top-level tests
+pass.
 
 .. list-table::
    :header-rows: 1
@@ -550,7 +762,7 @@ latest ``make test`` run all 57 top-level tests passed.
      - Result
    * - Idle message to the lanes, at most 5 cycles
      - ``c2c_latency``, ``c2c_latency_skew``
-     - 4 and 5 cycles to the first lane word (7 to the last)
+     - 4 and 5 cycles to the first lane word (6 and 7 to the last)
      - pass
    * - Last lane word to the on-chip port, at most 6 cycles plus the deskew
      - ``c2c_latency``, ``c2c_latency_skew``
@@ -558,13 +770,24 @@ latest ``make test`` run all 57 top-level tests passed.
      - pass
    * - Replay, at most the round trip plus 20 cycles
      - ``c2c_replay``, ``c2c_replay_skew``, ``c2c_replay_sweep``
-     - 104 cycles (bound 122), 118 at 6 cycles of skew (bound 134), 122
+     - 101 cycles (bound 122), 113 at 6 cycles of skew (bound 134), 117
        at 6 cycles of skew over all 33 gearbox phases (bound 134)
      - pass
    * - Read bandwidth, at least 0.684 lines per cycle (17.5 GB/s)
      - ``c2c_bw_read``
      - 0.776 lines per cycle (19.9 GB/s)
      - pass
+
+Replays run both ways in these tests. In ``c2c_replay_sweep`` the replays
+that the device sends reach the host end after at most 117 cycles, and so do
+those that the host end sends to the device. With the host-role RTL instance
+as the far end the same tests measured replays of 104, 118 and 122 cycles.
+
+The C host end found three faults of the RTL that the host-role RTL instance
+had accepted, because it checks every training state that the device
+announces on the sideband. The device left MAP, DESKEW and, on a retrain,
+HELLO before a whole frame was sent in them. All three are fixed, and
+``c2c_train_sequence`` and ``c2c_train_sequence_retrain`` keep the cases.
 
 Cover points
 ~~~~~~~~~~~~
@@ -580,20 +803,20 @@ The flit monitors count the cases that the design review asked for.
      - Count
    * - Flits with four requests of one class
      - ``c2c_pack_reads``
-     - 90
+     - 126
    * - Flits completing two data messages of one class
      - ``c2c_pack_write32``
-     - 92
+     - 218
    * - All-data flits in the read stream
      - ``c2c_bw_read``
      - 1,500
    * - All-data flits in the write stream
      - ``c2c_alldata``
-     - 1,137
+     - 1,128
    * - Flits sent while both replay buffers of 64 entries were within 4
        entries of their limit (``+expect_full``)
      - ``c2c_llrb64_twoway``
-     - 51
+     - 114
    * - Host LLCRDs at the threshold that acknowledge the device's sequence
        number W (``+expect_wrap_ack``)
      - ``c2c_wrap_ack``
@@ -609,15 +832,15 @@ The flit monitors count the cases that the design review asked for.
    * - Cache tracker indices taken for another line while the old
        write-back was still owed to the host (``+expect_reuse``)
      - ``c2c_layout_index_reuse``
-     - 171
+     - 191
    * - Snoops that took the line of a DirtyEvict held on REQ with every
        tracker entry busy (``+expect_held_snoop``)
      - ``c2c_layout_held_evict``
-     - 1
+     - 16
    * - Credit-only LLCRDs from the device during the outage
        (``+expect_credit_llcrd``)
      - ``c2c_llrb64_outage``
-     - 20
+     - 27, 18 of them during the outage
 
 Snoops to lines with a pending request, and snoop responses that give away a
 line with a pending eviction, are reached by ``c2c_cache_conflict`` but not yet
@@ -1111,11 +1334,24 @@ is taken.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
+``make coverage TESTS='^c2c_' JOBS=3`` ran the 62 top-level tests in 8
+builds against the C host end in 18.8 minutes on a loaded machine. 61 pass
+under Verilator, and ``c2c_layout_held_evict`` fails there as before (see
+below). The top-level tests alone reach 96.0 % of the lines and 92.8 % of the
+branches, and 12 of the 13 cover points. Such a run always fails, because the
+filter leaves the unit tests out, so these figures are not the total.
+
 The figures below are from ``make coverage`` on 92 tests in 20 builds, run on
-the committed design with eight jobs in 3.3 minutes. An earlier run took 11.3
+the committed design with eight jobs in 3.3 minutes, when the host-role RTL
+instance was the far end of every top-level test. They have not been measured
+again since the C host end became the far end, so the host-role code of
+``jy_c2c_link`` is now reached only by the unit tests and the three tests of
+``tb_far_rtl.f``, and the figures may be lower. The top-level tests were run
+under Verilator with a ``TESTS`` filter, which checks that they build and pass
+there but gives no total (see the results above). An earlier run took 11.3
 minutes with ``JOBS=2`` on two cores of a loaded machine, about 9 minutes of
-it compilation. Three of the tests fail under Verilator and are known issues
-(see below), and their coverage is missing from the figures.
+it compilation. In that run three of the tests failed under Verilator, and
+their coverage is missing from the figures.
 
 .. list-table::
    :header-rows: 1
@@ -1260,25 +1496,19 @@ it compilation. Three of the tests fail under Verilator and are known issues
      - ``c2c_wrap_ack``
      - no count (the test stops first)
 
-Every test runs under coverage, and none is dropped. The following tests pass
-in the simulator of ``make test`` but fail under Verilator on the same seed.
-Verilator draws a different random sequence from the same seed, so the
-traffic differs. Each one is listed in ``dv/tests/known_issues.txt`` with a
-``coverage:`` prefix, so it counts as a known failure of the coverage run only.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Failure under Verilator
-   * - ``c2c_wrap_ack``
-     - CORR_STATUS reads 0x2 at the end, not 0x7.
-   * - ``c2c_replay_sweep``
-     - Replays are timed from 30 of the 33 gearbox phases in one direction.
-   * - ``c2c_layout_held_evict``
-     - No snoop takes the line of a DirtyEvict held on REQ with the tracker
-       full, so the test's cover point is not reached.
+Every test runs under coverage, and none is dropped. In the run above,
+``c2c_wrap_ack``, ``c2c_replay_sweep`` and ``c2c_layout_held_evict`` failed
+under Verilator, which then drew other random numbers from the same seed. With
+the random streams seeded from the test seed and each of the three cases placed
+by construction, the three pass under Verilator and reach their cover points,
+as do the sideband tests (``make coverage`` with ``TESTS`` naming those tests
+and the training unit tests, 10 tests in 4 builds, all passing). In that run
+``c2c_wrap_ack`` counted 4 LLCRDs across the wrap, ``c2c_replay_sweep`` 33
+gearbox phases in each direction, ``c2c_layout_held_evict`` 16 snoops on a
+held DirtyEvict, ``c2c_sb_traffic`` 38 frames failing a check and
+``c2c_sb_retry`` one restart, the same counts as in the simulator of
+``make test``. The full run has not been repeated since, so the figures above
+include neither those three tests nor the sideband tests.
 
 The lines and branches that no test reaches are listed per file at the end of
 ``summary.txt``. Most are error paths that need a misbehaving far end or a

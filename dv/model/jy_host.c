@@ -49,6 +49,12 @@ typedef struct {
   unsigned line;
 } snoop_entry_t;
 
+/* What the device owes for each host line, kept apart from the home state to check the agent */
+typedef struct {
+  int go_owed;
+  int snoops_open;
+} duty_t;
+
 typedef struct {
   int used;
   unsigned line;
@@ -78,6 +84,13 @@ static struct {
   int64_t cache_allowed;
   int64_t snoops;
   int64_t snoops_sent;
+  int snoop_held_evict;
+  int quiet_at_wrap;
+  int64_t quiet_lap;
+  int64_t quiet_until;
+  int held_phase;
+  int64_t held_until;
+  unsigned held_tag;
   unsigned read_percent;
   unsigned write32_percent;
   unsigned partial_percent;
@@ -89,6 +102,7 @@ static struct {
   unsigned rx_stall_percent;
   unsigned burst;
   unsigned depth;
+  int even_mix;
   unsigned outstanding;
   int single_class;
   int64_t cache_quiet_until;
@@ -96,6 +110,7 @@ static struct {
   mem_line_t *mem;
   tag_entry_t tags[MAX_TAGS];
   home_line_t *home;
+  duty_t *duty;
   snoop_entry_t snoop_tags[256];
   id_entry_t ids[256];
   fifo_t tx[NUM_CLASSES];
@@ -208,8 +223,12 @@ void host_start(const char *test, const char *case_name) {
   host.gap_percent = (unsigned)model_setting("gap_percent", gap);
   host.snoop_percent = host.cache_en ? (unsigned)model_setting("snoop_percent", snoop) : 0;
   host.rx_stall_percent = (unsigned)model_setting("rx_stall_percent", 0);
+  host.snoop_held_evict = host.cache_en && model_setting("snoop_held_evict", 0);
+  host.quiet_at_wrap = (int)model_setting("expect_wrap_ack", 0);
+  host.quiet_lap = -1;
   host.burst = (unsigned)model_setting("burst", burst);
   host.depth = (unsigned)model_setting("depth", depth);
+  host.even_mix = (int)model_setting("even_mix", 0);
   if (host.mem_trackers > MAX_TAGS) host.mem_trackers = MAX_TAGS;
 
   host.mem = (mem_line_t *)calloc(host.mem_lines, sizeof *host.mem);
@@ -219,6 +238,7 @@ void host_start(const char *test, const char *case_name) {
   }
   host.home = (home_line_t *)calloc(host.host_lines ? host.host_lines : 1, sizeof *host.home);
   for (unsigned i = 0; i < host.host_lines; i++) line_random(&host.home[i].data);
+  host.duty = (duty_t *)calloc(host.host_lines ? host.host_lines : 1, sizeof *host.duty);
   for (int c = 0; c < NUM_CLASSES; c++) fifo_init(&host.tx[c], sizeof(port_msg_t));
   fifo_init(&host.steps, sizeof(case_step_t));
   if (case_name && case_name[0]) load_case(case_name);
@@ -255,7 +275,7 @@ static int alloc_id(void) {
   return -1;
 }
 
-static void queue_message(int index, uint64_t hdr, int full, int be_en, uint64_t be, const line_t *data) {
+static port_msg_t *queue_message(int index, uint64_t hdr, int full, int be_en, uint64_t be, const line_t *data) {
   port_msg_t msg;
   memset(&msg, 0, sizeof msg);
   msg.hdr = hdr;
@@ -264,6 +284,7 @@ static void queue_message(int index, uint64_t hdr, int full, int be_en, uint64_t
   msg.be = be;
   if (data) msg.data = *data;
   fifo_push(&host.tx[index], &msg);
+  return (port_msg_t *)fifo_at(&host.tx[index], host.tx[index].count - 1);
 }
 
 /* Build one memory request */
@@ -332,6 +353,9 @@ static void random_memory(void) {
     if (host.issued >= host.requests) return;
     if (model_percent(host.gap_percent)) return;
     draw = model_below(100);
+
+    /* Spread the kinds evenly over the stream instead, so that both directions stay loaded together */
+    if (host.even_mix) draw = (unsigned)((host.issued * 618034 / 10000) % 100);
     poison = model_percent(host.poison_percent);
     if (draw < host.read_percent) {
       if (!can_issue(CI_MEM_REQ_RSP) || !pick_free_line(&line)) return;
@@ -384,6 +408,19 @@ static void directed_memory(void) {
   fifo_pop(&host.steps, NULL);
 }
 
+/* Check that a request is served only once every snoop of its line, sent or queued, has its response */
+static void duty_serve(unsigned line, unsigned op) {
+  int queued = 0;
+  for (size_t i = 0; i < host.tx[CI_CACHE_REQ].count; i++) {
+    port_msg_t *msg = (port_msg_t *)fifo_at(&host.tx[CI_CACHE_REQ], i);
+    if (msg_addr(msg->hdr) == HOST_BASE_LINE + line) queued++;
+  }
+  if (host.duty[line].snoops_open || queued) {
+    model_error("host: request %u for host line %llx served while %d snoop(s) of the line have no response", op,
+                (unsigned long long)(HOST_BASE_LINE + line), host.duty[line].snoops_open + queued);
+  }
+}
+
 /* Home agent: answer a device request */
 static void home_request(unsigned line, unsigned op, unsigned device_tag) {
   home_line_t *home = &host.home[line];
@@ -396,6 +433,7 @@ static void home_request(unsigned line, unsigned op, unsigned device_tag) {
     home->deferred_tag = device_tag;
     return;
   }
+  duty_serve(line, op);
   id = alloc_id();
   if (id < 0) {
     model_error("host: out of completion ids");
@@ -408,7 +446,8 @@ static void home_request(unsigned line, unsigned op, unsigned device_tag) {
     case OP_RD_SHARED:
     case OP_RD_OWN: {
       unsigned go = op == OP_RD_OWN ? OP_GO_E : OP_GO_S;
-      queue_message(CI_CACHE_RSP, msg_make(CI_CACHE_RSP, go, device_tag, (unsigned)id, 0, 0, 0), 0, 0, 0, NULL);
+      queue_message(CI_CACHE_RSP, msg_make(CI_CACHE_RSP, go, device_tag, (unsigned)id, 0, 0, 0), 0, 0, 0, NULL)
+          ->home_line = line;
       queue_message(CI_CACHE_DATA, msg_make(CI_CACHE_DATA, OP_H2D_DATA, device_tag, 0, 0, 0, 0), 1, 0, 0,
                     &home->data);
       device_expect_read_completion(addr, op == OP_RD_OWN ? CS_E : CS_S, 0, &home->data, (unsigned)id, 0);
@@ -421,14 +460,16 @@ static void home_request(unsigned line, unsigned op, unsigned device_tag) {
     case OP_DIRTY_EVICT:
       if (op == OP_CLEAN_EVICT && model_below(2)) {
         queue_message(CI_CACHE_RSP, msg_make(CI_CACHE_RSP, OP_GO_I, device_tag, (unsigned)id, 0, 0, 0), 0, 0, 0,
-                      NULL);
+                      NULL)
+            ->home_line = line;
         device_expect_eviction(addr, device_tag, (unsigned)id, 0, 0);
         home->dev_state = CS_I;
         host.ids[id].used = 0;
         break;
       }
       queue_message(CI_CACHE_RSP, msg_make(CI_CACHE_RSP, OP_GO_WRITEPULL, device_tag, (unsigned)id, 0, 0, 0), 0, 0, 0,
-                    NULL);
+                    NULL)
+          ->home_line = line;
 
       /* A snoop that took the line after the request left makes the data bogus */
       home->bogus_expected = home->dev_state == CS_I;
@@ -454,17 +495,12 @@ static void home_release(unsigned line) {
 }
 
 /* Home agent: snoop a line that has no completion in flight */
-static void home_snoop(void) {
-  unsigned line;
+static int send_snoop(unsigned line) {
   int tag;
-  home_line_t *home;
-  if (host.host_lines == 0 || !model_percent(host.snoop_percent)) return;
-  if (host.cache_allowed >= host.cache_requests) return;
-  line = model_below(host.host_lines);
-  home = &host.home[line];
-  if (home->busy != HOME_IDLE || host.tx[CI_CACHE_REQ].count >= 4) return;
+  home_line_t *home = &host.home[line];
+  if (home->busy != HOME_IDLE || host.tx[CI_CACHE_REQ].count >= 4) return 0;
   tag = alloc_snoop_tag();
-  if (tag < 0) return;
+  if (tag < 0) return 0;
   host.snoop_tags[tag].used = 1;
   host.snoop_tags[tag].line = line;
   home->busy = HOME_WAIT_SNOOP;
@@ -475,6 +511,51 @@ static void home_snoop(void) {
   queue_message(CI_CACHE_REQ, msg_make(CI_CACHE_REQ, home->snoop_op, (unsigned)tag, 0, 0, 0, HOST_BASE_LINE + line),
                 0, 0, 0, NULL);
   host.snoops_sent++;
+  return 1;
+}
+
+static void home_snoop(void) {
+  if (host.host_lines == 0 || !model_percent(host.snoop_percent)) return;
+  if (host.cache_allowed >= host.cache_requests) return;
+  send_snoop(model_below(host.host_lines));
+}
+
+/* Once every tracker entry at the device is busy, hold back completions and Cache Req receipt until those
+   already sent have landed, so that the request then held on REQ stays there. A DirtyEvict held there is
+   snooped, which the snoop must find still held. */
+enum { HELD_NONE, HELD_DRAIN, HELD_SNOOP };
+
+static void snoop_held_evict(void) {
+  int64_t held = model_setting("held_evict_line", -1);
+  uint64_t line = (uint64_t)held - HOST_BASE_LINE;
+  int64_t drain = 4 * model_setting("wire_cycles", 40) + 100;
+  switch (host.held_phase) {
+    case HELD_NONE:
+      if (!model_setting("cache_full", 0) || model_cycle < host.held_until) return;
+      host.held_until = model_cycle + drain;
+      host.held_phase = HELD_DRAIN;
+      return;
+    case HELD_DRAIN:
+      if (model_cycle < host.held_until) return;
+      if (held < 0 || line >= host.host_lines || !send_snoop((unsigned)line)) {
+        host.held_until = model_cycle + drain;
+        host.held_phase = HELD_NONE;
+        return;
+      }
+      host.held_tag = host.home[line].snoop_tag;
+      host.held_phase = HELD_SNOOP;
+      model_note("host: snoop to host line %llx, whose DirtyEvict the cache holds", (unsigned long long)held);
+      return;
+    default:
+      if (host.snoop_tags[host.held_tag].used) return;
+      host.held_until = model_cycle + drain;
+      host.held_phase = HELD_NONE;
+      return;
+  }
+}
+
+static int held_back(int index) {
+  return host.held_phase != HELD_NONE && (index == CI_CACHE_RSP || index == CI_CACHE_DATA);
 }
 
 static void snoop_finish_if_done(unsigned tag) {
@@ -490,14 +571,63 @@ void host_tick(void) {
   if (host.cache_quiet_until == INT64_MAX) host.cache_quiet_until = model_cycle + 300;
   if (host.steps.count) directed_memory();
   else random_memory();
+  if (host.snoop_held_evict) snoop_held_evict();
   home_snoop();
 }
 
+/* While the host receives the last 20 and the first 16 flits of a lap of the device's sequence numbers, it
+   offers no message, so that the host end acknowledges the wrap by LLCRD at the Ack Force Threshold. This
+   stops after two such LLCRDs, and lasts at most 600 cycles a lap, since the device may run out of flits. */
+static int quiet_at_wrap(void) {
+  int64_t period = (int64_t)lanes_wrap(0) + 1;
+  int64_t received = lanes_delivered(0) + 20;
+  int64_t lap = received / period;
+  if (!host.quiet_at_wrap || lanes_wrap_llcrds(1) >= 2 || lap == 0 || received % period >= 36) return 0;
+  if (lap != host.quiet_lap) {
+    host.quiet_lap = lap;
+    host.quiet_until = model_cycle + 600;
+  }
+  return model_cycle < host.quiet_until;
+}
+
 int host_next(int index, port_msg_t *msg) {
-  if (host.tx[index].count == 0) return 0;
+  if (host.tx[index].count == 0 || held_back(index) || quiet_at_wrap()) return 0;
   *msg = *(port_msg_t *)fifo_at(&host.tx[index], 0);
   host.presented[index] = 1;
   return 1;
+}
+
+/* Check that a snoop leaves only once the device has answered the last GO of its line */
+static void duty_snoop_sent(uint64_t line) {
+  if (line >= host.host_lines) {
+    model_error("host: snoop of line %llx outside the host window", (unsigned long long)(HOST_BASE_LINE + line));
+    return;
+  }
+  if (host.duty[line].go_owed) {
+    model_error("host: snoop of host line %llx sent before the CompAck or write-back data of its GO",
+                (unsigned long long)(HOST_BASE_LINE + line));
+  }
+  host.duty[line].snoops_open++;
+}
+
+/* Check that a GO leaves only once the device has answered the previous one */
+static void duty_go_sent(unsigned line, unsigned op) {
+  if (line >= host.host_lines) return;
+  if (host.duty[line].go_owed) {
+    model_error("host: GO %u for host line %llx sent before the device answered the previous one", op,
+                (unsigned long long)(HOST_BASE_LINE + line));
+  }
+  host.duty[line].go_owed = op != OP_GO_I;
+}
+
+/* Clear the GO of a line once the device answers it */
+static void duty_answered(unsigned line, const char *what) {
+  if (line >= host.host_lines) return;
+  if (!host.duty[line].go_owed) {
+    model_error("host: %s for host line %llx with no GO outstanding", what,
+                (unsigned long long)(HOST_BASE_LINE + line));
+  }
+  host.duty[line].go_owed = 0;
 }
 
 /* A message left the host: register what the device must do with it */
@@ -528,7 +658,10 @@ void host_sent(int index) {
     else strobe = ~0ull;
     device_expect_write(tag, msg_addr(msg.hdr) << 6, &msg.data, strobe, (int)msg_poison(msg.hdr));
   } else if (index == CI_CACHE_REQ) {
+    duty_snoop_sent(msg_addr(msg.hdr) - HOST_BASE_LINE);
     device_expect_snoop(msg_op(msg.hdr), tag, msg_addr(msg.hdr));
+  } else if (index == CI_CACHE_RSP) {
+    duty_go_sent(msg.home_line, msg_op(msg.hdr));
   }
 }
 
@@ -591,6 +724,7 @@ void host_receive(int index, const port_msg_t *msg) {
         return;
       }
       host.ids[id].used = 0;
+      duty_answered(host.ids[id].line, "CompAck");
       home_release(host.ids[id].line);
     } else {
       home_line_t *home;
@@ -598,6 +732,7 @@ void host_receive(int index, const port_msg_t *msg) {
         model_error("host: snoop response with tag %u, which has no snoop in flight", tag);
         return;
       }
+      if (host.duty[host.snoop_tags[tag].line].snoops_open > 0) host.duty[host.snoop_tags[tag].line].snoops_open--;
       home = &host.home[host.snoop_tags[tag].line];
       if ((op == OP_RSP_I_FWD_M || op == OP_RSP_S_FWD_M) && home->dev_state != CS_E) {
         model_error("host: snoop response %u forwards dirty data for a line the device never owned", op);
@@ -637,6 +772,7 @@ void host_receive(int index, const port_msg_t *msg) {
       }
       if (!msg_flag(msg->hdr)) home->data = msg->data;
       host.ids[id].used = 0;
+      duty_answered(host.ids[id].line, "write-back data");
       home_release(host.ids[id].line);
     }
   }
@@ -685,6 +821,8 @@ void host_link_down(void) {
   /* The cache is flushed or reset, so the device holds no host line */
   for (unsigned line = 0; line < host.host_lines; line++) {
     home_line_t *home = &host.home[line];
+    host.duty[line].go_owed = 0;
+    host.duty[line].snoops_open = 0;
     home->dev_state = CS_I;
     home->deferred = 0;
     home->busy = HOME_IDLE;
@@ -704,14 +842,17 @@ void host_link_down(void) {
   host.cache_quiet_until = INT64_MAX;
 }
 
-int host_rx_stall(int index) { return index == CI_CACHE_REQ && model_percent(host.rx_stall_percent); }
+int host_rx_stall(int index) {
+  if (index == CI_CACHE_REQ && host.held_phase != HELD_NONE) return 1;
+  return index == CI_CACHE_REQ && model_percent_in(RS_RX_STALL, host.rx_stall_percent);
+}
 
 int host_cache_allow(void) {
   if (!model_link_up || !model_setting("device_up", 0) || host.cache_allowed >= host.cache_requests
       || model_cycle < host.cache_quiet_until) {
     return 0;
   }
-  if (!model_percent(20)) return 0;
+  if (!model_percent_in(RS_CACHE_ALLOW, 20)) return 0;
   host.cache_allowed++;
   return 1;
 }
@@ -724,7 +865,7 @@ int host_mem_resp(int is_write, unsigned id, uint64_t addr) {
     host.mem[line].slverr_next = 0;
     return 2;
   }
-  if (host.slverr_permille && model_below(1000) < host.slverr_permille) return 2;
+  if (host.slverr_permille && model_below_in(RS_MEM_RESP, 1000) < host.slverr_permille) return 2;
   return 0;
 }
 

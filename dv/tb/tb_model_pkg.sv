@@ -104,7 +104,8 @@ package tb_model_pkg;
     input int         lanes
   );
 
-  import "DPI-C" function void jy_lane_error(input int side, input longint cycle, input int lane);
+  import "DPI-C" function void jy_lane_error(input int side, input longint cycle, input int lane, input int bit_index);
+  import "DPI-C" function int jy_lane_phase_open(input int side, input longint cycle);
 
   // Planned faults on the wire
   import "DPI-C" function void jy_lane_plan(input string text);
@@ -114,5 +115,19 @@ package tb_model_pkg;
     output int age,
     output int bit_index
   );
+
+  // Host end of the link in C
+  import "DPI-C" function void jy_hend_reset(input int in_reset);
+  import "DPI-C" function void jy_hend_tick(
+    input  longint     cycle,
+    input  bit [575:0] rx_words,
+    input  int         rx_lock,
+    input  int         sb_rx,
+    output bit [575:0] tx_words,
+    output int         sb_tx
+  );
+  import "DPI-C" function int jy_hend_link_down();
+  import "DPI-C" function longint jy_hend_get(input string name);
+  import "DPI-C" function void jy_hlink_plan(input string text);
 
 endpackage
