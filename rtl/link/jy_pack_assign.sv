@@ -455,12 +455,14 @@ module jy_pack_assign
         if (s > int'(msg_after) && s <= int'(msg_after) + int'(msg_slots)) begin
           for (int h = 0; h < MsgsPerSlot; h++) begin
             p = 2 * s - 1 + h;
-            k = p - 2 * int'(msg_after);
-            if (seq_valid[k]) begin
-              fmt[s] = SF_MSG;
-              place_valid[p] = 1'b1;
-              place_class[p] = seq_class[k];
-              place_entry[p] = seq_entry[k];
+            for (int a = 0; a < s; a++) begin
+              k = p - 2 * a;
+              if (int'(msg_after) == a && seq_valid[k]) begin
+                fmt[s] = SF_MSG;
+                place_valid[p] = 1'b1;
+                place_class[p] = seq_class[k];
+                place_entry[p] = seq_entry[k];
+              end
             end
           end
         end else if (s <= int'(owed_low)) begin
