@@ -11,8 +11,10 @@ unchanged. The slacks are the synthesis estimate before layout, with ideal
 clocks and wires by fan-out alone. The tool that runs each step is named in
 ``tools/README.rst``.
 
-The "before" figures are the first ``make synth`` run of the complete design,
-and the "after" figures the run on the RTL as committed with this document.
+The "before" figures are the ``make synth`` run that closed the previous round
+of fixes, and the "after" figures the run on the RTL as committed with this
+document, after the packer, credit, cache tracker and register changes were
+merged.
 
 Result
 ------
@@ -25,55 +27,41 @@ Result
      - Before
      - After
    * - Worst negative slack
-     - -409.8 ps
      - -169.0 ps
+     - -141.7 ps
    * - Total negative slack
-     - -18620 ps
      - -7370 ps
+     - -20476 ps
    * - Failing endpoints
-     - 327
      - 124
+     - 914
    * - Area (``area.rpt``)
-     - 49351.3
-     - 49964.2 (+1.2 %)
+     - 49964.2
+     - 50441.1 (+1.0 %)
    * - Cells / registers
-     - 244700 / 40508
      - 249378 / 41306
+     - 252286 / 41589
 
-Timing is **not closed**. The failing endpoints left lie in the transmit packer
-(``jy_pack`` with ``jy_pack_assign``) and the credit counters it feeds
-(``jy_credit``), in the completion round robin of ``jy_cachetrk``, and in three
-bits of the ``jy_csr`` event counters.
+Timing is **not closed**. Every group of the previous run now meets timing:
+the loop from the packer's takes to its queue state and the credit counters
+by 190 ps or more, and the packer as a whole by 147 ps. Every failing endpoint
+left lies in the Mem Data receive queue (``jy_rxq`` of ``jy_unpack``). That
+queue met timing in the run before and in the best run below (+42.4 ps), and
+missed by between -27 ps and -157 ps in other runs of the changed design.
+
+An earlier run of the merged design, whose RTL differed only in how the
+packer's slot layout indexes its sequence positions (the same logic), gave a
+worst slack of -43.1 ps over 39 endpoints, with ``jy_rxq`` met and the misses
+in ``jy_cachetrk`` (``cmp_request_q`` to the data RAM read address, -43.1 ps,
+24 ends, and to ``out_state_q``, -3.2 ps) and in the read row select of the
+Mem Data queue RAMs (``rst_ni`` to ``read_row_q``, -30.3 ps, 14 ends). That is
+the best figure measured. The estimate of a path outside the changed units
+moves by 100 ps or more from one run to the next, because synthesis draws its
+cell choices anew on any change of the text, so a group with less margin than
+that can fail on an unrelated change.
 
 Worst paths after
 -----------------
-
-The five worst endpoints all end in the packer's head order bits:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 44 44
-
-   * - Slack
-     - Startpoint
-     - Endpoint
-   * - -169.0
-     - ``u_link.u_pack.pass_q[11]``
-     - ``u_link.u_pack.older_q[1]``
-   * - -159.9
-     - ``u_link.u_pack.pass_q[11]``
-     - ``u_link.u_pack.older_q[15]``
-   * - -152.1
-     - ``u_link.u_pack.pass_q[11]``
-     - ``u_link.u_pack.older_q[8]``
-   * - -146.6
-     - ``u_link.u_pack.pass_q[11]``
-     - ``u_link.u_pack.older_q[3]``
-   * - -140.9
-     - ``u_link.u_pack.pass_q[11]``
-     - ``u_link.u_pack.older_q[13]``
-
-The worst endpoint of each remaining group:
 
 .. list-table::
    :header-rows: 1
@@ -82,46 +70,26 @@ The worst endpoint of each remaining group:
    * - Slack
      - Ends
      - Path
-   * - -169.0
-     - 20
-     - ``jy_pack``: the starvation counts (``pass_q``) through the slot
-       assignment and the takes to ``older_q``
-   * - -140.3
-     - 16
-     - ``jy_pack`` takes to ``jy_credit.tx_ge_q``
-   * - -102.1
-     - 13
-     - ``jy_cachetrk``: ``state_q`` through the completion round robin to
-       ``cmp_mask_q``
-   * - -92.1
-     - 40
-     - ``jy_pack`` takes to ``jy_credit.tx_count_q``
-   * - -85.6
-     - 2
-     - ``jy_pack`` takes to ``freed_q``
-   * - -84.4
+   * - -141.7
+     - 5
+     - ``jy_llctl`` ``state_q`` through the receive decode's message count
+       for the Mem Data queue into the ripple-carry sum of ``ram_count_q``
+   * - -57.8
+     - 593
+     - the same start to the queue's output stage (``out_q``)
+   * - -22.7
      - 4
-     - ``jy_pack`` takes to ``head_full_q``
-   * - -59.5
-     - 8
-     - ``jy_pack`` takes to ``avail_q``
-   * - -38.0
-     - 2
-     - ``jy_cachetrk``: ``state_q`` to ``out_index_q``
-   * - -29.7
-     - 3
-     - ``jy_csr``: ``pstrb_i`` through the byte merge and the increment to
-       ``counters_q``
-   * - -29.1
-     - 16
-     - ``jy_pack`` takes to the owed stream (``owed_*_q``), ``head_be_en_q``
-       and ``pass_q``
+     - the same start to the bank write address (``wr_addr_q``)
+   * - -18.6
+     - 312
+     - the same start to the write pins of the queue's RAM macros
 
 Fixes
 -----
 
 Worst slack of each group of endpoints, before and after, from the full
-endpoint lists of the two runs.
+endpoint lists of the two runs. A group that does not appear among the
+endpoints with less than 300 ps of slack is shown as "> 300".
 
 .. list-table::
    :header-rows: 1
@@ -131,112 +99,80 @@ endpoint lists of the two runs.
      - Path, cause and fix
      - Before
      - After
-   * - ``jy_rxq``
-     - Read pointer to itself. The pointer drove the read address pins of
-       all 56 register-file macros of the data queue and its own increment,
-       so the increment waited for the heavily loaded net. Each bank now
-       keeps its own write and read address register (``wr_addr_q``,
-       ``rd_addr_q``) that drives the macro pins directly; a bank number
-       (``wr_bank_q``, ``rd_bank_q``) replaces the low pointer bits.
-     - -409.8 (6 ends)
-     - met
-   * - ``jy_rxq``
-     - Macro write address and enable. The write index was a sum of the
-       pointer and the bank offset, and the enable came from the late
-       message count of the decoder. The address is now a register (above).
-       The macros take a write into the bank's next slot in every cycle
-       that may bring messages (``in_hint_i``) while that slot is free, so
-       the late count only moves the pointers; a slot no message took is
-       written again before it is read. The flop-built banks of the header
-       queues (``jy_ram_1r1w`` ``g_flops``) now land a write a cycle late
-       from a register and forward it to a read of the same address, so the
-       late write data loads one register and not every row. The pointer and
-       count updates are formed with and without a pop and picked by the
-       consumer's late ready.
-     - -10.4 (28 ends)
-     - met
-   * - ``jy_unpack_decode``
-     - Header gather: a walk over the seven positions with a running count
-       per class, in series with the queue logic. Each position now finds
-       its place from a tree count of earlier positions of its class.
-     - met (failed at -140 ps in some runs of the changed design)
-     - met
-   * - ``jy_cachetrk``
-     - ``cache_dat_i`` to ``cache_dat_ready_o``, an input-to-output path
-       through the 128-entry address match. Ready no longer waits for the
-       match: write-back data without its eviction (a protocol error) is
-       taken and dropped when cache data could pass, not at once. Ready now
-       depends on state and, only while a bogus write-back waits for its
-       turn, on ``cache_dat_valid_i``. The write-back id is gathered by the
-       match itself, not by an index into ``id_q``.
-     - -325.5
-     - met
-   * - ``jy_cachetrk``
-     - ``cache_dat_i`` and the entry table to ``state_q`` and the entry
-       fields. GO and read data are decoded for each entry from its own state
-       (no indexed read of ``state_q`` followed by a broadcast); the lowest
-       free entry and the next completion are one-hot grants by a prefix OR,
-       with the completion fields gathered by AND-OR; the round-robin mask
-       is a register; the completion stage loads whenever it frees, so its
-       enable no longer waits for the pick.
-     - -88.4 (46 ends); out stage -81.0
-     - met; round robin -102.1 (15 ends)
-   * - ``jy_lphy_deskew``
-     - ``arrive_q`` to ``earliest_q`` and ``latest_q``: a 16-lane
-       minimum and maximum in series. The count only rises while measuring,
-       so the first arrivals give the earliest value and the last ones the
-       latest; both load as the markers arrive.
-     - -195.0
-     - met
-   * - ``jy_lphy_rx``
-     - Gearbox: the decision on training words drove the clear of all 512
-       residue bits and the load of the 528-bit flit register. Only units
-       below the fill count are read now, so a clear resets the fill count
-       alone, and the residue and flit register load by the fill count.
-     - met (failed at -278 ps in one run of the changed design)
-     - met
-   * - ``jy_csr``
-     - ``paddr_i`` to the event counters through the read multiplexer and
-       the byte merge. A counter write merges into the counter's own value,
-       the written and the held value are counted side by side, and the
-       address only picks.
-     - -138.8 (75 ends, from ``paddr_i``)
-     - -29.7 (3 ends, from ``pstrb_i`` through the increment)
-   * - ``jy_train``
-     - ``lane_lock_i`` (a chip port) into the training decisions. The lock
-       status passes through a register first.
-     - met (failed at -97 ps in some runs of the changed design)
-     - met
-   * - ``jy_credit``
-     - The packer's take to ``tx_count_q`` and ``tx_ge_q``: a subtraction,
-       saturation and four compares after the late take. The counts and
-       compares are formed for every take value and the take picks one. The
-       receive queue's free likewise only picks between two pending sums.
-     - -143.0 (70 ends)
-     - -140.3 (56 ends)
+   * - ``jy_pack_assign``
+     - Slot assignment. The takes waited for a walk over the seven message
+       positions and the three generic slots, with a running owed count, and
+       for a subtraction from the walk's message count. The positions a flit
+       opens now follow in closed form from the owed count at flit start, the
+       position of the first data message and whether the group's messages
+       have two chunks. Only header classes can come before the first data
+       class, so that position is an early sum of their caps. The class
+       starts are summed in thermometer form, in pairs, for either data class
+       in the lead, and the lead only picks. The message reserve
+       (``header_ok``) gates the takes at the end. Each take is given
+       one-hot (``take_hot_o``) as well as binary. The owed count after the
+       flit is formed for every count of data messages and picked by the takes.
+     - -169.0 (``older_q``, 20 ends)
+     - 200.1 (``older_q``), 147.0 on the slot layout (``asg_pos_entry_q``)
    * - ``jy_pack``
-     - Slot assignment to the queue state. Which class heads are older than
-       each head is kept in registers (``older_q``), and the data sizes in
-       head order (``head_full_q``, ``head_be_en_q``); they load from the
-       next state at the next heads, so the assignment reads registers and
-       not a pick by the head pointers. The age counters of the other
-       entries take a cycle's takes off one cycle later (``sent_q``), so the
-       late take reaches only the head copies. The free entry at the write
-       pointer takes the offered message in every cycle with room, so the
-       late valid of cache data only moves the pointers.
-     - -63.0 (86 ends)
-     - -169.0 (50 ends)
+     - State moved by the takes: ``head_q``, ``avail_q``, the head order
+       (``older_q``) and the head sizes (``head_full_q``, ``head_be_en_q``).
+       Each is formed for every take and picked by the one-hot take, the head
+       order by the take of one class and then by that of the other.
+       ``freed_q`` and the owed stream follow from the closed forms above. The starving set is a register (``starve_q``) set a cycle
+       ahead, so the class order no longer waits for a compare of
+       ``pass_q``. The late push of a message from the port only picks
+       between the counts with and without it, and only enables the last gate
+       of the head order.
+     - -85.6 (``freed_q``), -84.4 (``head_full_q``), -59.5 (``avail_q``),
+       -29.1 (owed stream)
+     - > 300, > 300, > 300, 193.8
+   * - ``jy_credit``
+     - The packer's take to ``tx_ge_q`` and ``tx_count_q``. The counter logic
+       is unchanged, and the take now arrives early.
+     - -140.3 (``tx_ge_q``), -92.1 (``tx_count_q``)
+     - 194.6, > 300
+   * - ``jy_rst_ctrl``
+     - The port enable read ``por_sync_q``, whose net also drives the reset
+       pins of some 110 registers. Synthesis times that net with all its
+       loads (over 800 ps on one inverter), which put -220 ps on the
+       receive queues and the packer in runs of the changed design. The
+       enable leaves ``por_sync_q`` out, since ``warm_second_q`` is set only
+       once ``por_sync_q`` is, which an assertion checks.
+     - met
+     - met
+   * - ``jy_cachetrk``
+     - Completion round robin: a registered request vector
+       (``cmp_request_q``) and a pick.
+     - -102.1 (``cmp_mask_q``), -38.0 (``out_index_q``)
+     - 84.2, > 300, data RAM address 71.9
+   * - ``jy_csr``
+     - Event counters: the byte strobes pick a carry per byte and feed no
+       adder.
+     - -29.7 (``counters_q``)
+     - > 300
+   * - ``jy_rxq`` (Mem Data)
+     - Not changed. The decoder's late message count reaches the count
+       update through a ripple-carry sum in this run.
+     - met
+     - -141.7 (``ram_count_q``)
 
-The packer is slower after than before in this run, though its logic after
-the take is shorter and the late valid of cache data no longer enables its
-storage. The slot assignment itself, from the head state through the eligible
-classes, the precedence, the sequence starts and the slot walk to the takes,
-takes about 2300 ps on its own, and the estimate of the packer paths moved
-between -43 ps and -300 ps from one run to the next as unrelated logic
-changed: the tool draws its cell choices anew on any change of the text. A
-balanced-tree form of the sequence sums and a take formed for every count of
-placed messages did not improve it measurably and were left out; keeping the
-packer as its own hierarchy (``keep_hierarchy``) made it worse (-420 ps).
+Timing exceptions
+-----------------
+
+One exception is set, in ``syn/jy_c2c.sdc``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Exception
+     - Reason
+   * - ``set_false_path -from [get_ports sb_rx_i]``
+     - The sideband receive wire is asynchronous to ``clk_i`` and enters
+       through the two-flop synchronizer, so no clock relation exists to time.
+
+No multicycle path is set.
 
 Cost and behaviour
 ------------------
@@ -254,57 +190,51 @@ Cost and behaviour
      * - Transmit latency (``c2c_latency``, ``c2c_latency_skew``)
        - 5
        - 4, 5
-       - 4, 5
+       - 4, 5 (5, 5 with the merged testbench, which measures 5 without
+         skew on the unchanged packer too)
      * - Receive latency (``c2c_latency``, ``c2c_latency_skew``)
        - 6 + deskew
        - 5, 11
        - 5, 11
-     * - Replay (``c2c_replay``, ``c2c_replay_skew``)
-       - round trip + 20
-       - 104, 118
-       - 104, 118
      * - 64-byte reads (``c2c_bw_read``), lines per cycle
        - 0.684
        - 0.776
        - 0.776
 
-* Cycle changes off the measured paths: lane lock is seen one cycle later by
-  the training; a write-back without its eviction waits for the link side
-  before it is dropped.
-* Power: the receive-queue macros and the packer's free entries are written in
-  cycles that bring no message. The written slots are free, so no data is
-  lost.
-* Area grows by 1.2 %, mostly the write registers of the flop-built banks.
-* New invariants have assertions: per-bank address steps (``jy_rxq``),
-  covering write enables, head copies equal to the entries at the heads
-  (``jy_pack``), one-hot grants equal to the round robin (``jy_cachetrk``),
-  the arrival extremes (``jy_lphy_deskew``), the counter write value
-  (``jy_csr``) and the count picked by the take (``jy_credit``).
+* The packer's flits are unchanged cycle for cycle: the slot assignment was
+  run beside the previous one on the inputs of the packer unit testbench
+  (``tb_pack``, seeds 1 to 6, about 30,000 cycles each) and gave the same
+  outputs in every cycle. The flit still leaves in the cycle it has something
+  to carry, and the header slot and starvation rules are those of the
+  specification (Flits and messages, Slot assignment and Starvation bound).
+* Area grows by 1.0 %, mostly the take-indexed copies of the packer state and
+  the thermometer sums.
+* New invariants have assertions: the starving set equals ``pass_q`` at the
+  bound, each picked state equals the state its take stands for, the takes
+  are one-hot and equal the clamped run of each class below the open
+  positions, the thermometer starts equal the binary sums, the class order
+  is total among eligible classes, and ``warm_second_q`` implies
+  ``por_sync_q``.
 
 Checks
 ------
 
-On the changed tree: ``make lint`` and ``make elab`` are clean; the unit tests
-(``make test TESTS='^(memtrk|cachetrk|pack|unpack|lphy_rx|train|llctl|csr)'``,
-38 tests) and all 52 top-level tests (``TESTS='^c2c_'``) pass; the formal
-proofs of ``formal/jy_rxq.sby`` (both bank counts) and ``formal/jy_credit.sby``
-pass.
+On the committed tree, ``make lint`` and ``make elab`` are clean, the unit
+tests of the packer and the link layer control (``TESTS='^(pack_|llctl_)'``,
+26 tests) pass, the three tasks of ``formal/jy_credit.sby`` pass, and
+``make mutants`` kills the packer and credit rows, with M011 still
+equivalent. Every top-level test (``TESTS='^c2c_'``, 66 tests) passes.
 
 Next steps
 ----------
 
-* ``jy_pack_assign``: compute the number of placed messages and the owed
-  count from closed forms of the slot walk instead of the walk, and give the
-  takes a one-hot form, so that the take reaches the packer and credit state
-  some 300 ps earlier. This is the change most likely to close the design with
-  a margin that survives the run-to-run variation.
-* ``jy_cachetrk``: keep the completion grant one-hot in ``out_index_q`` and
-  encode it a cycle later for the CompAck queue; the round-robin mask then
-  loads from the registered grant.
-* ``jy_csr``: count a write and an event of the same cycle by a carry chosen
-  per byte, so ``pstrb_i`` only picks.
-* Fan-out: the tool sizes the drivers of large nets poorly (in one run of the
-  changed design an ``INVx1`` after ``u_rst_ctrl.por_sync_q`` drove 113 loads,
-  for -127 ps into ``jy_credit``). The
-  ``dont_touch`` attribute on copies of a register keeps them apart, which
-  can split such nets in the RTL where layout repair is not counted.
+* ``jy_rxq``: form ``ram_count_q``, the write addresses and the output stage
+  for every count of incoming messages, and let the decoder's late count only
+  pick, as the consumer's ready already does.
+* ``jy_cachetrk``: register the read address of the data RAM, or form it from
+  the one-hot grant without the pick in series.
+* ``jy_ram_1r1w``: keep the read row select off the port enable, for example
+  by a registered read request, since ``rst_ni`` arrives with 1000 ps of the
+  cycle spent outside the block.
+* Give every group at least 150 ps of margin in the estimate, so that the
+  run-to-run movement cannot make it fail.

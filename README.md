@@ -80,7 +80,7 @@ the C host end of the testbench over a 40-cycle wire.
 | Line and branch coverage | at least 90 % | 98.1 % of lines, 96.3 % of branches, measured while the host-role RTL instance was the far end of every test, not measured since | `make coverage` |
 | Formal proofs | every proof passes | all pass | `make formal` |
 | Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass | `make model` |
-| Full-size design at 400 MHz | no negative slack | worst slack -169 ps, not met (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
+| Full-size design at 400 MHz | no negative slack | worst slack -141.7 ps over 914 endpoints, all in the Mem Data receive queue, not met (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
 | Layout build, routed | no DRC violation, no negative setup or hold slack at either corner | not run | `make pnr` |
 
 ## Known issues
