@@ -22,6 +22,7 @@ set boxes [setting SYNTH_BLACKBOXES " "]
 set dont_use [setting SYNTH_DONT_USE " "]
 set threads [setting SYNTH_THREADS 1]
 set out [setting SYNTH_OUT]
+set stages [setting SYNTH_STAGES " "]
 
 # Expand a file list into sources and include folders
 proc expand_list {path sources_var includes_var} {
@@ -64,6 +65,14 @@ foreach lef $lefs {
   read_lef $lef
 }
 
+# Keep registers at the polarity of the RTL and write the inner stages when the netlist is to be
+# proved against the RTL
+set synth_options {}
+if {[string trim $stages] ne ""} {
+  set_design_rules -same_polarity
+  lappend synth_options -stages $stages
+}
+
 # Read the design
 set options [list -top $top -ignore_assertions]
 foreach dir $includes {
@@ -79,7 +88,7 @@ read_rtl {*}$options {*}$sources
 read_sdc $sdc
 
 # Build and report
-synthesize
+synthesize {*}$synth_options
 file mkdir $out
 write_netlist $out/$top.v
 report_results > $out/results.rpt

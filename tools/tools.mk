@@ -11,6 +11,9 @@ SIM_TEST_CMD := poppy sim --threads 1 -f {filelist} {cfiles} --top {top} --seed 
 # Simulator messages that fail a test
 SIM_ERROR_PATTERN := ^(ERROR|FATAL):|^poppy: error|: error:|fatal error:
 
+# Simulator: one gate-level test, with the timing of the cell models left out
+GATE_SIM_TEST_CMD := poppy sim --threads 1 -nospecify -f {filelist} {cfiles} --top {top} --seed {seed} {plusargs}
+
 # Simulator messages of a failed check in a running test, and of a failed build
 SIM_CHECK_ERROR_PATTERN := ^(ERROR|FATAL):
 SIM_BUILD_ERROR_PATTERN := ^poppy: error|: error:|fatal error:
@@ -23,6 +26,10 @@ elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches \
 # Synthesis with the script in this folder, driven by the variables it is given
 # synth_cmd(output folder)
 synth_cmd = SYNTH_OUT=$(1) gatesyn $(TOOLS_DIR)/synth.tcl
+
+# Equivalence of a netlist with its RTL, driven by the variables it is given
+# equivalence_cmd(work folder)
+equivalence_cmd = EQUIV_DIR=$(1) bash $(TOOLS_DIR)/equivalence.sh
 
 # Router for the OpenROAD flow
 PNR_EXE := $(shell command -v laypnr 2>/dev/null)
