@@ -37,3 +37,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Hold repair at the fast corner
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
+
+# Hooks: reset pins timed from placement on, and the sign-off figures after the final report
+export POST_FLOORPLAN_TCL = $(SYN_DIR)/time_resets.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff_report.tcl

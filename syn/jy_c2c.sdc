@@ -23,3 +23,7 @@ set_load 2.0 [all_outputs]
 
 # The sideband receive wire is asynchronous and enters through the two-flop synchronizer
 set_false_path -from [get_ports sb_rx_i]
+
+# Leave the reset pins of the registers untimed until placement, because synthesis leaves
+# the reset nets unbuffered. The floorplan hook of config.mk takes this exception off again.
+set_false_path -to [all_registers -async_pins]

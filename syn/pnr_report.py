@@ -1,0 +1,234 @@
+#!/usr/bin/env python3
+"""Figures of a make pnr run."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+STEPS = ["synthesis", "netlist", "floorplan", "place", "cts", "route", "finish",
+         "equivalence", "gates"]
+CORNER_CHECKS = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]
+
+
+class Report:
+    def __init__(self):
+        self.misses = []
+
+    def figure(self, label, value, ok, detail=""):
+        verdict = "met" if ok else "MISS"
+        note = f" ({detail})" if detail else ""
+        print(f"pnr: {label:28} {value}{note} [{verdict}]")
+        if not ok:
+            self.misses.append(f"{label}: {value}{note}")
+
+    def fail(self, label, reason):
+        print(f"pnr: {label:28} unreadable: {reason} [MISS]")
+        self.misses.append(f"{label}: {reason}")
+
+
+def read_text(report, label, path):
+    if not path.is_file():
+        report.fail(label, f"{path} is missing")
+        return None
+    return path.read_text(errors="replace")
+
+
+def sections(text):
+    found = {}
+    name = None
+    for line in text.splitlines():
+        if line.startswith("== "):
+            name = line[3:].strip()
+            found[name] = []
+        elif line.strip() and name is not None:
+            found[name].append(line.strip())
+    return found
+
+
+def section_values(report, label, found, name, keys):
+    """Read 'key value' lines of one section, one for each key."""
+    if name not in found:
+        report.fail(label, f"section '{name}' is missing")
+        return None
+    values = {}
+    for line in found[name]:
+        for key in keys:
+            match = re.fullmatch(re.escape(key) + r" (\S+)(?: .*)?", line)
+            if match:
+                values[key] = match.group(1)
+                break
+        else:
+            report.fail(label, f"line '{line}' of section '{name}' is not understood")
+            return None
+    missing = [key for key in keys if key not in values]
+    if missing:
+        report.fail(label, f"section '{name}' has no line {', '.join(missing)}")
+        return None
+    return values
+
+
+def as_number(report, label, text, kind=float):
+    try:
+        return kind(text)
+    except ValueError:
+        report.fail(label, f"'{text}' is not a number")
+        return None
+
+
+def check_steps(report, pnr_dir):
+    text = read_text(report, "steps", pnr_dir / "steps.txt")
+    if text is None:
+        return
+    seen = {}
+    for line in text.splitlines():
+        words = line.split()
+        if len(words) != 3 or not words[1].lstrip("-").isdigit() or not words[2].isdigit():
+            report.fail("steps", f"line '{line}' is not understood")
+            return
+        seen[words[0]] = (int(words[1]), int(words[2]))
+    for step in STEPS:
+        if step not in seen:
+            report.figure(f"step {step}", "not run", False)
+            continue
+        status, seconds = seen[step]
+        report.figure(f"step {step}", f"status {status}", status == 0, f"{seconds} s")
+
+
+def count_netlist(report, path, macro_re):
+    text = read_text(report, "synthesized cells", path)
+    if text is None:
+        return
+    cells = 0
+    macros = 0
+    for match in re.finditer(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", text, re.M):
+        if match.group(1) in ("module", "input", "output", "wire", "assign"):
+            continue
+        if macro_re.fullmatch(match.group(1)):
+            macros += 1
+        else:
+            cells += 1
+    report.figure("synthesized cells", cells, cells > 0, "layout build, RAM macros excluded")
+    report.figure("synthesized macros", macros, True)
+
+
+def check_signoff(report, path):
+    text = read_text(report, "sign-off report", path)
+    if text is None:
+        return
+    found = sections(text)
+
+    routing = section_values(report, "routing", found, "routing",
+                             ["signal nets", "unrouted nets"])
+    if routing:
+        nets = as_number(report, "signal nets", routing["signal nets"], int)
+        unrouted = as_number(report, "unrouted nets", routing["unrouted nets"], int)
+        if nets is not None and unrouted is not None:
+            report.figure("routed nets", f"{nets - unrouted} of {nets}", unrouted == 0 and nets > 0)
+
+    keys = [f"{corner} {check}" for corner, check in CORNER_CHECKS]
+    timing = section_values(report, "timing", found, "timing", keys)
+    if timing:
+        for key in keys:
+            slack = as_number(report, f"{key} worst slack", timing[key])
+            if slack is not None:
+                report.figure(f"{key} worst slack", f"{slack:.1f} ps", slack >= 0)
+
+    keys = ["logic cells", "macros", "macros placed", "macro halo", "logic cells in macro halos"]
+    cells = section_values(report, "cells", found, "cells", keys)
+    if cells:
+        logic = as_number(report, "routed logic cells", cells["logic cells"], int)
+        macros = as_number(report, "routed macros", cells["macros"], int)
+        placed = as_number(report, "macros placed", cells["macros placed"], int)
+        in_halo = as_number(report, "cells in halos", cells["logic cells in macro halos"], int)
+        if None not in (logic, macros, placed, in_halo):
+            report.figure("routed logic cells", logic, logic > 0, "fill and tap cells excluded")
+            report.figure("routed macros", f"{placed} placed of {macros}", placed == macros)
+            report.figure("logic cells in macro halos", in_halo, in_halo == 0)
+
+
+def check_drc(report, path):
+    text = read_text(report, "router DRC", path)
+    if text is None:
+        return
+    violations = 0
+    for line in text.splitlines():
+        if line.startswith("violation type:"):
+            violations += 1
+        elif line.strip() and not line.startswith(("\t", " ")):
+            report.fail("router DRC", f"line '{line.strip()}' is not understood")
+            return
+    if text.strip() and violations == 0:
+        report.fail("router DRC", "the report holds text but no violation line")
+        return
+    report.figure("router DRC violations", violations, violations == 0)
+
+
+def check_equivalence(report, path):
+    text = read_text(report, "equivalence", path)
+    if text is None:
+        return
+    match = re.fullmatch(r"equivalence (.+)\n?", text)
+    if not match:
+        report.fail("equivalence", f"'{text.strip()}' is not understood")
+        return
+    verdict = match.group(1)
+    report.figure("equivalence, routed netlist", verdict, verdict == "proven")
+
+
+def check_gates(report, results_path, tests_path):
+    tests = []
+    tests_text = read_text(report, "gate-level tests", tests_path)
+    results_text = read_text(report, "gate-level results", results_path)
+    if tests_text is None or results_text is None:
+        return
+    for line in tests_text.splitlines():
+        words = line.split("#", 1)[0].split()
+        if words:
+            tests.append(words[0])
+    if not tests:
+        report.fail("gate-level tests", f"{tests_path} lists no test")
+        return
+    verdicts = {}
+    for line in results_text.splitlines():
+        match = re.match(r"\[\d+/\d+\] (\w+)\s+(\S+) ([\d.]+) s(.*)", line)
+        if match:
+            verdicts[match.group(2)] = (match.group(1), match.group(3), match.group(4).strip())
+    for test in tests:
+        if test not in verdicts:
+            report.figure(f"gate-level {test}", "no result", False)
+            continue
+        verdict, seconds, detail = verdicts[test]
+        report.figure(f"gate-level {test}", verdict, verdict == "PASS",
+                      f"{seconds} s" + (f", {detail}" if detail else ""))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", type=Path, required=True, help="build folder of make pnr")
+    parser.add_argument("--reports", type=Path, required=True, help="reports of the flow")
+    parser.add_argument("--netlist", type=Path, required=True, help="synthesized netlist")
+    parser.add_argument("--macros", required=True, help="regular expression of macro names")
+    parser.add_argument("--gate-tests", type=Path, required=True)
+    args = parser.parse_args()
+
+    report = Report()
+    check_steps(report, args.dir)
+    count_netlist(report, args.netlist, re.compile(args.macros))
+    check_signoff(report, args.reports / "6_signoff.rpt")
+    check_drc(report, args.reports / "5_route_drc.rpt")
+    check_equivalence(report, args.dir / "equivalence" / "verdict.txt")
+    check_gates(report, args.dir / "gates" / "results.txt", args.gate_tests)
+
+    if report.misses:
+        print(f"pnr: {len(report.misses)} misses:")
+        for miss in report.misses:
+            print(f"pnr:   {miss}")
+        print("pnr: FAILED")
+        return 1
+    print("pnr: every figure met")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
