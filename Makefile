@@ -47,6 +47,8 @@ VERILATOR_WAIVERS := $(JY_ROOT)/lint/verilator.vlt
 SLANG_FLAGS := $(shell sed -e 's/\#.*//' $(JY_ROOT)/lint/slang.flags)
 
 comma := ,
+empty :=
+space := $(empty) $(empty)
 pkg_sep := ::
 build_name = $(word 1,$(subst :, ,$(1)))
 build_params = $(subst @,$(pkg_sep),$(subst $(comma), ,$(word 2,$(subst :, ,$(subst $(pkg_sep),@,$(1))))))
@@ -214,7 +216,7 @@ ASAP7_LEFS = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
   $(foreach macro,$(RAM_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
 ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# synth_run(output folder, parameters)
+# synth_run(output folder, parameters, threads)
 synth_run = \
   SYNTH_TOP='$(TOP)' \
   SYNTH_FILELIST='$(RTL_LIST)' \
@@ -224,8 +226,21 @@ synth_run = \
   SYNTH_LEFS='$(ASAP7_LEFS)' \
   SYNTH_DONT_USE='$(ASAP7_DONT_USE)' \
   SYNTH_SDC='$(JY_ROOT)/syn/jy_c2c.sdc' \
-  SYNTH_THREADS='$(JOBS)' \
+  SYNTH_THREADS='$(or $(3),$(JOBS))' \
   $(call synth_cmd,$(1))
+
+# equivalence_run(work folder, netlist)
+equivalence_run = \
+  EQUIV_TOP='$(TOP)' \
+  EQUIV_FILELIST='$(RTL_LIST)' \
+  EQUIV_PARAMS='$(LAYOUT_PARAMS)' \
+  EQUIV_BLACKBOXES='$(RAM_MACROS)' \
+  EQUIV_LIBS='$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' \
+  EQUIV_NETLIST='$(2)' \
+  EQUIV_CLOCK=clk_i \
+  EQUIV_THREADS='$(PNR_CORES)' \
+  EQUIV_WALL_S='$(PNR_TIMEOUT)' \
+  $(call equivalence_cmd,$(1))
 
 check-flow-home:
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -d "$(ASAP7_DIR)" ]; then \
@@ -239,21 +254,71 @@ synth: check-flow-home
 	@echo "synth: area"; cat $(BUILD_DIR)/synth/area.rpt
 	@echo "synth: worst and total negative slack"; cat $(BUILD_DIR)/synth/wns.rpt $(BUILD_DIR)/synth/tns.rpt
 
+# Layout build: synthesis, the OpenROAD flow one stage at a time, the equivalence check of the
+# routed netlist, the gate-level runs of the synthesized netlist, and then the figures of all of them
 PNR_DIR = $(BUILD_DIR)/pnr
+PNR_CORES ?= 4
 PNR_NETLIST = $(PNR_DIR)/synth/$(TOP).v
+PNR_GATES_NETLIST = $(PNR_DIR)/gates/$(TOP)_gates.v
+PNR_EQUIV_DIR = $(PNR_DIR)/equivalence
+PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/$(TOP)/base
+PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/$(TOP)/base
+PNR_TIMEOUT ?= 3600
+PNR_FLOW = env -u MAKEFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(JY_ROOT)/syn/config.mk \
+  WORK_HOME=$(PNR_DIR)/flow \
+  OPENROAD_EXE=$(PNR_EXE) \
+  SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+  RAM_MACROS='$(RAM_MACROS)' \
+  NUM_CORES=$(PNR_CORES)
+
+# The flow's synthesis stage only takes in the netlist; later calls name its outputs as done,
+# since the flow would otherwise redo every stage
+PNR_KEEP_NETLIST = -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 pnr: check-flow-home
 	@if [ -z "$(PNR_EXE)" ]; then echo "error: the router is not on PATH"; exit 1; fi
-	@mkdir -p $(PNR_DIR)/synth
-	$(call synth_run,$(PNR_DIR)/synth,$(LAYOUT_PARAMS)) 2>&1 | tee $(PNR_DIR)/synth/synth.log
-	$(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(JY_ROOT)/syn/config.mk \
-	  WORK_HOME=$(PNR_DIR) \
-	  OPENROAD_EXE=$(PNR_EXE) \
-	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
-	  RAM_MACROS='$(RAM_MACROS)' \
-	  NUM_CORES=$(JOBS) \
-	  2>&1 | tee $(PNR_DIR)/flow.log
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/gates $(PNR_EQUIV_DIR)/in
+	@step() { \
+	  local name=$$1; shift; \
+	  local start=$$(date +%s); \
+	  echo "pnr: $$name started at $$(date -u +%H:%M:%S)"; \
+	  "$$@" > $(PNR_DIR)/$$name.log 2>&1; \
+	  local result=$$?; \
+	  local seconds=$$(( $$(date +%s) - start )); \
+	  echo "$$name $$result $$seconds" >> $(PNR_DIR)/steps.txt; \
+	  echo "pnr: $$name ended with status $$result after $$seconds s (log $(PNR_DIR)/$$name.log)"; \
+	  return $$result; \
+	}; \
+	if step synthesis env SYNTH_STAGES=$(PNR_EQUIV_DIR)/in/stages \
+	    $(call synth_run,$(PNR_DIR)/synth,$(LAYOUT_PARAMS),$(PNR_CORES)); then \
+	  layout=0; \
+	  step netlist $(PNR_FLOW) synth || layout=1; \
+	  for stage in floorplan place cts route finish; do \
+	    [ $$layout -eq 0 ] || break; \
+	    step $$stage $(PNR_FLOW) $(PNR_KEEP_NETLIST) $$stage || layout=1; \
+	  done; \
+	  if [ $$layout -eq 0 ]; then \
+	    step equivalence env $(call equivalence_run,$(PNR_EQUIV_DIR),$(PNR_RESULTS)/6_final.v); \
+	  fi; \
+	  sed '0,/^module $(TOP)(/s//module $(TOP)_gates(/' $(PNR_NETLIST) > $(PNR_GATES_NETLIST); \
+	  step gates env JY_GATES_NETLIST=$(PNR_GATES_NETLIST) $(PYTHON) $(JY_ROOT)/dv/run_tests.py \
+	    --sim-cmd '$(GATE_SIM_TEST_CMD)' \
+	    --error-pattern '$(SIM_ERROR_PATTERN)' \
+	    --tests $(JY_ROOT)/dv/tests/gate_tests.txt \
+	    --known $(JY_ROOT)/dv/tests/known_issues.txt \
+	    --build $(PNR_DIR)/gates \
+	    --jobs 2 \
+	    --timeout $(PNR_TIMEOUT); \
+	  cp $(PNR_DIR)/gates.log $(PNR_DIR)/gates/results.txt; \
+	fi; \
+	$(PYTHON) $(JY_ROOT)/syn/pnr_report.py \
+	  --dir $(PNR_DIR) \
+	  --reports $(PNR_REPORTS) \
+	  --netlist $(PNR_NETLIST) \
+	  --macros '$(subst $(space),|,$(strip $(RAM_MACROS)))' \
+	  --gate-tests $(JY_ROOT)/dv/tests/gate_tests.txt
 
 format:
 	$(VERIBLE_FORMAT) --flagfile=$(JY_ROOT)/.verible-format --inplace \
