@@ -23,6 +23,9 @@
 `ifndef JY_FAR_CACHE_EN
 `define JY_FAR_CACHE_EN `JY_CACHE_EN
 `endif
+`ifndef JY_DUT
+`define JY_DUT jy_c2c
+`endif
 
 module tb;
   import jy_pkg::*;
@@ -43,11 +46,20 @@ module tb;
   // Clock, cycle count and resets
   logic   clk = 1'b0;
   longint cycle = 0;
-  logic   por_rst_n = 1'b0;
-  logic   rst_n = 1'b0;
-  logic   far_rst_n = 1'b0;
+  logic   por_rst_n;
+  logic   rst_n;
+  logic   far_rst_n;
 
   always #1.25 clk = ~clk;
+
+  // Assert the resets by an edge before the first clock edge, so that no register of either end
+  // is unknown while the clock runs. A netlist does not mask unknown lane words as the RTL does.
+  initial begin
+    #0.1;
+    por_rst_n = 1'b0;
+    rst_n = 1'b0;
+    far_rst_n = 1'b0;
+  end
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -183,7 +195,7 @@ module tb;
   logic                       far_class_absent;
 
   // Device under test
-  jy_c2c #(
+  `JY_DUT #(
     .CACHE_EN      (CacheEn),
     .SPARE_LANES   (SpareLanes),
     .LLRB_DEPTH    (LlrbDepth),
