@@ -1,9 +1,9 @@
 #!/bin/bash
-# Equivalence of a netlist with its RTL
+# Equivalence of a netlist with its RTL or with a golden netlist
 
 set -u -o pipefail
 
-for name in EQUIV_DIR EQUIV_TOP EQUIV_FILELIST EQUIV_NETLIST EQUIV_LIBS EQUIV_CLOCK; do
+for name in EQUIV_DIR EQUIV_TOP EQUIV_NETLIST EQUIV_LIBS EQUIV_CLOCK; do
   if [ -z "${!name:-}" ]; then
     echo "equivalence: $name is not set"
     exit 1
@@ -24,6 +24,11 @@ verdict() {
   echo "equivalence: $1"
 }
 
+if [ -z "${EQUIV_GOLDEN:-}" ] && [ -z "${EQUIV_FILELIST:-}" ]; then
+  verdict "not run: neither a golden netlist nor a file list is given"
+  exit 1
+fi
+
 # Copy the netlist one folder below, since eqcheck takes no link and no input in its own folder
 if [ ! -f "$EQUIV_NETLIST" ]; then
   verdict "not run: $EQUIV_NETLIST is missing"
@@ -31,37 +36,55 @@ if [ ! -f "$EQUIV_NETLIST" ]; then
 fi
 cp "$EQUIV_NETLIST" in/net.v
 
-# Reference from the RTL, with the parameters and black boxes of synthesis
-ref_args=(--top "$EQUIV_TOP" -o in/ref.v --findings in/findings.txt --ignore-assertions)
-for lib in $EQUIV_LIBS; do
-  ref_args+=(--lib "$lib")
-done
-for box in $boxes; do
-  ref_args+=(--blackbox "$box")
-done
-for param in $params; do
-  ref_args+=(-G "$param")
-done
-echo "equivalence: writing the reference"
-if ! gatesyn ref "${ref_args[@]}" -f "$EQUIV_FILELIST" > ref.log 2>&1; then
-  tail -20 ref.log
-  verdict "not run: the reference could not be written (see $work/ref.log)"
-  exit 1
-fi
-
-# Let an x of the reference take any value where the findings name one, as gatesyn ref advises
-golden_x=free
-if grep -qE '^(x|undriven|full_case|parallel_case)\b' in/findings.txt; then
-  golden_x=dont_care
-fi
-
-# Job
-hints=
-if [ -d in/stages ]; then
-  hints="hints: ['in/stages']"
-fi
 libs=$(printf "'%s', " $EQUIV_LIBS)
-cat > job.yaml <<EOF
+if [ -n "${EQUIV_GOLDEN:-}" ]; then
+  # Golden netlist: registers pair one to one, as layout keeps them
+  cp "$EQUIV_GOLDEN" in/golden.v
+  golden_x=free
+  cat > job.yaml <<EOF
+input_paths:
+  - ['in/golden.v']
+  - ['in/net.v']
+verilog_design1_top: '$EQUIV_TOP'
+verilog_design2_top: '$EQUIV_TOP'
+liberty_files: [${libs%, }]
+clock: ['$EQUIV_CLOCK']
+threads: $threads
+budget_wall_s: $wall
+report_json: report.json
+log_file: eqcheck.log
+EOF
+else
+  # Reference from the RTL, with the parameters and black boxes of synthesis
+  ref_args=(--top "$EQUIV_TOP" -o in/ref.v --findings in/findings.txt --ignore-assertions)
+  for lib in $EQUIV_LIBS; do
+    ref_args+=(--lib "$lib")
+  done
+  for box in $boxes; do
+    ref_args+=(--blackbox "$box")
+  done
+  for param in $params; do
+    ref_args+=(-G "$param")
+  done
+  echo "equivalence: writing the reference"
+  if ! gatesyn ref "${ref_args[@]}" -f "$EQUIV_FILELIST" > ref.log 2>&1; then
+    tail -20 ref.log
+    verdict "not run: the reference could not be written (see $work/ref.log)"
+    exit 1
+  fi
+
+  # Let an x of the reference take any value where the findings name one, as gatesyn ref advises
+  golden_x=free
+  if grep -qE '^(x|undriven|full_case|parallel_case)\b' in/findings.txt; then
+    golden_x=dont_care
+  fi
+
+  # Job, with the inner stages of synthesis as hints
+  hints=
+  if [ -d in/stages ]; then
+    hints="hints: ['in/stages']"
+  fi
+  cat > job.yaml <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
@@ -78,9 +101,10 @@ budget_wall_s: $wall
 report_json: report.json
 log_file: eqcheck.log
 EOF
+fi
 
 # Prove; only exit 0 is a proof
-echo "equivalence: proving $EQUIV_NETLIST against the RTL of $EQUIV_TOP (golden_x $golden_x)"
+echo "equivalence: proving $EQUIV_NETLIST against ${EQUIV_GOLDEN:-the RTL of $EQUIV_TOP} (golden_x $golden_x)"
 eqcheck --config job.yaml > eqcheck.out 2>&1
 status=$?
 tail -5 eqcheck.out
