@@ -229,16 +229,17 @@ synth_run = \
   SYNTH_THREADS='$(or $(3),$(JOBS))' \
   $(call synth_cmd,$(1))
 
-# equivalence_run(work folder, netlist)
+# equivalence_run(work folder, netlist, golden netlist or the RTL if empty, threads)
 equivalence_run = \
   EQUIV_TOP='$(TOP)' \
   EQUIV_FILELIST='$(RTL_LIST)' \
+  EQUIV_GOLDEN='$(3)' \
   EQUIV_PARAMS='$(LAYOUT_PARAMS)' \
   EQUIV_BLACKBOXES='$(RAM_MACROS)' \
   EQUIV_LIBS='$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' \
   EQUIV_NETLIST='$(2)' \
   EQUIV_CLOCK=clk_i \
-  EQUIV_THREADS='$(PNR_CORES)' \
+  EQUIV_THREADS='$(4)' \
   EQUIV_WALL_S='$(PNR_TIMEOUT)' \
   $(call equivalence_cmd,$(1))
 
@@ -254,10 +255,13 @@ synth: check-flow-home
 	@echo "synth: area"; cat $(BUILD_DIR)/synth/area.rpt
 	@echo "synth: worst and total negative slack"; cat $(BUILD_DIR)/synth/wns.rpt $(BUILD_DIR)/synth/tns.rpt
 
-# Layout build: synthesis, the OpenROAD flow one stage at a time, the equivalence check of the
-# routed netlist, the gate-level runs of the synthesized netlist, and then the figures of all of them
+# Layout build: synthesis, the OpenROAD flow one stage at a time, the equivalence checks (RTL
+# against the synthesized netlist while layout runs, then the synthesized against the routed
+# netlist), the gate-level runs of the synthesized netlist, and the figures of all of them.
+# PNR_STEPS runs a part of these on the results of an earlier run in build/pnr.
 PNR_DIR = $(BUILD_DIR)/pnr
 PNR_CORES ?= 4
+PNR_STEPS ?= synthesis layout equivalence_rtl equivalence_layout gates
 PNR_NETLIST = $(PNR_DIR)/synth/$(TOP).v
 PNR_GATES_NETLIST = $(PNR_DIR)/gates/$(TOP)_gates.v
 PNR_EQUIV_DIR = $(PNR_DIR)/equivalence
@@ -278,40 +282,57 @@ PNR_KEEP_NETLIST = -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 pnr: check-flow-home
 	@if [ -z "$(PNR_EXE)" ]; then echo "error: the router is not on PATH"; exit 1; fi
-	@rm -rf $(PNR_DIR)
-	@mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/gates $(PNR_EQUIV_DIR)/in
-	@step() { \
+	@case " $(PNR_STEPS) " in *" synthesis "*) rm -rf $(PNR_DIR);; esac
+	@mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/gates $(PNR_DIR)/steps $(PNR_EQUIV_DIR)
+	@wants() { case " $(PNR_STEPS) " in *" $$1 "*) return 0;; esac; return 1; }; \
+	step() { \
 	  local name=$$1; shift; \
 	  local start=$$(date +%s); \
+	  rm -f $(PNR_DIR)/steps/$$name; \
 	  echo "pnr: $$name started at $$(date -u +%H:%M:%S)"; \
 	  "$$@" > $(PNR_DIR)/$$name.log 2>&1; \
 	  local result=$$?; \
 	  local seconds=$$(( $$(date +%s) - start )); \
-	  echo "$$name $$result $$seconds" >> $(PNR_DIR)/steps.txt; \
+	  echo "$$result $$seconds" > $(PNR_DIR)/steps/$$name; \
 	  echo "pnr: $$name ended with status $$result after $$seconds s (log $(PNR_DIR)/$$name.log)"; \
 	  return $$result; \
 	}; \
-	if step synthesis env SYNTH_STAGES=$(PNR_EQUIV_DIR)/in/stages \
-	    $(call synth_run,$(PNR_DIR)/synth,$(LAYOUT_PARAMS),$(PNR_CORES)); then \
-	  layout=0; \
-	  step netlist $(PNR_FLOW) synth || layout=1; \
-	  for stage in floorplan place cts route finish; do \
-	    [ $$layout -eq 0 ] || break; \
-	    step $$stage $(PNR_FLOW) $(PNR_KEEP_NETLIST) $$stage || layout=1; \
-	  done; \
-	  if [ $$layout -eq 0 ]; then \
-	    step equivalence env $(call equivalence_run,$(PNR_EQUIV_DIR),$(PNR_RESULTS)/6_final.v); \
+	synthesized=1; \
+	if wants synthesis; then \
+	  step synthesis env SYNTH_STAGES=$(PNR_EQUIV_DIR)/rtl/in/stages \
+	    $(call synth_run,$(PNR_DIR)/synth,$(LAYOUT_PARAMS),$(PNR_CORES)) || synthesized=0; \
+	fi; \
+	if [ $$synthesized -eq 1 ]; then \
+	  rtl_proof=; \
+	  if wants equivalence_rtl; then \
+	    step equivalence_rtl env $(call equivalence_run,$(PNR_EQUIV_DIR)/rtl,$(PNR_NETLIST),,2) & \
+	    rtl_proof=$$!; \
 	  fi; \
-	  sed '0,/^module $(TOP)(/s//module $(TOP)_gates(/' $(PNR_NETLIST) > $(PNR_GATES_NETLIST); \
-	  step gates env JY_GATES_NETLIST=$(PNR_GATES_NETLIST) $(PYTHON) $(JY_ROOT)/dv/run_tests.py \
-	    --sim-cmd '$(GATE_SIM_TEST_CMD)' \
-	    --error-pattern '$(SIM_ERROR_PATTERN)' \
-	    --tests $(JY_ROOT)/dv/tests/gate_tests.txt \
-	    --known $(JY_ROOT)/dv/tests/known_issues.txt \
-	    --build $(PNR_DIR)/gates \
-	    --jobs 2 \
-	    --timeout $(PNR_TIMEOUT); \
-	  cp $(PNR_DIR)/gates.log $(PNR_DIR)/gates/results.txt; \
+	  layout=0; \
+	  if wants layout; then \
+	    step netlist $(PNR_FLOW) synth || layout=1; \
+	    for stage in floorplan place cts route finish; do \
+	      [ $$layout -eq 0 ] || break; \
+	      step $$stage $(PNR_FLOW) $(PNR_KEEP_NETLIST) $$stage || layout=1; \
+	    done; \
+	  fi; \
+	  if [ -n "$$rtl_proof" ]; then wait $$rtl_proof; fi; \
+	  if wants equivalence_layout && [ $$layout -eq 0 ]; then \
+	    step equivalence_layout env \
+	      $(call equivalence_run,$(PNR_EQUIV_DIR)/layout,$(PNR_RESULTS)/6_final.v,$(PNR_NETLIST),$(PNR_CORES)); \
+	  fi; \
+	  if wants gates; then \
+	    sed '0,/^module $(TOP)(/s//module $(TOP)_gates(/' $(PNR_NETLIST) > $(PNR_GATES_NETLIST); \
+	    step gates env JY_GATES_NETLIST=$(PNR_GATES_NETLIST) $(PYTHON) $(JY_ROOT)/dv/run_tests.py \
+	      --sim-cmd '$(GATE_SIM_TEST_CMD)' \
+	      --error-pattern '$(SIM_ERROR_PATTERN)' \
+	      --tests $(JY_ROOT)/dv/tests/gate_tests.txt \
+	      --known $(JY_ROOT)/dv/tests/known_issues.txt \
+	      --build $(PNR_DIR)/gates \
+	      --jobs 2 \
+	      --timeout $(PNR_TIMEOUT); \
+	    cp $(PNR_DIR)/gates.log $(PNR_DIR)/gates/results.txt; \
+	  fi; \
 	fi; \
 	$(PYTHON) $(JY_ROOT)/syn/pnr_report.py \
 	  --dir $(PNR_DIR) \

@@ -7,7 +7,7 @@ import sys
 from pathlib import Path
 
 STEPS = ["synthesis", "netlist", "floorplan", "place", "cts", "route", "finish",
-         "equivalence", "gates"]
+         "equivalence_rtl", "equivalence_layout", "gates"]
 CORNER_CHECKS = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]
 
 
@@ -18,12 +18,12 @@ class Report:
     def figure(self, label, value, ok, detail=""):
         verdict = "met" if ok else "MISS"
         note = f" ({detail})" if detail else ""
-        print(f"pnr: {label:28} {value}{note} [{verdict}]")
+        print(f"pnr: {label:38} {value}{note} [{verdict}]")
         if not ok:
             self.misses.append(f"{label}: {value}{note}")
 
     def fail(self, label, reason):
-        print(f"pnr: {label:28} unreadable: {reason} [MISS]")
+        print(f"pnr: {label:38} unreadable: {reason} [MISS]")
         self.misses.append(f"{label}: {reason}")
 
 
@@ -77,21 +77,16 @@ def as_number(report, label, text, kind=float):
 
 
 def check_steps(report, pnr_dir):
-    text = read_text(report, "steps", pnr_dir / "steps.txt")
-    if text is None:
-        return
-    seen = {}
-    for line in text.splitlines():
-        words = line.split()
-        if len(words) != 3 or not words[1].lstrip("-").isdigit() or not words[2].isdigit():
-            report.fail("steps", f"line '{line}' is not understood")
-            return
-        seen[words[0]] = (int(words[1]), int(words[2]))
     for step in STEPS:
-        if step not in seen:
+        path = pnr_dir / "steps" / step
+        if not path.is_file():
             report.figure(f"step {step}", "not run", False)
             continue
-        status, seconds = seen[step]
+        words = path.read_text().split()
+        if len(words) != 2 or not words[0].lstrip("-").isdigit() or not words[1].isdigit():
+            report.fail(f"step {step}", f"'{' '.join(words)}' in {path} is not understood")
+            continue
+        status, seconds = int(words[0]), int(words[1])
         report.figure(f"step {step}", f"status {status}", status == 0, f"{seconds} s")
 
 
@@ -164,16 +159,28 @@ def check_drc(report, path):
     report.figure("router DRC violations", violations, violations == 0)
 
 
-def check_equivalence(report, path):
-    text = read_text(report, "equivalence", path)
+def read_verdict(report, label, path):
+    text = read_text(report, label, path)
     if text is None:
-        return
+        return None
     match = re.fullmatch(r"equivalence (.+)\n?", text)
     if not match:
-        report.fail("equivalence", f"'{text.strip()}' is not understood")
-        return
-    verdict = match.group(1)
-    report.figure("equivalence, routed netlist", verdict, verdict == "proven")
+        report.fail(label, f"'{text.strip()}' is not understood")
+        return None
+    return match.group(1)
+
+
+def check_equivalence(report, equivalence_dir):
+    """The routed netlist equals the RTL if it equals the synthesized netlist, and that the RTL."""
+    verdicts = []
+    for label, name in [("RTL to synthesized", "rtl"), ("synthesized to routed", "layout")]:
+        verdict = read_verdict(report, f"equivalence, {label}", equivalence_dir / name / "verdict.txt")
+        if verdict is not None:
+            report.figure(f"equivalence, {label}", verdict, verdict == "proven")
+        verdicts.append(verdict)
+    if None not in verdicts:
+        proven = all(verdict == "proven" for verdict in verdicts)
+        report.figure("equivalence, routed to RTL", "proven" if proven else "not proven", proven)
 
 
 def check_gates(report, results_path, tests_path):
@@ -217,7 +224,7 @@ def main():
     count_netlist(report, args.netlist, re.compile(args.macros))
     check_signoff(report, args.reports / "6_signoff.rpt")
     check_drc(report, args.reports / "5_route_drc.rpt")
-    check_equivalence(report, args.dir / "equivalence" / "verdict.txt")
+    check_equivalence(report, args.dir / "equivalence")
     check_gates(report, args.dir / "gates" / "results.txt", args.gate_tests)
 
     if report.misses:
