@@ -52,15 +52,6 @@ module tb;
 
   always #1.25 clk = ~clk;
 
-  // Assert the resets by an edge before the first clock edge, so that no register of either end
-  // is unknown while the clock runs. A netlist does not mask unknown lane words as the RTL does.
-  initial begin
-    #0.1;
-    por_rst_n = 1'b0;
-    rst_n = 1'b0;
-    far_rst_n = 1'b0;
-  end
-
   always @(posedge clk) cycle <= cycle + 1;
 
   // Lanes and sideband
@@ -959,6 +950,16 @@ module tb;
       cache_first_done <= g_cache.cache.first_done;
       cache_first_worst <= g_cache.cache.first_accept_worst;
     end
+  end
+
+  // Assert the resets by an edge before the first clock edge, so that no register of either end
+  // is unknown while the clock runs. A netlist does not mask unknown lane words as the RTL does.
+  // This process comes last so that the random streams of the processes above stay as they are.
+  initial begin
+    #0.1;
+    por_rst_n = 1'b0;
+    rst_n = 1'b0;
+    far_rst_n = 1'b0;
   end
 
 endmodule
