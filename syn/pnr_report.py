@@ -53,7 +53,7 @@ def section_values(report, label, found, name, keys):
         return None
     values = {}
     for line in found[name]:
-        for key in keys:
+        for key in sorted(keys, key=len, reverse=True):
             match = re.fullmatch(re.escape(key) + r" (\S+)(?: .*)?", line)
             if match:
                 values[key] = match.group(1)
