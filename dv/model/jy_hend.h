@@ -53,10 +53,12 @@ void hlink_start(void);
 void hlink_reset(void);
 void hlink_tick(int64_t cycle);
 
-/* Fill the flit that the gearbox takes in this cycle; every call must return one */
+/* Fill the flit that the gearbox takes in this cycle, only while the PHY is up; every call must return one.
+   Until hlink_phy_up the PHY sends Retry.Idle flits of its own. */
 void hlink_tx_flit(hflit_t *flit);
 
-/* A flit whose every bit arrived in data words; last_cycle is the cycle of its last word */
+/* A flit whose every bit arrived in data words; last_cycle is the cycle of its last word. Flits can
+   arrive before hlink_phy_up, because the far end may start data first. */
 void hlink_rx_flit(const hflit_t *flit, int64_t last_cycle);
 
 /* The PHY entered data mode both ways, or left it for a retrain or a failure */
@@ -72,9 +74,18 @@ int hlink_up(void);
 int64_t hlink_get(const char *name);
 
 /*
+ * Planned faults of the host end's link layer, "kind.N.action[=value]" entries
+ * separated by commas, and the final check that each one fired.
+ */
+void hlink_plan(const char *text);
+int hlink_final(void);
+
+/*
  * Host end as a whole (jy_hend.c): starts, resets and ticks the PHY, the link
  * layer and the host agent of jy_host.c, and gives the testbench its DPI entry
- * points.
+ * points. Status names: link_down, link_up, phy_up, phy_state, phy_width,
+ * in_reset, resets, "phy." with an hphy_get name, "host." with a host_get
+ * name, and "link." or any other name for hlink_get.
  */
 int64_t hend_get(const char *name);
 
@@ -86,6 +97,7 @@ void jy_hend_tick(int64_t cycle, const svBitVecVal *rx_words, int rx_lock, int s
                   int *sb_tx);
 int jy_hend_link_down(void);
 int64_t jy_hend_get(const char *name);
+void jy_hlink_plan(const char *text);
 #ifdef __cplusplus
 }
 #endif

@@ -4,17 +4,9 @@
 
 #include <stdlib.h>
 #include "jy_model.h"
+#include "jy_flit.h"
 
-#define FLIT_WORDS 17
-#define CRC_POLY 0x8BB7u
-#define CRC_INIT 0xFFFFu
-#define RETRY_CRC_MARK 0x5AC3u
-#define CTL_MARKER 0xC35Au
 #define MAX_OWED 64
-
-enum { SF_EMPTY, SF_MSG, SF_DATA, SF_BE };
-enum { CT_LLCRD, CT_RETRY, CT_INIT };
-enum { RT_IDLE, RT_REQ, RT_ACK, RT_FRAME };
 
 /* A data message still owed chunks */
 typedef struct {
@@ -83,11 +75,20 @@ enum {
 static const char *const kind_names[NUM_KINDS] = {"init", "proto", "alldata", "llcrd", "frame", "req",
                                                   "ack", "idle", "replay", "full", "wrap", "wrapack"};
 static void plan_flit(int side, unsigned kinds);
+static const uint32_t *planned_flit;
 static int64_t data_start[2];
 static uint64_t replay_phases[2];
 static int64_t error_cycle[2] = {-1, -1};
 static int64_t both_full;
 static int64_t current_arrival[33];
+
+/* Retryable flits each transmitter has sent, with the cycle, to tell what has reached the far end */
+#define SENT_HISTORY 1024
+static struct {
+  int64_t cycle[SENT_HISTORY];
+  int64_t count[SENT_HISTORY];
+  unsigned next;
+} sent_history[2];
 
 /* Acknowledgments each transmitter has sent, with the cycle, to tell what has reached the far end */
 #define ACK_HISTORY 1024
@@ -116,38 +117,6 @@ static int64_t acks_sent_by(int side, int64_t cycle) {
 /* Replay buffer entries in use at a transmitter, counting only acknowledgments a wire delay old */
 static int64_t occupancy(int side) {
   return sides[side].retryable - acks_sent_by(!side, current_arrival[32] - model_setting("wire_cycles", 40));
-}
-
-/* Bits of a flit held as 32-bit words, word k = bits 32k+31..32k */
-static unsigned flit_bits(const uint32_t *flit, unsigned low, unsigned width) {
-  uint64_t value = 0;
-  for (unsigned i = 0; i < width; i++) {
-    unsigned bit = low + i;
-    value |= (uint64_t)((flit[bit / 32] >> (bit % 32)) & 1) << i;
-  }
-  return (unsigned)value;
-}
-
-static uint64_t flit_bits64(const uint32_t *flit, unsigned low) {
-  return (uint64_t)flit_bits(flit, low, 32) | ((uint64_t)flit_bits(flit, low + 32, 32) << 32);
-}
-
-static int slot_is_zero(const uint32_t *flit, unsigned slot) {
-  for (unsigned k = 4 * slot; k < 4 * slot + 4; k++) {
-    if (flit[k]) return 0;
-  }
-  return 1;
-}
-
-/* CRC over the payload, bit 511 first */
-static unsigned flit_crc(const uint32_t *flit) {
-  unsigned crc = CRC_INIT;
-  for (int bit = 511; bit >= 0; bit--) {
-    unsigned feedback = ((crc >> 15) & 1) ^ ((flit[bit / 32] >> (bit % 32)) & 1);
-    crc = (crc << 1) & 0xffff;
-    if (feedback) crc ^= CRC_POLY;
-  }
-  return crc;
 }
 
 void lanes_start(void) {
@@ -313,6 +282,9 @@ static void take_control(int side, const uint32_t *flit, int retry, unsigned *ki
       self->replay_left = (seen + self->wrap + 1 - echo) % (self->wrap + 1);
       self->replay_seq = echo;
 
+      /* An error that hit only a flit without a sequence number leaves nothing to replay and time */
+      if (self->replay_left == 0) self->corrupt_pending = 0;
+
       /* Rewind the owed chunks to where the replay starts */
       if (self->replay_left) {
         unsigned start = echo & 255;
@@ -435,6 +407,7 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
   unsigned kinds = 0;
   int new_flit;
   monitors_active = 1;
+  planned_flit = flit;
   self->flits++;
 
   /* Retry flits take no sequence number and may appear anywhere */
@@ -494,6 +467,9 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
   } else {
     if (self->retryable > (int64_t)self->wrap && self->retryable % (self->wrap + 1) == 0) kinds |= 1u << FK_WRAP;
     self->retryable++;
+    sent_history[side].cycle[sent_history[side].next % SENT_HISTORY] = last_cycle;
+    sent_history[side].count[sent_history[side].next % SENT_HISTORY] = self->retryable;
+    sent_history[side].next++;
   }
 
   memset(self->completed_in_flit, 0, sizeof self->completed_in_flit);
@@ -556,6 +532,7 @@ typedef struct {
   int high_of[STREAM_HALVES];
   int64_t last_arrival[33];
   int last_lane_of[33];
+  int last_high_of[33];
   int halves;
   int64_t data_words;
 } phy_t;
@@ -564,18 +541,21 @@ static phy_t phys[2];
 static int current_lane[33];
 static int current_high[33];
 static int error_lane[2] = {-1, -1};
+static int error_high[2];
 
 /* A bit error entered the wire behind a transmitter, in the word it sent in this cycle */
-void jy_lane_error(int side, int64_t cycle, int lane) {
+void jy_lane_error(int side, int64_t cycle, int lane, int bit) {
   phy_t *phy;
   side &= 1;
   phy = &phys[side];
   error_cycle[side] = cycle;
   error_lane[side] = lane;
+  error_high[side] = bit >= 16;
 
   /* The word may end a flit that was decoded in this cycle already */
   for (int half = 0; half < 33; half++) {
-    if (phy->last_arrival[half] == cycle && phy->last_lane_of[half] == lane && !sides[side].recent_replay) {
+    if (phy->last_arrival[half] == cycle && phy->last_lane_of[half] == lane && phy->last_high_of[half] == error_high[side]
+        && !sides[side].recent_replay) {
       side_t *self = &sides[side];
       if (self->replay_left || self->corrupt_pending) return;
       self->corrupt_pending = 1;
@@ -586,6 +566,18 @@ void jy_lane_error(int side, int64_t cycle, int lane) {
       return;
     }
   }
+}
+
+/* A bit error in the word a transmitter sends in this cycle would fall on a gearbox phase with no timed replay
+   yet, and no earlier error waits for its replay. Once every phase is timed, any phase will do. */
+int jy_lane_phase_open(int side, int64_t cycle) {
+  int phase;
+  side &= 1;
+  if (!phys[side].data_mode || cycle < data_start[side] || sides[side].corrupt_pending || sides[side].replay_left) {
+    return 0;
+  }
+  phase = (int)((cycle - data_start[side]) % 33);
+  return replay_phases[side] == (1ull << 33) - 1 || !((replay_phases[side] >> phase) & 1);
 }
 
 static uint32_t scramble_seed(int lane) { return (0x1DBFBCu ^ ((uint32_t)lane * 0x0A1B3u)) & 0x7FFFFFu; }
@@ -634,7 +626,10 @@ static void take_flits(int side) {
     flit[16] = phy->stream[32];
     int corrupt = 0;
     for (int half = 0; half < 33; half++) {
-      if (phy->arrival[half] == error_cycle[side] && phy->lane_of[half] == error_lane[side]) corrupt = 1;
+      if (phy->arrival[half] == error_cycle[side] && phy->lane_of[half] == error_lane[side]
+          && phy->high_of[half] == error_high[side]) {
+        corrupt = 1;
+      }
     }
     memcpy(current_arrival, phy->arrival, sizeof current_arrival);
     memcpy(current_lane, phy->lane_of, sizeof current_lane);
@@ -642,6 +637,7 @@ static void take_flits(int side) {
     lanes_flit(side, flit, phy->arrival[0], phy->arrival[32], phy->lane_of[32], corrupt);
     memcpy(phy->last_arrival, phy->arrival, sizeof phy->last_arrival);
     memcpy(phy->last_lane_of, phy->lane_of, sizeof phy->last_lane_of);
+    memcpy(phy->last_high_of, phy->high_of, sizeof phy->last_high_of);
     memmove(phy->stream, phy->stream + 33, (size_t)(phy->halves - 33) * sizeof phy->stream[0]);
     memmove(phy->arrival, phy->arrival + 33, (size_t)(phy->halves - 33) * sizeof phy->arrival[0]);
     memmove(phy->lane_of, phy->lane_of + 33, (size_t)(phy->halves - 33) * sizeof phy->lane_of[0]);
@@ -737,7 +733,21 @@ void jy_lane_tap(int side, int64_t cycle, const svBitVecVal *words, int lanes) {
 }
 
 /* Planned faults on the wire, each waiting for one kind of flit at one transmitter */
-enum { ACT_FLIP, ACT_MALFORMED, ACT_KILL, ACT_MARK };
+enum { ACT_FLIP, ACT_MALFORMED, ACT_KILL, ACT_MARK, ACT_FIELD };
+
+/* Fields a planned fault can set, with the flit kind that carries them and their place in slot 0 */
+typedef struct {
+  const char *name;
+  int kind;
+  unsigned low;
+  unsigned width;
+} field_t;
+
+static const field_t fields[] = {
+  {"ak", FK_PROTO, 1, 1},  {"fullack", FK_LLCRD, 16, 8}, {"wrptr", FK_ACK, 16, 8},
+  {"echo", FK_ACK, 24, 8}, {"freebuf", FK_ACK, 32, 8},   {"wrap", FK_INIT, 20, 8},
+};
+#define NUM_FIELDS ((int)(sizeof fields / sizeof fields[0]))
 
 #define MAX_FAULTS 16
 #define MAX_ACTIONS 64
@@ -747,6 +757,8 @@ typedef struct {
   int kind;
   int64_t occurrence;
   int action;
+  int field;
+  unsigned value;
   int64_t seen;
   int64_t fired_cycle;
 } fault_t;
@@ -763,7 +775,8 @@ static int fault_count;
 static wire_action_t actions[2][MAX_ACTIONS];
 static int action_count[2];
 
-/* Entries "side.kind.occurrence[.action]", separated by commas; occurrences count from the entry's arrival */
+/* Entries "side.kind.occurrence[.action]", separated by commas; occurrences count from the entry's arrival.
+   An action "field=value" rewrites that field of the flit and keeps its CRC good. */
 void jy_lane_plan(const char *text) {
   char copy[512];
   char *entry;
@@ -774,13 +787,14 @@ void jy_lane_plan(const char *text) {
     char action[16] = "flip";
     int side = -1;
     long long occurrence = 0;
+    long long value = -1;
     fault_t *fault;
     if (fault_count == MAX_FAULTS) {
       model_error("lanes: more than %d planned faults", MAX_FAULTS);
       return;
     }
-    if (sscanf(entry, "%d.%15[a-z].%lld.%15[a-z]", &side, kind, &occurrence, action) < 3 || side < 0 || side > 1
-        || occurrence < 1) {
+    if (sscanf(entry, "%d.%15[a-z].%lld.%15[a-z]=%lld", &side, kind, &occurrence, action, &value) < 3 || side < 0
+        || side > 1 || occurrence < 1) {
       model_error("lanes: cannot read planned fault '%s'", entry);
       continue;
     }
@@ -790,10 +804,21 @@ void jy_lane_plan(const char *text) {
     fault->kind = -1;
     fault->occurrence = occurrence;
     fault->fired_cycle = -1;
+    fault->field = -1;
     for (int k = 0; k < NUM_KINDS; k++) {
       if (strcmp(kind, kind_names[k]) == 0) fault->kind = k;
     }
-    if (strcmp(action, "flip") == 0) fault->action = ACT_FLIP;
+    for (int f = 0; f < NUM_FIELDS; f++) {
+      if (strcmp(action, fields[f].name) == 0) fault->field = f;
+    }
+    if (fault->field >= 0) {
+      /* A field fault needs a value that fits and a flit kind that carries the field */
+      const field_t *field = &fields[fault->field];
+      int kind_fits = fault->kind == field->kind || (field->kind == FK_PROTO && fault->kind == FK_FULL);
+      fault->action = ACT_FIELD;
+      fault->value = (unsigned)value;
+      if (value < 0 || value >= (1ll << field->width) || !kind_fits) fault->kind = -1;
+    } else if (strcmp(action, "flip") == 0) fault->action = ACT_FLIP;
     else if (strcmp(action, "malformed") == 0) fault->action = ACT_MALFORMED;
     else if (strcmp(action, "kill") == 0) fault->action = ACT_KILL;
     else if (strcmp(action, "mark") == 0) fault->action = ACT_MARK;
@@ -833,6 +858,34 @@ static unsigned crc_syndrome(unsigned payload_bit) {
   return crc;
 }
 
+/* Set bits of the flit just decoded to a value and flip the CRC bits they change */
+static void rewrite_bits(int side, unsigned low, unsigned width, unsigned value) {
+  unsigned syndrome = 0;
+  for (unsigned i = 0; i < width; i++) {
+    unsigned bit = low + i;
+    unsigned old = (planned_flit[bit / 32] >> (bit % 32)) & 1;
+    if (old == ((value >> i) & 1)) continue;
+    queue_flip(side, bit);
+    syndrome ^= crc_syndrome(bit);
+  }
+  for (unsigned k = 0; k < 16; k++) {
+    if ((syndrome >> k) & 1) queue_flip(side, 512 + k);
+  }
+}
+
+/* Rewrite one field; Full_Ack is split around the zero bit 3 of Acknowledge, with its bit 3 in Ak */
+static void rewrite_field(int side, const fault_t *fault) {
+  const field_t *field = &fields[fault->field];
+  model_note("lanes: side %d %s set to %u", side, field->name, fault->value);
+  if (strcmp(field->name, "fullack") == 0) {
+    rewrite_bits(side, 1, 1, (fault->value >> 3) & 1);
+    rewrite_bits(side, 16, 3, fault->value & 7);
+    rewrite_bits(side, 20, 4, fault->value >> 4);
+  } else {
+    rewrite_bits(side, field->low, field->width, fault->value);
+  }
+}
+
 static void plan_flit(int side, unsigned kinds) {
   for (int i = 0; i < fault_count; i++) {
     fault_t *fault = &faults[i];
@@ -843,7 +896,7 @@ static void plan_flit(int side, unsigned kinds) {
                (long long)fault->occurrence, (long long)current_arrival[32]);
     if (fault->action == ACT_FLIP) {
       /* Flip a CRC bit, so the payload stays legal and only the CRC check fails */
-      queue_flip(side, 512 + (unsigned)model_below(16));
+      queue_flip(side, 512 + model_below_in(RS_LANES, 16));
     } else if (fault->action == ACT_MALFORMED) {
       /* Set a reserved flit header bit and correct the CRC, so the flit passes the CRC and breaks the format */
       unsigned syndrome = crc_syndrome(40);
@@ -852,6 +905,8 @@ static void plan_flit(int side, unsigned kinds) {
       for (unsigned k = 0; k < 16; k++) {
         if ((syndrome >> k) & 1) queue_flip(side, 512 + k);
       }
+    } else if (fault->action == ACT_FIELD) {
+      rewrite_field(side, fault);
     } else if (fault->action == ACT_KILL && action_count[side] < MAX_ACTIONS) {
       actions[side][action_count[side]].action = ACT_KILL;
       actions[side][action_count[side]].lane = -1;
@@ -873,6 +928,21 @@ int jy_lane_action(int side, int *lane, int *age, int *bit) {
   *bit = action.bit;
   return action.action == ACT_KILL ? 2 : 1;
 }
+
+/* Retryable flits of a side that the far end has had time to receive, and the side's wrap value */
+int64_t lanes_delivered(int side) {
+  int64_t cutoff = model_cycle - model_setting("wire_cycles", 40) - 10;
+  unsigned count = sent_history[side].next < SENT_HISTORY ? sent_history[side].next : SENT_HISTORY;
+  for (unsigned i = 1; i <= count; i++) {
+    unsigned slot = (sent_history[side].next - i) % SENT_HISTORY;
+    if (sent_history[side].cycle[slot] <= cutoff) return sent_history[side].count[slot];
+  }
+  return 0;
+}
+
+unsigned lanes_wrap(int side) { return sides[side].wrap; }
+
+int64_t lanes_wrap_llcrds(int side) { return sides[side].wrap_llcrds; }
 
 /* Planned faults that never fired, and the cover points that a test asks for */
 int lanes_check_plan(void) {

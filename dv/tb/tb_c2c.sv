@@ -31,6 +31,7 @@ module tb;
   import jy_pkg::*;
   import jy_reg_pkg::*;
   import tb_model_pkg::*;
+  import tb_random_pkg::*;
 
   localparam bit          CacheEn = `JY_CACHE_EN;
   localparam int unsigned SpareLanes = `JY_SPARE_LANES;
@@ -135,7 +136,8 @@ module tb;
                                "read_percent", "write32_percent", "partial_percent", "inv_percent",
                                "poison_percent", "slverr_permille", "gap_percent", "rx_stall_percent",
                                "burst", "measure", "depth", "expect_full", "expect_wrap_ack",
-                               "expect_credit_llcrd", "expect_cache_credits", "expect_reuse", "expect_phases"};
+                               "expect_credit_llcrd", "expect_cache_credits", "expect_reuse", "expect_phases",
+                               "even_mix"};
   string  test_name;
   string  case_name;
   int     value;
@@ -153,6 +155,7 @@ module tb;
   int     flip_spacing = 1537;
   bit     flip_exact = 1'b0;
   string  fault_plan;
+  string  host_fault_plan;
   int     outage_cycles = 400;
   int     outage_ppm = 300_000;
   int     error_ppm = 0;
@@ -160,6 +163,9 @@ module tb;
   logic [ApbDataWidth-1:0] forbid_corr;
   bit     check_flush = 1'b0;
   bit     expect_held_snoop = 1'b0;
+  bit     check_training = 1'b0;
+  longint train_restarts = 0;
+  longint sb_frames_dropped = 0;
   int unsigned cache_flushes = 0;
   logic [ApbDataWidth-1:0] ack_timer;
   logic [ApbDataWidth-1:0] far_ack_timer = {14'h0, FlushTimerDefault, AckForceDefault};
@@ -169,21 +175,32 @@ module tb;
   longint cache_first_worst = 0;
   longint last_progress = 0;
   logic [ApbDataWidth-1:0] register_value;
+  string  error_plan = "1.proto.1.malformed";
+  bit     error_restart = 1'b0;
+  bit     check_cap = 1'b0;
+  logic [ApbDataWidth-1:0] expect_info;
+  logic [ApbDataWidth-1:0] expect_info_mask;
+
+  // Random streams of the lane set-up and the single bit errors
+  tb_random lane_random = new($sformatf("%m.lanes"));
+  tb_random flip_random = new($sformatf("%m.flips"));
 
   // Far end
+  logic                       far_link_down;
+`ifdef JY_FAR_RTL
   logic      [NumClasses-1:0] far_tx_valid;
   logic      [NumClasses-1:0] far_tx_ready;
   link_msg_t [NumClasses-1:0] far_tx_msg;
   logic      [NumClasses-1:0] far_rx_valid;
   logic      [NumClasses-1:0] far_rx_ready;
   link_msg_t [NumClasses-1:0] far_rx_msg;
-  logic                       far_link_down;
   csr_ctrl_t                  far_ctrl;
   ll_status_t                 far_ll_status;
   phy_status_t                far_phy_status;
   corr_events_t               far_corr_events;
   uncorr_event_t              far_uncorr_event;
   logic                       far_class_absent;
+`endif
 
   // Device under test
   `JY_DUT #(
@@ -262,7 +279,8 @@ module tb;
     .irq_o             (irq)
   );
 
-  // Host end of the link
+  // Host end of the link, the host-role RTL instance where the file list asks for it
+`ifdef JY_FAR_RTL
   jy_c2c_link #(
     .Role      (ROLE_HOST),
     .CacheEn   (FarCacheEn),
@@ -292,6 +310,21 @@ module tb;
     .uncorr_event_o(far_uncorr_event),
     .class_absent_o(far_class_absent)
   );
+`else
+  tb_hend #(
+    .PhyLanes(PhyLanes)
+  ) far_end (
+    .clk_i      (clk),
+    .rst_ni     (far_rst_n),
+    .cycle_i    (cycle),
+    .lane_data_i(far_lane_rx),
+    .lane_lock_i(far_lane_lock),
+    .lane_data_o(far_lane_tx),
+    .sb_rx_i    (sb_to_far[WireCycles-1]),
+    .sb_tx_o    (far_sb_tx),
+    .link_down_o(far_link_down)
+  );
+`endif
 
   // Wires each way
   tb_lane_channel #(
@@ -318,9 +351,31 @@ module tb;
     .rx_lock_o(dev_lane_lock)
   );
 
+  // Sideband wires, with bit errors placed on the frames of each sender
+  logic sb_flip_to_far;
+  logic sb_flip_to_dev;
+
+  tb_sideband_faults #(
+    .Side(0)
+  ) sb_faults_to_far (
+    .clk_i  (clk),
+    .cycle_i(cycle),
+    .line_i (dev_sb_tx),
+    .flip_o (sb_flip_to_far)
+  );
+
+  tb_sideband_faults #(
+    .Side(1)
+  ) sb_faults_to_dev (
+    .clk_i  (clk),
+    .cycle_i(cycle),
+    .line_i (far_sb_tx),
+    .flip_o (sb_flip_to_dev)
+  );
+
   always @(posedge clk) begin
-    sb_to_far <= {sb_to_far[WireCycles-2:0], dev_sb_tx};
-    sb_to_dev <= {sb_to_dev[WireCycles-2:0], far_sb_tx};
+    sb_to_far <= {sb_to_far[WireCycles-2:0], dev_sb_tx ^ sb_flip_to_far};
+    sb_to_dev <= {sb_to_dev[WireCycles-2:0], far_sb_tx ^ sb_flip_to_dev};
   end
 
   // Memory and cache models
@@ -400,6 +455,7 @@ module tb;
       else $error("cache port active in a build without the cache channels");
   end
 
+`ifdef JY_FAR_RTL
   tb_host_agent host (
     .clk_i      (clk),
     .rst_ni     (far_rst_n),
@@ -412,6 +468,7 @@ module tb;
     .rx_ready_o (far_rx_ready),
     .rx_msg_i   (far_rx_msg)
   );
+`endif
 
   // Register defaults at the far end
   function automatic logic [CreditWidth-1:0] advertised(int unsigned index);
@@ -438,12 +495,14 @@ module tb;
     return advertised(index);
   endfunction
 
+`ifdef JY_FAR_RTL
   always_comb begin
     far_ctrl = '0;
     for (int c = 0; c < NumClasses; c++) far_ctrl.rx_credits[c] = far_credits[c];
     far_ctrl.ack_force_threshold = far_ack_timer[7:0];
     far_ctrl.flush_timer = far_ack_timer[17:8];
   end
+`endif
 
   // Lane taps for the flit monitors
   always @(posedge clk) begin
@@ -452,12 +511,20 @@ module tb;
   end
 
   // Credit bound at the far end: the device advertises its register defaults
+  function automatic longint far_tx_credit(int unsigned index);
+`ifdef JY_FAR_RTL
+    return longint'(far_ll_status.tx_credit[index]);
+`else
+    return jy_hend_get($sformatf("link.tx_credit_%0d", index));
+`endif
+  endfunction
+
   always @(posedge clk) begin
     if (far_rst_n && !far_link_down) begin
       for (int c = 0; c < NumClasses; c++) begin
-        if (far_ll_status.tx_credit[c] > advertised(c)) begin
+        if (far_tx_credit(c) > longint'(advertised(c))) begin
           $error("credit: host transmit counter of class %0d is %0d, above the %0d advertised", c,
-                 far_ll_status.tx_credit[c], advertised(c));
+                 far_tx_credit(c), advertised(c));
         end
       end
     end
@@ -468,12 +535,36 @@ module tb;
   bit event_fired = 1'b0;
   bit event_resets_device = 1'b0;
 
+  function automatic bit far_error_allowed(uncorr_cause_e cause);
+    return expect_link_error || (cause == UE_FAR_RESET && event_fired && event_resets_device);
+  endfunction
+
+`ifdef JY_FAR_RTL
   always @(posedge clk) begin
-    if (far_rst_n && far_uncorr_event.valid && !expect_link_error
-        && !(far_uncorr_event.cause == UE_FAR_RESET && event_fired && event_resets_device)) begin
+    if (far_rst_n && far_uncorr_event.valid && !far_error_allowed(far_uncorr_event.cause)) begin
       $error("far end: uncorrectable event, cause %0d, info %h", far_uncorr_event.cause, far_uncorr_event.info);
     end
   end
+`else
+  // The C host end counts uncorrectable events and far resets apart, each from its own start
+  longint far_uncorr_seen = 0;
+  longint far_resets_seen = 0;
+
+  always @(posedge clk) begin
+    longint count;
+    count = jy_hend_get("link.uncorrectable");
+    if (far_rst_n && count > far_uncorr_seen && !far_error_allowed(UE_NONE)) begin
+      $error("far end: %0d uncorrectable event(s), first cause %0d", count - far_uncorr_seen,
+             jy_hend_get("link.ue_cause"));
+    end
+    far_uncorr_seen = count;
+    count = jy_hend_get("link.far_resets");
+    if (far_rst_n && count > far_resets_seen && !far_error_allowed(UE_FAR_RESET)) begin
+      $error("far end: the device's link layer restarted without a device reset");
+    end
+    far_resets_seen = count;
+  end
+`endif
 
   // Outputs hold their reset values during power-on reset
   always @(posedge clk) begin
@@ -627,18 +718,48 @@ module tb;
     jy_model_set("device_up", 1);
   endtask
 
-  // Send the device a malformed flit with a good CRC and wait for the error interrupt
+  // Send the device a flit with a good CRC that it must refuse, and wait for the error interrupt.
+  // With error_restart the fault waits for the next link-layer session, after LL_Reset.
   task automatic inject_malformed();
     longint start;
+    logic [ApbDataWidth-1:0] cap_before[2];
+    logic [ApbDataWidth-1:0] cap_after[2];
+    logic [ApbDataWidth-1:0] data;
     apb_write(RegIrqEnable, 32'h1);
-    jy_lane_plan("1.proto.1.malformed");
+    if (check_cap) begin
+      apb_read(RegLlCapLo, cap_before[0]);
+      apb_read(RegLlCapHi, cap_before[1]);
+    end
+    if (error_restart) begin
+      apb_write(RegLlCtrlLo, 32'h1);
+      jy_model_event("device_down");
+      while (far_link_down !== 1'b1) @(posedge clk);
+      $display("tb: host end down at cycle %0d, planning %s", cycle, error_plan);
+    end
+    jy_lane_plan(error_plan);
     start = cycle;
     while (irq !== 1'b1) begin
       @(posedge clk);
-      if (cycle - start > 5000) $fatal(1, "tb: no uncorrectable error %0d cycles after a malformed flit", 5000);
+      if (cycle - start > 20000) $fatal(1, "tb: no uncorrectable error %0d cycles after %s", 20000, error_plan);
     end
     $display("tb: uncorrectable error interrupt at cycle %0d", cycle);
     jy_model_event("device_down");
+    if (!check_cap) return;
+
+    // Check that the link layer left the active state and that no received value changed
+    apb_read(RegLinkStatus, data);
+    if (data[1] !== 1'b0) $error("registers: LINK_STATUS is %h after the error, the link layer is still active", data);
+    apb_read(RegErrInfo, data);
+    $display("tb: ERR_INFO %h", data);
+    if ((data & expect_info_mask) !== (expect_info & expect_info_mask)) begin
+      $error("registers: ERR_INFO reads %h, expected %h under mask %h", data, expect_info, expect_info_mask);
+    end
+    apb_read(RegLlCapLo, cap_after[0]);
+    apb_read(RegLlCapHi, cap_after[1]);
+    if (cap_after[0] !== cap_before[0] || cap_after[1] !== cap_before[1]) begin
+      $error("registers: LL_CAP changed from %h_%h to %h_%h with the error", cap_before[1], cap_before[0],
+             cap_after[1], cap_after[0]);
+    end
   endtask
 
   // Reset, link-layer reset or lane event in mid-traffic
@@ -650,8 +771,9 @@ module tb;
     $display("tb: %0d reads and %0d writes at the memory", memory.reads.size(), memory.write_resps.size());
     event_fired = 1'b1;
     jy_model_set("device_up", 0);
-    // A device taken down by an error tells the model once the error is logged
-    if (event_resets_device && event_name != "error_ll_reset" && event_name != "error_rst") begin
+    // A device taken down by an error tells the model once the error is logged, and LL_Reset once it is written
+    if (event_resets_device && event_name != "error_ll_reset" && event_name != "error_rst"
+        && event_name != "ll_reset") begin
       jy_model_event("device_down");
     end
     case (event_name)
@@ -674,7 +796,11 @@ module tb;
         repeat (4) @(posedge clk);
         far_rst_n <= 1'b1;
       end
-      "ll_reset": apb_write(RegLlCtrlLo, 32'h1);
+      // Messages that the device sends until the write completes still belong to the old session
+      "ll_reset": begin
+        apb_write(RegLlCtrlLo, 32'h1);
+        jy_model_event("device_down");
+      end
       "error_ll_reset": begin
         inject_malformed();
         repeat (300) @(posedge clk);
@@ -758,7 +884,13 @@ module tb;
     void'($value$plusargs("far_ack_timer=%h", far_ack_timer));
     if (!$value$plusargs("ack_timer=%h", ack_timer)) ack_timer = '0;
     expect_held_snoop = $test$plusargs("expect_held_snoop");
+    check_training = $test$plusargs("expect_restarts=");
+    if (expect_held_snoop) jy_model_set("snoop_held_evict", 1);
     if ($value$plusargs("faults=%s", fault_plan)) jy_lane_plan(fault_plan);
+    check_cap = $value$plusargs("error_plan=%s", error_plan);
+    error_restart = $test$plusargs("error_restart");
+    if (!$value$plusargs("expect_info=%h", expect_info)) expect_info = '0;
+    if (!$value$plusargs("expect_info_mask=%h", expect_info_mask)) expect_info_mask = '0;
     if (!$value$plusargs("event_at=%d", event_at)) event_at = 3000;
     if (!$value$plusargs("event_lane=%d", event_lane)) event_lane = 5;
     if (!$value$plusargs("expect_corr=%h", expect_corr)) expect_corr = '0;
@@ -777,8 +909,8 @@ module tb;
     // Lane skew, bit offsets and reversal
     if ($value$plusargs("skew=%d", value)) begin
       for (int lane = 0; lane < PhyLanes; lane++) begin
-        to_far.skew[lane] = $urandom_range(value);
-        to_dev.skew[lane] = $urandom_range(value);
+        to_far.skew[lane] = lane_random.upto(value);
+        to_dev.skew[lane] = lane_random.upto(value);
       end
       to_far.skew[0] = 0;
       to_dev.skew[0] = 0;
@@ -787,8 +919,8 @@ module tb;
     end
     if ($value$plusargs("bit_offset=%d", value) && value != 0) begin
       for (int lane = 0; lane < PhyLanes; lane++) begin
-        to_far.bit_offset[lane] = $urandom_range(LaneWidth - 1);
-        to_dev.bit_offset[lane] = $urandom_range(LaneWidth - 1);
+        to_far.bit_offset[lane] = lane_random.upto(LaneWidth - 1);
+        to_dev.bit_offset[lane] = lane_random.upto(LaneWidth - 1);
       end
     end
     if ($value$plusargs("reverse=%d", value)) begin
@@ -807,10 +939,20 @@ module tb;
       jy_model_set($sformatf("far_credits_%0d", c), longint'(far_credits[c]));
     end
 
-    // Model settings
+    // Model settings, with the host end's link layer controls
     jy_model_set("cache_en", longint'(CacheEn));
+    jy_model_set("far_cache_en", longint'(FarCacheEn));
+    jy_model_set("far_llrb_depth", longint'(LlrbDepth));
+    jy_model_set("far_ack_force_threshold", longint'(far_ack_timer[7:0]));
+    jy_model_set("far_flush_timer", longint'(far_ack_timer[17:8]));
+    jy_model_set("llrb_depth", longint'(LlrbDepth));
+    for (int c = 0; c < NumClasses; c++) jy_model_set($sformatf("credits_%0d", c), longint'(advertised(c)));
+`ifndef JY_FAR_RTL
+    jy_model_set("c_host", 1);
+    if ($value$plusargs("host_faults=%s", host_fault_plan)) jy_hlink_plan(host_fault_plan);
+`endif
     jy_model_set("spare_lanes", longint'(SpareLanes));
-    jy_model_set("seed", longint'($urandom()));
+    jy_model_set("seed", longint'(test_seed()));
     if ($value$plusargs("model_seed=%d", value)) jy_model_set("seed", longint'(value));
     jy_model_set("wire_cycles", longint'(WireCycles));
     jy_model_set("mem_trackers", longint'(MemTrackers));
@@ -866,8 +1008,8 @@ module tb;
       if (event_name != "" && !event_fired && cycle >= link_up_cycle + event_at) run_event();
       if (!flip_exact && flips_done < flips && cycle >= link_up_cycle + flip_at + flips_done * flip_spacing) begin
         @(negedge clk);
-        if (flips_done % 2 == 0) to_dev.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
-        else to_far.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
+        if (flips_done % 2 == 0) to_dev.flip_bit(flip_random.upto(Lanes - 1), flip_random.upto(LaneWidth - 1));
+        else to_far.flip_bit(flip_random.upto(Lanes - 1), flip_random.upto(LaneWidth - 1));
         flips_done++;
       end
       if (far_link_down === 1'b0) check_device_credits();
@@ -886,6 +1028,11 @@ module tb;
     expect_register(RegCorrStatus, expect_corr, expect_corr, "CORR_STATUS");
     expect_register(RegCorrStatus, 32'h0, forbid_corr, "CORR_STATUS");
     $display("tb: %0d snoops took a line whose DirtyEvict was held on REQ with the tracker full", cache_held_snoops);
+    $display("tb: %0d and %0d sideband bit errors toward the host end and the device, %0d frame errors at the device",
+             sb_faults_to_far.errors, sb_faults_to_dev.errors, sb_frames_dropped);
+    if (check_training && $value$plusargs("expect_restarts=%d", value) && train_restarts != value) begin
+      $error("train: %0d training restart(s) before link up, expected %0d", train_restarts, value);
+    end
     if ($test$plusargs("first_cache_request")) begin
       $display("tb: %0d cache reads presented out of reset, %0d completed, accepted at most %0d cycles after",
                cache_first_presented, cache_first_done, cache_first_worst);
@@ -904,9 +1051,6 @@ module tb;
     $display("TEST PASSED");
     $finish;
   end
-
-  // Declare new processes below the test sequence. A process declared above it changes the
-  // simulator's random streams, and with them the stimulus of every existing test.
 
   // Apply planned faults to the words their flits left in, and kill a lane where the plan asks
   always @(negedge clk) begin
@@ -931,14 +1075,55 @@ module tb;
     end
   end
 
-  // Single bit errors at exact spacing, so their gearbox phases step evenly
+  // Single bit errors at least the spacing apart, each placed on a gearbox phase of its direction that no
+  // replay has been timed from yet
   always @(negedge clk) begin
     if (flip_exact && link_up_cycle != 0 && flips_done < flips
-        && cycle == link_up_cycle + flip_at + flips_done * flip_spacing + 1) begin
-      if (flips_done % 2 == 0) to_dev.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
-      else to_far.flip_bit($urandom_range(Lanes - 1), $urandom_range(LaneWidth - 1));
+        && cycle > link_up_cycle + flip_at + flips_done * flip_spacing
+        && jy_lane_phase_open(flips_done % 2 == 0 ? 1 : 0, cycle - 1) != 0) begin
+      if (flips_done % 2 == 0) to_dev.flip_bit(flip_random.upto(Lanes - 1), flip_random.upto(LaneWidth - 1));
+      else to_far.flip_bit(flip_random.upto(Lanes - 1), flip_random.upto(LaneWidth - 1));
       flips_done++;
     end
+  end
+
+  // Training with sideband errors: the device reaches ACTIVE within the specification's training bound plus
+  // two frame times for each bit error. A restart after the start-of-data timeout adds the timeout, the far
+  // end's notice of the restart and another training.
+  localparam longint TrainBound = 4900;
+  localparam longint SbErrorDelay = 768;
+  localparam longint SbNotice = 810;
+  localparam longint SodTimeout = 4096;
+  localparam logic [3:0] StateHello = 4'(jy_phy_pkg::TS_HELLO);
+  localparam logic [3:0] StateActive = 4'(jy_phy_pkg::TS_ACTIVE);
+  logic [3:0] train_state_seen = '0;
+  longint     train_start = -1;
+
+  always @(posedge clk) begin
+    logic [3:0] state;
+    state = dut.phy_status.train_state;
+    if (rst_n && por_rst_n && train_start < 0) train_start = cycle;
+    if (!check_training || !rst_n || !por_rst_n || link_up_cycle != 0) begin
+      train_state_seen = state;
+    end else if (state != train_state_seen) begin
+      longint errors;
+      longint bound;
+      errors = sb_faults_to_far.errors + sb_faults_to_dev.errors;
+      if (state == StateHello && train_state_seen > StateHello) begin
+        train_restarts++;
+        $display("tb: training restarts at cycle %0d", cycle);
+      end
+      if (state == StateActive) begin
+        bound = TrainBound + (SodTimeout + SbNotice + TrainBound) * train_restarts + SbErrorDelay * errors;
+        $display("tb: device in ACTIVE %0d cycles after reset, %0d restart(s), %0d sideband bit error(s), bound %0d",
+                 cycle - train_start, train_restarts, errors, bound);
+        if (cycle - train_start > bound) begin
+          $error("train: ACTIVE after %0d cycles, bound %0d", cycle - train_start, bound);
+        end
+      end
+      train_state_seen = state;
+    end
+    if (dut.u_link.u_train.rx_error) sb_frames_dropped++;
   end
 
   // Cache model counters
