@@ -1099,6 +1099,8 @@ module tb;
   logic [3:0] train_state_seen = '0;
   longint     train_start = -1;
 
+  // The training check probes the device's own hierarchy, which a netlist does not keep
+`ifndef JY_NETLIST_DUT
   always @(posedge clk) begin
     logic [3:0] state;
     state = dut.phy_status.train_state;
@@ -1125,6 +1127,12 @@ module tb;
     end
     if (dut.u_link.u_train.rx_error) sb_frames_dropped++;
   end
+`else
+  initial begin
+    #1;
+    if (check_training) $fatal(1, "tb: the training check needs the RTL of the device");
+  end
+`endif
 
   // Cache model counters
   if (CacheEn) begin : g_cache_counters

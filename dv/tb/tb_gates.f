@@ -1,4 +1,5 @@
 +define+JY_DUT=tb_gates_dut
++define+JY_NETLIST_DUT
 -f ${JY_ROOT}/dv/tb/tb_layout.f
 ${JY_ROOT}/dv/tb/tb_gates_dut.sv
 ${JY_ROOT}/dv/tb/tb_x_start.sv
