@@ -32,6 +32,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 4
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+export SIGNOFF_MACRO_HALO = $(MACRO_PLACE_HALO)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hold repair at the fast corner

@@ -135,11 +135,13 @@ def check_signoff(report, path):
         logic = as_number(report, "routed logic cells", cells["logic cells"], int)
         macros = as_number(report, "routed macros", cells["macros"], int)
         placed = as_number(report, "macros placed", cells["macros placed"], int)
+        halo = as_number(report, "macro halo", cells["macro halo"])
         in_halo = as_number(report, "cells in halos", cells["logic cells in macro halos"], int)
-        if None not in (logic, macros, placed, in_halo):
+        if None not in (logic, macros, placed, halo, in_halo):
             report.figure("routed logic cells", logic, logic > 0, "fill and tap cells excluded")
             report.figure("routed macros", f"{placed} placed of {macros}", placed == macros)
-            report.figure("logic cells in macro halos", in_halo, in_halo == 0)
+            report.figure("logic cells in macro halos", in_halo, in_halo == 0 and halo > 0,
+                          f"halo {halo:g} um")
 
 
 def check_drc(report, path):

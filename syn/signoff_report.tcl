@@ -38,10 +38,11 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Cells: logic cells, macros, and the halo kept free of logic around each macro
-set halo [lrepeat 2 0]
-if {[info exists ::env(MACRO_PLACE_HALO)]} {
-  set halo $::env(MACRO_PLACE_HALO)
+# Cells: logic cells, macros, and the halo around each macro, kept free of logic. The final stage
+# no longer sees MACRO_PLACE_HALO, so config.mk passes it on as SIGNOFF_MACRO_HALO.
+set halo {0 0}
+if {[info exists ::env(SIGNOFF_MACRO_HALO)]} {
+  set halo $::env(SIGNOFF_MACRO_HALO)
 }
 set halo_x [expr {round([lindex $halo 0] * $dbu)}]
 set halo_y [expr {round([lindex $halo 1] * $dbu)}]
