@@ -181,4 +181,5 @@ Contents
    protocol_models
    verification
    timing
+   layout
    design_review
