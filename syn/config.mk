@@ -32,8 +32,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 4
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+export SIGNOFF_MACRO_HALO = $(MACRO_PLACE_HALO)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hold repair at the fast corner
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
+
+# Hooks: reset pins timed from placement on, and the sign-off figures after the final report
+export POST_FLOORPLAN_TCL = $(SYN_DIR)/time_resets.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff_report.tcl

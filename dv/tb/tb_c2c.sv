@@ -23,6 +23,9 @@
 `ifndef JY_FAR_CACHE_EN
 `define JY_FAR_CACHE_EN `JY_CACHE_EN
 `endif
+`ifndef JY_DUT
+`define JY_DUT jy_c2c
+`endif
 
 module tb;
   import jy_pkg::*;
@@ -44,9 +47,9 @@ module tb;
   // Clock, cycle count and resets
   logic   clk = 1'b0;
   longint cycle = 0;
-  logic   por_rst_n = 1'b0;
-  logic   rst_n = 1'b0;
-  logic   far_rst_n = 1'b0;
+  logic   por_rst_n;
+  logic   rst_n;
+  logic   far_rst_n;
 
   always #1.25 clk = ~clk;
 
@@ -200,7 +203,7 @@ module tb;
 `endif
 
   // Device under test
-  jy_c2c #(
+  `JY_DUT #(
     .CACHE_EN      (CacheEn),
     .SPARE_LANES   (SpareLanes),
     .LLRB_DEPTH    (LlrbDepth),
@@ -1096,6 +1099,8 @@ module tb;
   logic [3:0] train_state_seen = '0;
   longint     train_start = -1;
 
+  // The training check probes the device's own hierarchy, which a netlist does not keep
+`ifndef JY_NETLIST_DUT
   always @(posedge clk) begin
     logic [3:0] state;
     state = dut.phy_status.train_state;
@@ -1122,6 +1127,12 @@ module tb;
     end
     if (dut.u_link.u_train.rx_error) sb_frames_dropped++;
   end
+`else
+  initial begin
+    #1;
+    if (check_training) $fatal(1, "tb: the training check needs the RTL of the device");
+  end
+`endif
 
   // Cache model counters
   if (CacheEn) begin : g_cache_counters
@@ -1132,6 +1143,16 @@ module tb;
       cache_first_done <= g_cache.cache.first_done;
       cache_first_worst <= g_cache.cache.first_accept_worst;
     end
+  end
+
+  // Assert the resets by an edge before the first clock edge, so that no register of either end
+  // is unknown while the clock runs. A netlist does not mask unknown lane words as the RTL does.
+  // This process comes last so that the random streams of the processes above stay as they are.
+  initial begin
+    #0.1;
+    por_rst_n = 1'b0;
+    rst_n = 1'b0;
+    far_rst_n = 1'b0;
   end
 
 endmodule
