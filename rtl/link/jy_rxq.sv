@@ -81,12 +81,37 @@ module jy_rxq #(
   assign read_issue = (ram_count_q != '0) &&
                       ((32'(out_count_q) + 32'(inflight_q) - 32'(pop)) < OutDepth);
 
+  // Next states for every count code and pop, picked by the late count and ready
+  localparam int unsigned SourceHold = 0;
+  localparam int unsigned SourceShift = 1;
+  localparam int unsigned SourceRam = 2;
+  localparam int unsigned SourceIn = 3;
+  localparam int unsigned Sources = SourceIn + Ports;
+  localparam int unsigned Counts = 2 ** InCountWidth;
+
+  typedef struct packed {
+    logic [BankWidth-1:0]             wr_bank;
+    logic [BankWidth-1:0]             rd_bank;
+    logic [Ports-1:0][AddrWidth-1:0]  wr_addr;
+    logic [Ports-1:0][AddrWidth-1:0]  rd_addr;
+    logic [CountWidth-1:0]            ram_count;
+    logic [CountWidth-1:0]            total;
+    logic                             inflight;
+    logic [OutCountWidth-1:0]         out_count;
+    logic [Ports-1:0][Ports-1:0]      write_source;
+    logic [OutDepth-1:0][Sources-1:0] out_source;
+  } step_t;
+
+  step_t [1:0][Counts-1:0] step;
+  step_t                   step_next;
+
   // Write consecutive entries into separate banks
   logic [Ports-1:0][Width-1:0] bank_rdata;
 
   logic [Ports-1:0] bank_we;
   logic [Ports-1:0] bank_re;
   logic [Ports-1:0] ram_we;
+  logic [Ports-1:0][Width-1:0] bank_wdata;
 
   for (genvar b = 0; b < Ports; b++) begin : g_bank
     logic [BankWidth-1:0] offset;
@@ -96,10 +121,18 @@ module jy_rxq #(
 
     assign offset = (Ports > 1) ? BankWidth'(BankWidth'(b) - wr_bank_q) : '0;
     assign we = (Ports > 1) ? (32'(offset) < 32'(to_ram)) : (to_ram != '0);
-    assign wdata = ((32'(to_out) + 32'(offset)) < Ports) ? in_data_i[32'(to_out)+32'(offset)] : '0;
     assign re = read_issue && ((Ports == 1) || (rd_bank_q == BankWidth'(b)));
     assign bank_we[b] = we;
     assign bank_re[b] = re;
+    assign bank_wdata[b] = wdata;
+
+    // Select the message picked for this bank
+    always_comb begin
+      wdata = '0;
+      for (int k = 0; k < Ports; k++) begin
+        wdata = wdata | ({Width{step_next.write_source[b][k]}} & in_data_i[k]);
+      end
+    end
 
     // The RAM takes a write into this bank's next slot in every cycle that may bring messages
     // while that slot is free, so the late message count never drives the write enables of
@@ -121,54 +154,21 @@ module jy_rxq #(
     );
   end
 
-  // Next pointers and counts with a pop and without one. The consumer's ready comes late, so
-  // it only picks between the two.
-  typedef struct packed {
-    logic [BankWidth-1:0]             wr_bank;
-    logic [BankWidth-1:0]             rd_bank;
-    logic [Ports-1:0][AddrWidth-1:0]  wr_addr;
-    logic [Ports-1:0][AddrWidth-1:0]  rd_addr;
-    logic [CountWidth-1:0]            ram_count;
-    logic [CountWidth-1:0]            total;
-    logic                             inflight;
-    logic [OutCountWidth-1:0]         out_count;
-  } step_t;
-
-  step_t [1:0] step;
-  step_t       step_next;
+  // Fill the output buffer from the picked sources
+  logic [OutDepth-1:0][Width-1:0] out_next;
 
   always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      logic popv;
-      logic [OutCountWidth:0] space;
-      logic [InCountWidth-1:0] out_n;
-      logic [InCountWidth-1:0] ram_n;
-      logic rd;
-      popv  = (out_count_q != '0) && (p == 1);
-      space = (OutCountWidth + 1)'(OutDepth) - (OutCountWidth + 1)'(out_count_q) +
-              (OutCountWidth + 1)'(popv);
-      out_n = '0;
-      if (bypass_ok) out_n = (32'(count_in) < 32'(space)) ? count_in : InCountWidth'(space);
-      ram_n = count_in - out_n;
-      rd = (ram_count_q != '0) && ((32'(out_count_q) + 32'(inflight_q) - 32'(popv)) < OutDepth);
-      step[p].wr_bank = bank_add(wr_bank_q, ram_n);
-      step[p].rd_bank = bank_add(rd_bank_q, InCountWidth'(rd));
-      for (int b = 0; b < Ports; b++) begin
-        logic [BankWidth-1:0] off;
-        logic wr_b;
-        off = (Ports > 1) ? BankWidth'(BankWidth'(b) - wr_bank_q) : '0;
-        wr_b = (Ports > 1) ? (32'(off) < 32'(ram_n)) : (ram_n != '0);
-        step[p].wr_addr[b] = wr_addr_q[b] + AddrWidth'(wr_b);
-        step[p].rd_addr[b] = rd_addr_q[b] +
-                             AddrWidth'(rd && ((Ports == 1) || (rd_bank_q == BankWidth'(b))));
+    for (int j = 0; j < OutDepth; j++) begin
+      logic [Sources-1:0][Width-1:0] source;
+      source[SourceHold] = out_q[j];
+      source[SourceShift] = out_q[(j+1 < OutDepth) ? j + 1 : j];
+      source[SourceRam] = bank_rdata[inflight_bank_q];
+      for (int k = 0; k < Ports; k++) source[SourceIn+k] = in_data_i[k];
+      out_next[j] = '0;
+      for (int s = 0; s < Sources; s++) begin
+        out_next[j] = out_next[j] | ({Width{step_next.out_source[j][s]}} & source[s]);
       end
-      step[p].ram_count = ram_count_q + CountWidth'(ram_n) - CountWidth'(rd);
-      step[p].total = total_q + CountWidth'(count_in) - CountWidth'(popv);
-      step[p].inflight = rd;
-      step[p].out_count = out_count_q - OutCountWidth'(popv) + OutCountWidth'(inflight_q) +
-                          OutCountWidth'(out_n);
     end
-    step_next = step[out_ready_i];
   end
 
   // Advance pointers and counts
@@ -206,31 +206,110 @@ module jy_rxq #(
     end
   end
 
-  // Fill the output buffer, oldest first
-  logic [OutDepth-1:0][Width-1:0] out_next;
+  // Form the next state for every count and pop
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int n = 0; n < Counts; n++) begin
+        logic popv;
+        logic [InCountWidth-1:0] count_n;
+        logic [OutCountWidth:0] space;
+        logic [InCountWidth-1:0] out_n;
+        logic [InCountWidth-1:0] ram_n;
+        logic rd;
+        int unsigned fill;
+        popv = (out_count_q != '0) && (p == 1);
+        count_n = ((32'(total_q) + 32'(n)) <= Depth) ? InCountWidth'(n) : '0;
+        space = (OutCountWidth + 1)'(OutDepth) - (OutCountWidth + 1)'(out_count_q) +
+                (OutCountWidth + 1)'(popv);
+        out_n = '0;
+        if (bypass_ok) out_n = (32'(count_n) < 32'(space)) ? count_n : InCountWidth'(space);
+        ram_n = count_n - out_n;
+        rd = (ram_count_q != '0) && ((32'(out_count_q) + 32'(inflight_q) - 32'(popv)) < OutDepth);
+        step[p][n].wr_bank = bank_add(wr_bank_q, ram_n);
+        step[p][n].rd_bank = bank_add(rd_bank_q, InCountWidth'(rd));
+        for (int b = 0; b < Ports; b++) begin
+          logic [BankWidth-1:0] off;
+          logic wr_b;
+          off = (Ports > 1) ? BankWidth'(BankWidth'(b) - wr_bank_q) : '0;
+          wr_b = (Ports > 1) ? (32'(off) < 32'(ram_n)) : (ram_n != '0);
+          step[p][n].wr_addr[b] = wr_addr_q[b] + AddrWidth'(wr_b);
+          step[p][n].rd_addr[b] = rd_addr_q[b] +
+                                  AddrWidth'(rd && ((Ports == 1) || (rd_bank_q == BankWidth'(b))));
+          step[p][n].write_source[b] = '0;
+          if ((32'(out_n) + 32'(off)) < Ports) begin
+            step[p][n].write_source[b][32'(out_n)+32'(off)] = 1'b1;
+          end
+        end
+        step[p][n].ram_count = ram_count_q + CountWidth'(ram_n) - CountWidth'(rd);
+        step[p][n].total = total_q + CountWidth'(count_n) - CountWidth'(popv);
+        step[p][n].inflight = rd;
+        step[p][n].out_count = out_count_q - OutCountWidth'(popv) + OutCountWidth'(inflight_q) +
+                               OutCountWidth'(out_n);
+
+        // Fill the output buffer, oldest first
+        fill = 32'(out_count_q);
+        for (int j = 0; j < OutDepth; j++) begin
+          step[p][n].out_source[j] = '0;
+          step[p][n].out_source[j][SourceHold] = 1'b1;
+        end
+        if (popv) begin
+          for (int j = 0; j < OutDepth - 1; j++) begin
+            step[p][n].out_source[j] = '0;
+            step[p][n].out_source[j][SourceShift] = 1'b1;
+          end
+          fill = fill - 1;
+        end
+        if (inflight_q && fill < OutDepth) begin
+          step[p][n].out_source[fill] = '0;
+          step[p][n].out_source[fill][SourceRam] = 1'b1;
+          fill = fill + 1;
+        end
+        for (int i = 0; i < Ports; i++) begin
+          if (i < 32'(out_n) && fill < OutDepth) begin
+            step[p][n].out_source[fill] = '0;
+            step[p][n].out_source[fill][SourceIn+i] = 1'b1;
+            fill = fill + 1;
+          end
+        end
+      end
+    end
+    step_next = step[out_ready_i][in_count_i];
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_q <= out_next;
+  end
+
+  // Form the output stage and bank data from the late count, for the checks
+  logic [OutDepth-1:0][Width-1:0] out_reference;
+  logic [Ports-1:0][Width-1:0] wdata_reference;
 
   always_comb begin
     int unsigned fill;
-    out_next = out_q;
+    out_reference = out_q;
     fill = 32'(out_count_q);
     if (pop) begin
-      for (int i = 0; i < OutDepth - 1; i++) out_next[i] = out_q[i+1];
+      for (int i = 0; i < OutDepth - 1; i++) out_reference[i] = out_q[i+1];
       fill = fill - 1;
     end
     if (inflight_q && fill < OutDepth) begin
-      out_next[fill] = bank_rdata[inflight_bank_q];
+      out_reference[fill] = bank_rdata[inflight_bank_q];
       fill = fill + 1;
     end
     for (int i = 0; i < Ports; i++) begin
       if (i < 32'(to_out) && fill < OutDepth) begin
-        out_next[fill] = in_data_i[i];
+        out_reference[fill] = in_data_i[i];
         fill = fill + 1;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    out_q <= out_next;
+  always_comb begin
+    for (int b = 0; b < Ports; b++) begin
+      int unsigned index;
+      index = 32'(to_out) + ((Ports > 1) ? 32'(BankWidth'(BankWidth'(b) - wr_bank_q)) : 0);
+      wdata_reference[b] = (index < Ports) ? in_data_i[index] : '0;
+    end
   end
 
   assign out_valid_o = (out_count_q != '0);
@@ -249,6 +328,12 @@ module jy_rxq #(
     `JY_ASSERT(step_addr_a, (step_next.wr_addr[b] == wr_addr_q[b] + AddrWidth'(bank_we[b])) &&
                             (step_next.rd_addr[b] == rd_addr_q[b] + AddrWidth'(bank_re[b])))
   end
+  // Each picked value equals the value that the late count gives
+  `JY_ASSERT(step_out_a, (step_next.out_count == out_count_q - OutCountWidth'(pop) +
+                         OutCountWidth'(inflight_q) + OutCountWidth'(to_out)) &&
+                         (step_next.rd_bank == bank_add(rd_bank_q, InCountWidth'(read_issue))))
+  `JY_ASSERT(out_pick_a, out_next === out_reference)
+  `JY_ASSERT(wdata_pick_a, bank_wdata === wdata_reference)
   `JY_ASSERT(in_hint_a, (in_count_i != '0) |-> in_hint_i)
   `JY_ASSERT(ram_we_cover_a, (bank_we & ~ram_we) == '0)
   `JY_ASSERT(out_bound_a, 32'(out_count_q) <= OutDepth)
