@@ -181,7 +181,8 @@ elab: check-port-only
 
 # Formal proofs, one SymbiYosys job per unit in formal/, each task passing only on PASS
 SBY ?= sby
-FORMAL_TIMEOUT ?= 300
+# The four-port receive queue proof alone takes about eight minutes
+FORMAL_TIMEOUT ?= 1200
 FORMAL_JOBS := $(basename $(notdir $(wildcard $(JY_ROOT)/formal/*.sby)))
 
 formal:
