@@ -181,8 +181,8 @@ elab: check-port-only
 
 # Formal proofs, one SymbiYosys job per unit in formal/, each task passing only on PASS
 SBY ?= sby
-# The four-port receive queue proof alone takes about eight minutes
-FORMAL_TIMEOUT ?= 1200
+# The four-port receive queue proof alone takes about twelve minutes
+FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS := $(basename $(notdir $(wildcard $(JY_ROOT)/formal/*.sby)))
 
 formal:

@@ -13,8 +13,8 @@ clocks and wires by fan-out alone. The tool that runs each step is named in
 
 The "before" figures are the ``make synth`` run that closed the previous round
 of fixes, and the "after" figures the run on the RTL as committed with this
-document, after the packer, credit, cache tracker and register changes were
-merged.
+document, after the packer, credit, cache tracker, register and receive queue
+changes were merged.
 
 Result
 ------
@@ -28,26 +28,27 @@ Result
      - After
    * - Worst negative slack
      - -169.0 ps
-     - -141.7 ps
+     - -121.6 ps
    * - Total negative slack
      - -7370 ps
-     - -20476 ps
+     - -4245 ps
    * - Failing endpoints
      - 124
-     - 914
+     - 74
    * - Area (``area.rpt``)
      - 49964.2
-     - 50441.1 (+1.0 %)
+     - 50778.6 (+1.6 %)
    * - Cells / registers
      - 249378 / 41306
-     - 252286 / 41589
+     - 256532 / 41578
 
 Timing is **not closed**. Every group of the previous run now meets timing:
 the loop from the packer's takes to its queue state and the credit counters
-by 190 ps or more, and the packer as a whole by 147 ps. Every failing endpoint
-left lies in the Mem Data receive queue (``jy_rxq`` of ``jy_unpack``). That
-queue met timing in the run before and in the best run below (+42.4 ps), and
-missed by between -27 ps and -157 ps in other runs of the changed design.
+by 190 ps or more, the packer as a whole by 147 ps, and the Mem Data receive
+queue (``jy_rxq`` of ``jy_unpack``), which missed by up to -157 ps in runs of
+the changed packer, by 129 ps. The failing endpoints left lie in the cache
+tracker's data RAM read address and in the receive deskew of ``jy_lphy_rx``,
+which met timing in the runs before.
 
 An earlier run of the merged design, whose RTL differed only in how the
 packer's slot layout indexes its sequence positions (the same logic), gave a
@@ -70,19 +71,14 @@ Worst paths after
    * - Slack
      - Ends
      - Path
-   * - -141.7
-     - 5
-     - ``jy_llctl`` ``state_q`` through the receive decode's message count
-       for the Mem Data queue into the ripple-carry sum of ``ram_count_q``
-   * - -57.8
-     - 593
-     - the same start to the queue's output stage (``out_q``)
-   * - -22.7
-     - 4
-     - the same start to the bank write address (``wr_addr_q``)
-   * - -18.6
-     - 312
-     - the same start to the write pins of the queue's RAM macros
+   * - -121.6
+     - 48
+     - ``jy_cachetrk`` ``cmp_request_q`` through the completion pick to the
+       read address of the data RAM
+   * - -88.6
+     - 26
+     - ``jy_lphy_rx`` ``u_align.shift_q`` to the deskew delay line
+       (``u_deskew.delay_q``)
 
 Fixes
 -----
@@ -152,10 +148,16 @@ endpoints with less than 300 ps of slack is shown as "> 300".
      - -29.7 (``counters_q``)
      - > 300
    * - ``jy_rxq`` (Mem Data)
-     - Not changed. The decoder's late message count reaches the count
-       update through a ripple-carry sum in this run.
-     - met
-     - -141.7 (``ram_count_q``)
+     - The decoder's late message count reached the count update through
+       the admit check, the bypass and RAM split and a ripple-carry sum. The
+       whole next state (counters, bank pointers, write addresses and one-hot
+       selects of each bank's write data and each output slot) is now formed
+       for every value of the count, with and without a pop, and the late
+       count and the consumer's ready only pick. The wide data passes an
+       AND-OR on the picked select.
+     - -141.7 (``ram_count_q``), -57.8 (``out_q``), -22.7 (``wr_addr_q``),
+       -18.6 (RAM write pins), in the run of the changed packer
+     - 254.2, 139.4, 268.5, 129.3
 
 Timing exceptions
 -----------------
@@ -207,14 +209,15 @@ Cost and behaviour
   outputs in every cycle. The flit still leaves in the cycle it has something
   to carry, and the header slot and starvation rules are those of the
   specification (Flits and messages, Slot assignment and Starvation bound).
-* Area grows by 1.0 %, mostly the take-indexed copies of the packer state and
-  the thermometer sums.
+* Area grows by 1.6 %, mostly the take-indexed copies of the packer state, the
+  thermometer sums and the count-indexed next states of the receive queues.
 * New invariants have assertions: the starving set equals ``pass_q`` at the
   bound, each picked state equals the state its take stands for, the takes
   are one-hot and equal the clamped run of each class below the open
   positions, the thermometer starts equal the binary sums, the class order
-  is total among eligible classes, and ``warm_second_q`` implies
-  ``por_sync_q``.
+  is total among eligible classes, ``warm_second_q`` implies
+  ``por_sync_q``, and each receive queue state picked by the message count
+  equals the one the count gives.
 
 Checks
 ------
@@ -223,18 +226,22 @@ On the committed tree, ``make lint`` and ``make elab`` are clean, the unit
 tests of the packer and the link layer control (``TESTS='^(pack_|llctl_)'``,
 26 tests) pass, the three tasks of ``formal/jy_credit.sby`` pass, and
 ``make mutants`` kills the packer and credit rows, with M011 still
-equivalent. Every top-level test (``TESTS='^c2c_'``, 66 tests) passes.
+equivalent. Every top-level test (``TESTS='^c2c_'``, 66 tests) passes. After
+the receive queue change, ``make lint`` and ``make elab`` are clean, the three
+tasks of ``formal/jy_rxq.sby`` pass (the four-port task in about eight
+minutes), the unpack unit tests and the packing, bandwidth, latency, mix and
+replay top-level tests pass, and mutant M026 is killed. The whole of CI
+(``.ci/run``) was then run on the merged tree.
 
 Next steps
 ----------
 
-* ``jy_rxq``: form ``ram_count_q``, the write addresses and the output stage
-  for every count of incoming messages, and let the decoder's late count only
-  pick, as the consumer's ready already does.
 * ``jy_cachetrk``: register the read address of the data RAM, or form it from
   the one-hot grant without the pick in series.
 * ``jy_ram_1r1w``: keep the read row select off the port enable, for example
   by a registered read request, since ``rst_ni`` arrives with 1000 ps of the
   cycle spent outside the block.
+* ``jy_lphy_rx``: register the aligned word before the deskew delay line, or
+  check whether this group moves with the run-to-run spread only.
 * Give every group at least 150 ps of margin in the estimate, so that the
   run-to-run movement cannot make it fail.

@@ -753,9 +753,9 @@ reported in lines per cycle and in GB/s at 400 MHz.
 Results
 -------
 
-The figures below are from ``make test`` in the simulator, on the seeds of
-``tests.txt``, with the C host end as the far end. All 62 top-level tests
-pass.
+The figures below are from the ``make test`` step of one run of ``.ci/run``,
+on the seeds of ``tests.txt``, with the C host end as the far end. All 113
+tests pass, 67 of them top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -767,7 +767,8 @@ pass.
      - Result
    * - Idle message to the lanes, at most 5 cycles
      - ``c2c_latency``, ``c2c_latency_skew``
-     - 4 and 5 cycles to the first lane word (6 and 7 to the last)
+     - 5 cycles to the first lane word, with and without skew (7 to the
+       last)
      - pass
    * - Last lane word to the on-chip port, at most 6 cycles plus the deskew
      - ``c2c_latency``, ``c2c_latency_skew``
@@ -775,7 +776,7 @@ pass.
      - pass
    * - Replay, at most the round trip plus 20 cycles
      - ``c2c_replay``, ``c2c_replay_skew``, ``c2c_replay_sweep``
-     - 101 cycles (bound 122), 113 at 6 cycles of skew (bound 134), 117
+     - 101 cycles (bound 122), 115 at 6 cycles of skew (bound 134), 118
        at 6 cycles of skew over all 33 gearbox phases (bound 134)
      - pass
    * - Read bandwidth, at least 0.684 lines per cycle (17.5 GB/s)
@@ -784,7 +785,7 @@ pass.
      - pass
 
 Replays run both ways in these tests. In ``c2c_replay_sweep`` the replays
-that the device sends reach the host end after at most 117 cycles, and so do
+that the device sends reach the host end after at most 118 cycles, and so do
 those that the host end sends to the device. With the host-role RTL instance
 as the far end the same tests measured replays of 104, 118 and 122 cycles.
 
@@ -808,7 +809,7 @@ The flit monitors count the cases that the design review asked for.
      - Count
    * - Flits with four requests of one class
      - ``c2c_pack_reads``
-     - 126
+     - 124
    * - Flits completing two data messages of one class
      - ``c2c_pack_write32``
      - 218
@@ -817,15 +818,15 @@ The flit monitors count the cases that the design review asked for.
      - 1,500
    * - All-data flits in the write stream
      - ``c2c_alldata``
-     - 1,128
+     - 1,123
    * - Flits sent while both replay buffers of 64 entries were within 4
        entries of their limit (``+expect_full``)
      - ``c2c_llrb64_twoway``
-     - 114
+     - 47
    * - Host LLCRDs at the threshold that acknowledge the device's sequence
        number W (``+expect_wrap_ack``)
      - ``c2c_wrap_ack``
-     - 4
+     - 5
    * - Bit error gearbox phases with a timed replay, per direction
        (``+expect_phases``)
      - ``c2c_replay_sweep``
@@ -841,11 +842,11 @@ The flit monitors count the cases that the design review asked for.
    * - Snoops that took the line of a DirtyEvict held on REQ with every
        tracker entry busy (``+expect_held_snoop``)
      - ``c2c_layout_held_evict``
-     - 16
+     - 23
    * - Credit-only LLCRDs from the device during the outage
        (``+expect_credit_llcrd``)
      - ``c2c_llrb64_outage``
-     - 27, 18 of them during the outage
+     - 21, 16 of them during the outage
 
 Snoops to lines with a pending request, and snoop responses that give away a
 line with a pending eviction, are reached by ``c2c_cache_conflict`` but not yet
@@ -990,8 +991,9 @@ Proof results
 Every task below is a full proof, not a bounded one. ``abc pdr`` proves a
 property for every reachable state, and ``smtbmc`` proves it by k-induction
 with a depth of 4.
-The times are wall-clock seconds from one run of ``make formal`` on two cores,
-where the tasks of one unit run in parallel. The whole run took 180 s.
+The times are wall-clock seconds from the ``make formal`` step of one run of
+``.ci/run`` on eight cores, where the tasks of one unit run in parallel. The
+whole step took 844 s, most of it the four-port receive queue proof.
 
 .. list-table::
    :header-rows: 1
@@ -1016,42 +1018,42 @@ where the tasks of one unit run in parallel. The whole run took 180 s.
      - Depth 8, width 4, 4 ports
      - ``abc pdr``
      - pass
-     - 100 s
+     - 728 s
    * - ``jy_rxq_ports2``
      - Depth 8, width 4, 2 ports
      - ``abc pdr``
      - pass
-     - 73 s
+     - 153 s
    * - ``jy_credit_cache``
      - Full size, ``CacheEn`` 1
      - k-induction, depth 4
      - pass
-     - 11 s
+     - 14 s
    * - ``jy_credit_nocache``
      - Full size, ``CacheEn`` 0
      - k-induction, depth 4
      - pass
-     - 5 s
+     - 6 s
    * - ``jy_llr_depth8``
      - ``LlrbDepth`` 8, accounting
      - ``abc pdr``
      - pass
-     - 105 s
+     - 15 s
    * - ``jy_llr_depth4``
      - ``LlrbDepth`` 4, accounting and replay
      - ``abc pdr``
      - pass
-     - 115 s
+     - 18 s
    * - ``jy_snoop_table_entries3``
      - 3 entries, 4 tags
      - ``abc pdr``
      - pass
-     - 41 s
+     - 67 s
    * - ``jy_cachetrk_trackers2``
      - ``Trackers`` 2, any cache
      - ``abc pdr``
-     - fail
-     - 11 s
+     - pass
+     - 7 s
    * - ``jy_cachetrk_rules``
      - ``Trackers`` 2, cache under its rules
      - ``abc pdr``
@@ -1067,18 +1069,12 @@ it is uncorrectable and takes the link down. The snoop table keeps its fixed
 32 entries in the ``jy_cachetrk`` proof, and is proved on its own at 3
 entries.
 
-``jy_cachetrk_trackers2`` fails the line property in 5 cycles, while the
-other three properties are proved. An eviction of line X is sent to the host,
-``GO_WRITEPULL`` arrives, and in the cycle the cache accepts ``CK_PULL`` it
-presents a new request for X. The compare that finds a pending request for
-the line leaves out the entry whose completion the cache takes in that cycle,
-even when that completion is ``CK_PULL``, which does not end the eviction. The
-new request is presented to the host instead of being completed with ``err``
-as a second request. When ``req_ready_i`` is low in that cycle, the request is
-withdrawn in the next one. Only a cache that breaks its one-request-per-line
-rule reaches this case, and the ``rules`` task proves the property for a cache
-that keeps it. ``make formal`` fails until the design or the specification
-changes.
+``jy_cachetrk_trackers2`` proves all four properties for any cache. It
+failed the line property in 5 cycles until the tracker closed a new request
+for line X that the cache presents in the cycle it accepts ``CK_PULL`` for X:
+such a request is now completed with ``err`` as a second request. The
+``rules`` task proves the properties for a cache that keeps its
+one-request-per-line rule.
 
 The proofs do not cover the writer's side of the replay buffer rule in
 ``jy_llctl``, or ``jy_rxq`` and ``jy_snoop_table`` at the sizes of the build. The simulator runs the same properties at full size in
@@ -1339,24 +1335,11 @@ is taken.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage TESTS='^c2c_' JOBS=3`` ran the 62 top-level tests in 8
-builds against the C host end in 18.8 minutes on a loaded machine. 61 pass
-under Verilator, and ``c2c_layout_held_evict`` fails there as before (see
-below). The top-level tests alone reach 96.0 % of the lines and 92.8 % of the
-branches, and 12 of the 13 cover points. Such a run always fails, because the
-filter leaves the unit tests out, so these figures are not the total.
-
-The figures below are from ``make coverage`` on 92 tests in 20 builds, run on
-the committed design with eight jobs in 3.3 minutes, when the host-role RTL
-instance was the far end of every top-level test. They have not been measured
-again since the C host end became the far end, so the host-role code of
-``jy_c2c_link`` is now reached only by the unit tests and the three tests of
-``tb_far_rtl.f``, and the figures may be lower. The top-level tests were run
-under Verilator with a ``TESTS`` filter, which checks that they build and pass
-there but gives no total (see the results above). An earlier run took 11.3
-minutes with ``JOBS=2`` on two cores of a loaded machine, about 9 minutes of
-it compilation. In that run three of the tests failed under Verilator, and
-their coverage is missing from the figures.
+The figures below are from the ``make coverage`` step of one run of
+``.ci/run`` on the committed design: 113 tests in 21 builds, all passing under
+Verilator, with eight jobs in 6.2 minutes. The C host end is the far end of
+every top-level test except the three of ``tb_far_rtl.f``, which with the unit
+tests reach the host-role code of ``jy_c2c_link``.
 
 .. list-table::
    :header-rows: 1
@@ -1369,17 +1352,17 @@ their coverage is missing from the figures.
      - 13 of 13 (100.0 %)
      - 8 of 8 (100.0 %)
    * - ``jy_ram_1p.sv``
-     - 8 of 8 (100.0 %)
+     - 12 of 12 (100.0 %)
      - 6 of 6 (100.0 %)
    * - ``jy_ram_1r1w.sv``
-     - 16 of 16 (100.0 %)
+     - 20 of 20 (100.0 %)
      - 12 of 12 (100.0 %)
    * - ``jy_sync2.sv``
      - 7 of 7 (100.0 %)
      - 2 of 2 (100.0 %)
    * - ``jy_csr.sv``
-     - 211 of 223 (94.6 %)
-     - 59 of 60 (98.3 %)
+     - 227 of 239 (95.0 %)
+     - 64 of 64 (100.0 %)
    * - ``jy_crc16.sv``
      - 3 of 3 (100.0 %)
      - 0 of 0 (100.0 %)
@@ -1390,23 +1373,23 @@ their coverage is missing from the figures.
      - 153 of 157 (97.5 %)
      - 55 of 56 (98.2 %)
    * - ``jy_llctl_rx.sv``
-     - 179 of 182 (98.4 %)
+     - 186 of 189 (98.4 %)
      - 65 of 66 (98.5 %)
    * - ``jy_llr.sv``
-     - 214 of 222 (96.4 %)
-     - 55 of 58 (94.8 %)
+     - 237 of 245 (96.7 %)
+     - 61 of 64 (95.3 %)
    * - ``jy_pack.sv``
-     - 152 of 152 (100.0 %)
-     - 34 of 34 (100.0 %)
+     - 207 of 207 (100.0 %)
+     - 42 of 42 (100.0 %)
    * - ``jy_pack_assign.sv``
-     - 218 of 218 (100.0 %)
-     - 74 of 76 (97.4 %)
+     - 282 of 282 (100.0 %)
+     - 77 of 78 (98.7 %)
    * - ``jy_pack_build.sv``
-     - 36 of 36 (100.0 %)
+     - 38 of 38 (100.0 %)
      - 12 of 12 (100.0 %)
    * - ``jy_rxq.sv``
-     - 91 of 91 (100.0 %)
-     - 24 of 27 (88.9 %)
+     - 134 of 134 (100.0 %)
+     - 34 of 37 (91.9 %)
    * - ``jy_unpack.sv``
      - 31 of 31 (100.0 %)
      - 6 of 6 (100.0 %)
@@ -1417,8 +1400,8 @@ their coverage is missing from the figures.
      - 29 of 29 (100.0 %)
      - 8 of 8 (100.0 %)
    * - ``jy_lphy_deskew.sv``
-     - 81 of 83 (97.6 %)
-     - 31 of 34 (91.2 %)
+     - 79 of 81 (97.5 %)
+     - 29 of 32 (90.6 %)
    * - ``jy_lphy_rx.sv``
      - 49 of 49 (100.0 %)
      - 18 of 18 (100.0 %)
@@ -1429,20 +1412,20 @@ their coverage is missing from the figures.
      - 69 of 69 (100.0 %)
      - 19 of 20 (95.0 %)
    * - ``jy_train.sv``
-     - 199 of 207 (96.1 %)
-     - 79 of 88 (89.8 %)
+     - 201 of 207 (97.1 %)
+     - 84 of 88 (95.5 %)
    * - ``jy_c2c.sv``
      - 3 of 3 (100.0 %)
      - 0 of 0 (100.0 %)
    * - ``jy_c2c_link.sv``
      - 4 of 4 (100.0 %)
-     - 3 of 4 (75.0 %)
+     - 4 of 4 (100.0 %)
    * - ``jy_rst_ctrl.sv``
      - 14 of 14 (100.0 %)
      - 4 of 4 (100.0 %)
    * - ``jy_cachetrk.sv``
-     - 339 of 350 (96.9 %)
-     - 99 of 100 (99.0 %)
+     - 349 of 360 (96.9 %)
+     - 105 of 106 (99.1 %)
    * - ``jy_memtrk.sv``
      - 81 of 81 (100.0 %)
      - 18 of 18 (100.0 %)
@@ -1450,8 +1433,8 @@ their coverage is missing from the figures.
      - 40 of 40 (100.0 %)
      - 14 of 14 (100.0 %)
    * - Total
-     - 2,528 of 2,576 (98.1 %)
-     - 787 of 817 (96.3 %)
+     - 2,756 of 2,802 (98.4 %)
+     - 829 of 851 (97.4 %)
 
 .. list-table::
    :header-rows: 1
@@ -1462,58 +1445,57 @@ their coverage is missing from the figures.
      - Count
    * - ``filler_sent_c`` in ``jy_lphy_tx``
      - all
-     - 616
+     - 2,176
    * - ``frame_error_c`` in ``jy_train``
      - all
-     - 8
+     - 87
    * - Flits with four requests of one class
      - ``c2c_pack_reads``
-     - 77
+     - 124
    * - Flits completing two data messages of one class
      - ``c2c_pack_write32``
-     - 92
+     - 218
    * - All-data flits in the read stream
      - ``c2c_bw_read``
      - 1,500
    * - All-data flits in the write stream
      - ``c2c_alldata``
-     - 1,133
+     - 1,123
+   * - LLCRDs at the threshold across the far end's sequence wrap
+     - ``c2c_wrap_ack``
+     - 5
    * - Credit-only LLCRDs
      - ``c2c_llrb64_outage``
-     - 19
+     - 21
    * - Tracker indices reused while a write-back was owed
      - ``c2c_layout_index_reuse``
-     - 168
+     - 191
    * - Gearbox phases with a timed replay, larger direction
      - ``c2c_replay_sweep``
      - 33
    * - Flits sent with both replay buffers nearly full
      - ``c2c_llrb64_twoway``
-     - 90
+     - 47
    * - Cache-class credits returned to a device without the cache classes
      - ``c2c_nocache_credits``
      - 160
    * - Snoops that took the line of a DirtyEvict held on REQ with every
        tracker entry busy
      - ``c2c_layout_held_evict``
-     - 0 (missed)
-   * - LLCRDs at the threshold across the far end's sequence wrap
-     - ``c2c_wrap_ack``
-     - no count (the test stops first)
+     - 23
+   * - Sideband frames that failed a check at the device during traffic
+     - ``c2c_sb_traffic``
+     - 38
+   * - Training restarts after lost sideband frames
+     - ``c2c_sb_retry``
+     - 1
 
-Every test runs under coverage, and none is dropped. In the run above,
-``c2c_wrap_ack``, ``c2c_replay_sweep`` and ``c2c_layout_held_evict`` failed
-under Verilator, which then drew other random numbers from the same seed. With
-the random streams seeded from the test seed and each of the three cases placed
-by construction, the three pass under Verilator and reach their cover points,
-as do the sideband tests (``make coverage`` with ``TESTS`` naming those tests
-and the training unit tests, 10 tests in 4 builds, all passing). In that run
-``c2c_wrap_ack`` counted 4 LLCRDs across the wrap, ``c2c_replay_sweep`` 33
-gearbox phases in each direction, ``c2c_layout_held_evict`` 16 snoops on a
-held DirtyEvict, ``c2c_sb_traffic`` 38 frames failing a check and
-``c2c_sb_retry`` one restart, the same counts as in the simulator of
-``make test``. The full run has not been repeated since, so the figures above
-include neither those three tests nor the sideband tests.
+Every test runs under coverage, and none is dropped. Verilator draws its own
+random numbers, but every random stream of the testbench and the C model is
+seeded from its name and the test seed, and ``c2c_wrap_ack``,
+``c2c_replay_sweep`` and ``c2c_layout_held_evict`` place their case by
+construction, so all three pass under Verilator and reach their cover points,
+as in the simulator of ``make test``.
 
 The lines and branches that no test reaches are listed per file at the end of
 ``summary.txt``. Most are error paths that need a misbehaving far end or a

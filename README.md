@@ -83,14 +83,14 @@ the C host end of the testbench over a 40-cycle wire.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Idle transmit latency | at most 5 cycles | 4 cycles, 5 with 6 cycles of lane skew | `make test` (c2c_latency, c2c_latency_skew) |
+| Idle transmit latency | at most 5 cycles | 5 cycles, with and without 6 cycles of lane skew | `make test` (c2c_latency, c2c_latency_skew) |
 | Receive latency | at most 6 cycles plus the deskew | 5 cycles without skew, 11 with 6 cycles of skew (bound 12) | `make test` (c2c_latency, c2c_latency_skew) |
-| Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 101 cycles (bound 122), 117 with 6 cycles of skew over all gearbox phases (bound 134) | `make test` (c2c_replay, c2c_replay_sweep) |
+| Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 101 cycles (bound 122), 115 with 6 cycles of skew and 118 over all gearbox phases at that skew (bound 134) | `make test` (c2c_replay, c2c_replay_skew, c2c_replay_sweep) |
 | Read bandwidth, 64-byte lines, 200 ns memory | at least 17.5 GB/s | 19.9 GB/s (0.776 lines per cycle) at the host's default credits and 6 cycles of skew | `make test` (c2c_bw_read) |
-| Line and branch coverage | at least 90 % | 98.1 % of lines, 96.3 % of branches, measured while the host-role RTL instance was the far end of every test, not measured since | `make coverage` |
+| Line and branch coverage | at least 90 % | 98.4 % of lines, 97.4 % of branches, every cover point reached | `make coverage` |
 | Formal proofs | every proof passes | all pass | `make formal` |
 | Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass | `make model` |
-| Full-size design at 400 MHz | no negative slack | worst slack -141.7 ps over 914 endpoints, all in the Mem Data receive queue, not met (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
+| Full-size design at 400 MHz | no negative slack | worst slack -121.6 ps over 74 endpoints, in the cache tracker's data RAM read address and the receive deskew, not met (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
 | Layout build, every net routed | every net routed | 342,311 of 342,311 signal nets | `make pnr` |
 | Layout build, router DRC violations | none | 0 | `make pnr` |
 | Layout build, setup slack at the slow corner (WC) | no negative slack | -82.1 ps, not met (207.8 ps at BC) | `make pnr` |
