@@ -60,9 +60,9 @@ Continuous integration (`.ci/run`) runs `make lint elab formal test coverage mut
 
 `make synth` synthesizes and times the full-size design. `make pnr` places and
 routes the layout build, which has a 64-entry replay buffer and 32 entries in
-each tracker (`LLRB_DEPTH=64 MEM_TRACKERS=32 CACHE_TRACKERS=32`), proves the
-routed netlist equal to the RTL and runs the synthesized netlist in the
-simulator. The design is past the 40,000 cells at which the requirements allow
+each tracker (`LLRB_DEPTH=64 MEM_TRACKERS=32 CACHE_TRACKERS=32`), checks the
+routed netlist against the RTL with the equivalence checker and runs the
+synthesized netlist in the simulator, and it fails on any miss. The design is past the 40,000 cells at which the requirements allow
 reduced sizes or a layout unit by unit, and the reduced sizes were run, so that
 the whole block is placed with its own ports and constraints and proved
 against its RTL in one piece. At these sizes it still synthesizes to
