@@ -54,6 +54,10 @@ module jy_cachetrk
   localparam int unsigned TagSpace = 1 << TagWidth;
   localparam int unsigned SnoopEntries = 32;
   localparam int unsigned AckDepth = 4;
+  localparam int unsigned TreeLeaves = 1 << IndexWidth;
+  localparam int unsigned LowBits = (IndexWidth + 1) / 2;
+  localparam int unsigned LowCount = 1 << LowBits;
+  localparam int unsigned HighCount = 1 << (IndexWidth - LowBits);
 
   typedef enum logic [2:0] {
     E_FREE   = 3'd0,
@@ -77,6 +81,20 @@ module jy_cachetrk
     logic [IndexWidth-1:0] index;
   } pick_t;
 
+  // Completion fields of one entry, as the output stage takes them
+  typedef struct packed {
+    cache_cmp_kind_e kind;
+    cache_state_e    state;
+    logic            err;
+    logic            poison;
+  } cmp_fields_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [IndexWidth-1:0] index;
+    cmp_fields_t           fields;
+  } cmp_node_t;
+
   // Lowest requester above the last grant, else the lowest one
   function automatic pick_t round_robin(logic [Trackers-1:0] request, logic [IndexWidth-1:0] last);
     pick_t above;
@@ -90,6 +108,44 @@ module jy_cachetrk
       end
     end
     return above.valid ? above : any;
+  endfunction
+
+  // The lowest requester with its index and fields, by a tree of two-way picks in which each node
+  // keeps its lower half when that half has a requester. No node waits for a one-hot grant.
+  function automatic cmp_node_t lowest_node(logic [Trackers-1:0] request,
+                                            cmp_fields_t [Trackers-1:0] fields);
+    cmp_node_t [TreeLeaves-1:0] node;
+    for (int i = 0; i < TreeLeaves; i++) begin
+      node[i] = '0;
+      node[i].index = IndexWidth'(i);
+      if (i < Trackers && request[i]) begin
+        node[i].valid  = 1'b1;
+        node[i].fields = fields[i];
+      end
+    end
+    for (int level = 0; level < IndexWidth; level++) begin
+      for (int j = 0; j < (TreeLeaves >> (level + 1)); j++) begin
+        node[j] = node[2*j].valid ? node[2*j] : node[2*j+1];
+      end
+    end
+    return node[0];
+  endfunction
+
+  // The fields of the granted entries ORed together, as a check of the pick trees
+  function automatic cmp_fields_t granted_fields(logic [Trackers-1:0] grant,
+                                                 cmp_fields_t [Trackers-1:0] fields);
+    cmp_fields_t gathered;
+    gathered = '0;
+    for (int i = 0; i < Trackers; i++) begin
+      if (grant[i]) gathered = gathered | fields[i];
+    end
+    return gathered;
+  endfunction
+
+  // The round-robin grant by prefix ORs, as a check of the pick trees
+  function automatic logic [Trackers-1:0] round_robin_gnt(logic [Trackers-1:0] request,
+                                                          logic [Trackers-1:0] mask);
+    return ((request & mask) != '0) ? lowest_one(request & mask) : lowest_one(request);
   endfunction
 
   // The lowest set bit, by a prefix OR of logarithmic depth
@@ -178,18 +234,24 @@ module jy_cachetrk
   logic                                                        cmp_pick_fire;
   logic                                                        cmp_any;
   logic                                                        out_load;
-  cache_cmp_kind_e                                             cmp_pick_kind;
   logic            [        IndexWidth-1:0]                    cmp_last_q;
   logic            [          Trackers-1:0]                    cmp_mask_q;
+  logic            [          LowCount-1:0]                    out_low_q;
+  logic            [         HighCount-1:0]                    out_high_q;
+  logic            [          LowCount-1:0]                    next_low_above_q;
+  logic            [          LowCount-1:0]                    next_low_below_q;
+  logic                                                        cmp_picked_q;
+  logic            [         HighCount-1:0]                    next_high_hot_q;
+  logic            [         HighCount-1:0]                    next_high_above_q;
+  logic            [         HighCount-1:0]                    next_high_below_q;
   logic            [          Trackers-1:0]                    cmp_request_q;
   logic                                                        out_valid_q;
-  logic            [          Trackers-1:0]                    out_gnt_q;
+  logic            [          Trackers-1:0]                    out_gnt;
   logic            [        IndexWidth-1:0]                    out_index;
   cache_cmp_kind_e                                             out_kind_q;
   cache_state_e                                                out_state_q;
   logic                                                        out_err_q;
   logic                                                        out_poison_q;
-  logic            [     LineAddrWidth-1:0]                    out_addr_q;
   logic            [         LineWidth-1:0]                    out_data;
   logic                                                        cmp_fire;
 
@@ -264,7 +326,7 @@ module jy_cachetrk
       entry_free[i] = (state_q[i] == E_FREE);
       line_match[i] = !entry_free[i] && (state_q[i] != E_ACK) && (addr_q[i] == cache_req_i.addr);
       // A read whose completion the cache took only waits to send CompAck, so its line is free
-      second_match[i] = line_match[i] && !(out_freed && out_gnt_q[i]);
+      second_match[i] = line_match[i] && !(out_freed && out_gnt[i]);
     end
     free_pick = round_robin(entry_free, '1);
   end
@@ -272,8 +334,8 @@ module jy_cachetrk
   // Match the entry at the output apart from the others, so the late take of its completion only
   // picks at the end and does not pass the wide OR
   assign out_freed = cmp_fire && (out_kind_q != CK_PULL);
-  assign second_other = |(line_match & ~out_gnt_q);
-  assign second_out = |(line_match & out_gnt_q);
+  assign second_other = |(line_match & ~out_gnt);
+  assign second_out = |(line_match & out_gnt);
 
   assign all_free  = &entry_free;
 
@@ -389,66 +451,96 @@ module jy_cachetrk
     end
   end
 
-  // Pick the next completion for the cache, round robin, as a one-hot grant whose fields are
-  // gathered by AND-OR, so no index has to be formed and decoded again on the way. The requests
-  // come from their own register, and the next mask is the prefix OR that the grant is taken
-  // from, so it follows the requests no later than the grant does.
+  // Pick the next completion for the cache, round robin. Pick trees give the RAM read address and
+  // the narrow fields directly. The index is split in two halves and registered as one-hot and
+  // thermometer codes, from which the grant and the masks of the next round are decoded in the
+  // next cycle, so the pick drives no wide decode.
+  //
+  // A picked entry leaves E_CMP in its first cycle in the output stage (cmp_picked_q). The mask of
+  // its own pick is not yet in cmp_mask_q, since loading it there would need the pick, which waits
+  // for the cache's ready, to enable every bit. In that cycle two more trees take the requests
+  // above and below the picked entry, which leaves it out.
   logic [Trackers-1:0] cmp_above;
-  logic [Trackers-1:0] cmp_above_mask;
-  logic [Trackers-1:0] cmp_request_mask;
-  logic cmp_use_above;
   logic [Trackers-1:0] cmp_gnt;
   logic [Trackers-1:0] cmp_mask_d;
+  logic [Trackers-1:0] cmp_mask_next;
+  logic [Trackers-1:0] cmp_below_next;
   logic [IndexWidth-1:0] cmp_index;
-  logic pick_evict;
-  logic pick_pull;
-  logic pick_wb_done;
-  logic pick_err;
-  logic pick_poison;
-  cache_state_e pick_grant;
-  logic [LineAddrWidth-1:0] pick_addr;
+  cmp_fields_t [Trackers-1:0] entry_fields;
+  cmp_node_t cmp_node_above;
+  cmp_node_t cmp_node_all;
+  cmp_node_t cmp_node_next_above;
+  cmp_node_t cmp_node_next_below;
+  cmp_node_t cmp_node;
+  cmp_fields_t cmp_fields;
+  logic [LowCount-1:0] cmp_low_hot;
+  logic [LowCount-1:0] cmp_low_above;
+  logic [LowCount-1:0] cmp_low_below;
+  logic [HighCount-1:0] cmp_high_hot;
+  logic [HighCount-1:0] cmp_high_gnt;
+  logic [HighCount-1:0] cmp_high_above;
+  logic [HighCount-1:0] cmp_high_below;
 
+  // Form each entry's completion fields from its own flags
+  always_comb begin
+    for (int i = 0; i < Trackers; i++) begin
+      if (!evict_q[i]) begin
+        entry_fields[i].kind = CK_READ;
+      end else if (pull_q[i] && !wb_done_q[i] && !err_q[i]) begin
+        entry_fields[i].kind = CK_PULL;
+      end else begin
+        entry_fields[i].kind = CK_EVICT;
+      end
+      entry_fields[i].state = (!evict_q[i] && !err_q[i]) ? grant_q[i] : CS_I;
+      entry_fields[i].err = err_q[i];
+      entry_fields[i].poison = poison_q[i] || err_q[i];
+    end
+  end
+
+  // Pick the index and fields
   always_comb begin
     for (int i = 0; i < Trackers; i++) begin
       cmp_request[i] = (state_q[i] == E_CMP);
     end
     cmp_above = cmp_request_q & cmp_mask_q;
-    cmp_above_mask = above_one(cmp_above);
-    cmp_request_mask = above_one(cmp_request_q);
-    cmp_use_above = (cmp_above != '0);
-    cmp_gnt = cmp_use_above ? (cmp_above & ~cmp_above_mask) : (cmp_request_q & ~cmp_request_mask);
-    cmp_mask_d = cmp_use_above ? cmp_above_mask : cmp_request_mask;
-    cmp_index = onehot_index(cmp_gnt);
-    cmp_pick = round_robin(cmp_request, cmp_last_q);
-    pick_evict = |(cmp_gnt & evict_q);
-    pick_pull = |(cmp_gnt & pull_q);
-    pick_wb_done = |(cmp_gnt & wb_done_q);
-    pick_err = |(cmp_gnt & err_q);
-    pick_poison = |(cmp_gnt & poison_q);
-    pick_grant = CS_I;
-    pick_addr = '0;
+    cmp_node_above = lowest_node(cmp_above, entry_fields);
+    cmp_node_all = lowest_node(cmp_request_q, entry_fields);
+    cmp_node_next_above = lowest_node(cmp_request_q & cmp_mask_next, entry_fields);
+    cmp_node_next_below = lowest_node(cmp_request_q & cmp_below_next, entry_fields);
+    if (cmp_picked_q) begin
+      cmp_node = cmp_node_next_above.valid ? cmp_node_next_above : cmp_node_next_below;
+    end else begin
+      cmp_node = cmp_node_above.valid ? cmp_node_above : cmp_node_all;
+    end
+    cmp_index = cmp_node.index;
+    cmp_fields = cmp_node.fields;
+    cmp_pick = round_robin(cmp_request & ~(cmp_picked_q ? out_gnt : '0), cmp_last_q);
+  end
+
+  // Decode the grant and the entries above and below it
+  always_comb begin
+    for (int low = 0; low < LowCount; low++) begin
+      cmp_low_hot[low] = (cmp_index[LowBits-1:0] == LowBits'(low));
+      cmp_low_above[low] = (LowBits'(low) > cmp_index[LowBits-1:0]);
+      cmp_low_below[low] = !cmp_low_above[low] && !cmp_low_hot[low];
+    end
+    for (int high = 0; high < HighCount; high++) begin
+      cmp_high_hot[high] = ((cmp_index >> LowBits) == IndexWidth'(high));
+      cmp_high_gnt[high] = cmp_any && cmp_high_hot[high];
+      cmp_high_above[high] = (IndexWidth'(high) > (cmp_index >> LowBits));
+      cmp_high_below[high] = !cmp_high_above[high] && !cmp_high_hot[high];
+    end
     for (int i = 0; i < Trackers; i++) begin
-      if (cmp_gnt[i]) begin
-        pick_grant = cache_state_e'(pick_grant | grant_q[i]);
-        pick_addr = pick_addr | addr_q[i];
-      end
+      cmp_gnt[i] = cmp_high_gnt[i/LowCount] && cmp_low_hot[i%LowCount];
+      cmp_mask_d[i] = cmp_high_above[i/LowCount]
+                      || (cmp_high_hot[i/LowCount] && cmp_low_above[i%LowCount]);
     end
   end
 
   // The output stage takes a new completion whenever it frees; the pick only fills it
-  assign cmp_any = |cmp_request_q;
+  assign cmp_any = cmp_node.valid;
   assign out_load = port_en_i && (!out_valid_q || cmp_fire);
   assign cmp_pick_fire = cmp_any && out_load;
-
-  always_comb begin
-    if (!pick_evict) begin
-      cmp_pick_kind = CK_READ;
-    end else if (pick_pull && !pick_wb_done && !pick_err) begin
-      cmp_pick_kind = CK_PULL;
-    end else begin
-      cmp_pick_kind = CK_EVICT;
-    end
-  end
 
   jy_ram_1r1w #(
       .Depth(Trackers),
@@ -468,31 +560,62 @@ module jy_cachetrk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-      out_gnt_q <= '0;
+      out_low_q <= '0;
+      out_high_q <= '0;
       out_kind_q <= CK_READ;
       out_state_q <= CS_I;
       out_err_q <= 1'b0;
       out_poison_q <= 1'b0;
-      out_addr_q <= '0;
     end else if (out_load) begin
       out_valid_q <= cmp_any;
-      out_gnt_q <= cmp_gnt;
-      out_kind_q <= cmp_pick_kind;
-      out_state_q <= (cmp_pick_kind == CK_READ && !pick_err) ? pick_grant : CS_I;
-      out_err_q <= pick_err;
-      out_poison_q <= pick_poison || pick_err;
-      out_addr_q <= pick_addr;
+      out_low_q <= cmp_low_hot;
+      out_high_q <= cmp_high_gnt;
+      out_kind_q <= cmp_fields.kind;
+      out_state_q <= cmp_fields.state;
+      out_err_q <= cmp_fields.err;
+      out_poison_q <= cmp_fields.poison;
+    end
+  end
+
+  // Decode the entry in the output stage, and the entries above and below the last pick
+  always_comb begin
+    for (int i = 0; i < Trackers; i++) begin
+      out_gnt[i] = out_high_q[i/LowCount] && out_low_q[i%LowCount];
+      cmp_mask_next[i] = next_high_above_q[i/LowCount]
+                         || (next_high_hot_q[i/LowCount] && next_low_above_q[i%LowCount]);
+      cmp_below_next[i] = next_high_below_q[i/LowCount]
+                          || (next_high_hot_q[i/LowCount] && next_low_below_q[i%LowCount]);
+    end
+  end
+
+  // Register the codes of every cycle's pick, and take its mask into the round's mask a cycle
+  // after the pick fired. The group code is kept apart from out_high_q, which has the late load
+  // enable of the output stage, so that neither register drives both decodes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_picked_q <= 1'b0;
+      cmp_mask_q <= ~Trackers'(1);
+      next_low_above_q <= '0;
+      next_low_below_q <= '0;
+      next_high_hot_q <= '0;
+      next_high_above_q <= '0;
+      next_high_below_q <= '0;
+    end else begin
+      cmp_picked_q <= cmp_pick_fire;
+      if (cmp_picked_q) cmp_mask_q <= cmp_mask_next;
+      next_low_above_q <= cmp_low_above;
+      next_low_below_q <= cmp_low_below;
+      next_high_hot_q <= cmp_high_hot;
+      next_high_above_q <= cmp_high_above;
+      next_high_below_q <= cmp_high_below;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmp_last_q <= '0;
-      cmp_mask_q <= ~Trackers'(1);
     end else if (cmp_pick_fire) begin
       cmp_last_q <= cmp_index;
-      // The entries above the one granted, for the next round
-      cmp_mask_q <= cmp_mask_d;
     end
   end
 
@@ -501,18 +624,23 @@ module jy_cachetrk
                              && (out_kind_q != CK_READ || out_err_q || ack_in_ready);
   assign cmp_fire = cache_cmp_valid_o && cache_cmp_ready_i;
 
+  // Gather the line address by the registered grant. An entry's address holds while it is in the
+  // output stage.
   always_comb begin
     cache_cmp_o.kind = out_kind_q;
     cache_cmp_o.state = out_state_q;
     cache_cmp_o.err = out_err_q;
     cache_cmp_o.poison = (out_kind_q == CK_READ) && out_poison_q;
-    cache_cmp_o.addr = out_addr_q;
+    cache_cmp_o.addr = '0;
+    for (int i = 0; i < Trackers; i++) begin
+      if (out_gnt[i]) cache_cmp_o.addr = cache_cmp_o.addr | addr_q[i];
+    end
     cache_cmp_o.data = out_data;
   end
 
   // Queue CompAck once the cache holds the line; the entry frees when CompAck leaves
   assign ack_push = cmp_fire && (out_kind_q == CK_READ) && !out_err_q && !link_down_i;
-  assign out_index = onehot_index(out_gnt_q);
+  assign out_index = onehot_index(out_gnt);
 
   jy_fifo #(
       .Depth(AckDepth),
@@ -755,16 +883,17 @@ module jy_cachetrk
             end
           end
 
-          E_CMP: begin
-            if (link_down_i) err_q[i] <= 1'b1;
-            if (cmp_pick_fire && cmp_gnt[i]) next_state = E_OUT;
-          end
-
-          E_OUT: begin
-            if (cmp_fire && out_gnt_q[i]) begin
-              if (out_kind_q == CK_PULL) next_state = E_PULL;
-              else if (ack_push) next_state = E_ACK;
-              else next_state = E_FREE;
+          // An entry in the output stage is still in E_CMP in its first cycle there
+          E_CMP, E_OUT: begin
+            if (out_gnt[i]) begin
+              next_state = E_OUT;
+              if (cmp_fire) begin
+                if (out_kind_q == CK_PULL) next_state = E_PULL;
+                else if (ack_push) next_state = E_ACK;
+                else next_state = E_FREE;
+              end
+            end else if (state_q[i] == E_CMP && link_down_i) begin
+              err_q[i] <= 1'b1;
             end
           end
 
@@ -940,14 +1069,24 @@ module jy_cachetrk
   `JY_ASSERT(alloc_one_a, $onehot0(alloc_vec) && ((alloc_vec != '0) == req_fire))
   `JY_ASSERT(alloc_target_a, free_any |-> ($onehot(alloc_target) && ((alloc_target & ~entry_free) == '0)))
   `JY_ASSERT(alloc_free_a, req_fire |-> (entry_free[req_index] && alloc_vec[req_index]))
-  `JY_ASSERT(cmp_mask_a, cmp_mask_q == (~Trackers'(0) << cmp_last_q << 1))
+  `JY_ASSERT(cmp_mask_a, (cmp_picked_q ? cmp_mask_next : cmp_mask_q)
+                        == (~Trackers'(0) << cmp_last_q << 1))
+  `JY_ASSERT(cmp_below_a, cmp_picked_q |-> ((cmp_below_next | cmp_mask_next | out_gnt)
+                                            == ~Trackers'(0)) && ((cmp_below_next & out_gnt) == '0))
   `JY_ASSERT(cmp_gnt_onehot_a, $onehot0(cmp_gnt) && ((cmp_gnt != '0) == cmp_any))
   `JY_ASSERT(cmp_gnt_round_robin_a, cmp_any |-> (cmp_index == cmp_pick.index))
+  `JY_ASSERT(cmp_tree_valid_a, cmp_any == ((cmp_request_q & ~(cmp_picked_q ? out_gnt : '0)) != '0))
+  `JY_ASSERT(cmp_tree_gnt_a, cmp_gnt == round_robin_gnt(
+             cmp_request_q & ~(cmp_picked_q ? out_gnt : '0),
+             cmp_picked_q ? cmp_mask_next : cmp_mask_q))
+  `JY_ASSERT(cmp_tree_fields_a, cmp_fields == granted_fields(cmp_gnt, entry_fields))
   `JY_ASSERT(cmp_request_reg_a, cmp_request_q == cmp_request)
   `JY_ASSERT(req_second_a, req_second == (|second_match))
   `JY_ASSERT(cmp_mask_next_a, cmp_any |-> (cmp_mask_d == above_one(cmp_gnt)))
-  `JY_ASSERT(out_gnt_onehot_a, $onehot0(out_gnt_q) && ((out_gnt_q != '0) == out_valid_q))
-  `JY_ASSERT(out_gnt_entry_a, out_valid_q |-> (state_q[out_index] == E_OUT))
+  `JY_ASSERT(out_gnt_onehot_a, $onehot0(out_gnt) && ((out_gnt != '0) == out_valid_q))
+  `JY_ASSERT(out_gnt_entry_a,
+             out_valid_q |-> (state_q[out_index] == (cmp_picked_q ? E_CMP : E_OUT)))
+  `JY_ASSERT(out_gnt_above_a, cmp_picked_q |-> ((out_gnt & cmp_mask_next) == '0))
   `JY_ASSERT(wb_id_a, wb_hit |-> (wb_id == id_q[wb_index]))
   `JY_ASSERT(dat_drop_unsent_a, dat_drop |-> !(dat_valid_o && !dat_sel_bogus))
   `JY_ASSERT(one_line_one_request_a, (req_valid_o && req_evict) |-> !(|second_match))
