@@ -84,7 +84,7 @@ the test or run that covers it.
        registered reserve flag. The slot muxes and header encode move to
        cycle 2 with the CRC.
      - Synthesis and timing of the full-size design
-     - Run in ``make synth``: the packer paths meet 400 MHz with 147 ps or more, but the design misses by 121.6 ps in the cache tracker and the receive deskew, not met; the remaining paths are in :ref:`timing-closure` and the known issues
+     - Run in ``make synth``: the packer paths meet 400 MHz with 147 ps or more. The latest run of the whole design meets it with 46.0 ps to spare, but some groups keep less margin than synthesis moves a path between runs, so this is not yet met reliably; the paths are in :ref:`timing-closure` and the known issues
    * - DR7
      - A snoop takes a line whose DirtyEvict is still held on REQ because
        all tracker entries are in use. The eviction is not marked, so the

@@ -12,9 +12,10 @@ clocks and wires by fan-out alone. The tool that runs each step is named in
 ``tools/README.rst``.
 
 The "before" figures are the ``make synth`` run that closed the previous round
-of fixes, and the "after" figures the run on the RTL as committed with this
-document, after the packer, credit, cache tracker, register and receive queue
-changes were merged.
+of fixes, and the "after" figures the run after the packer, credit, cache
+tracker, register and receive queue changes were merged. The completion pick
+of ``jy_cachetrk`` was rebuilt after that run, and its own before and after
+runs are given under :ref:`timing-cachetrk-pick`.
 
 Result
 ------
@@ -48,7 +49,8 @@ by 190 ps or more, the packer as a whole by 147 ps, and the Mem Data receive
 queue (``jy_rxq`` of ``jy_unpack``), which missed by up to -157 ps in runs of
 the changed packer, by 129 ps. The failing endpoints left lie in the cache
 tracker's data RAM read address and in the receive deskew of ``jy_lphy_rx``,
-which met timing in the runs before.
+which met timing in the runs before. The cache tracker group is closed by the
+later change to its completion pick.
 
 An earlier run of the merged design, whose RTL differed only in how the
 packer's slot layout indexes its sequence positions (the same logic), gave a
@@ -159,6 +161,113 @@ endpoints with less than 300 ps of slack is shown as "> 300".
        -18.6 (RAM write pins), in the run of the changed packer
      - 254.2, 139.4, 268.5, 129.3
 
+.. _timing-cachetrk-pick:
+
+Cache tracker completion pick
+-----------------------------
+
+The worst group of the run above ran from ``cmp_request_q`` of ``jy_cachetrk``
+through the completion pick to the read address of the data RAM. Synthesis
+built the prefix ORs of the one-hot round-robin grant as a chain of about 30
+gates, the address was encoded from that grant, and the address net then drove
+the eight RAM macros. The output fields (``out_state_q`` and the others) were
+gathered by the same grant. The pick is now built as follows.
+
+* Pick trees give the index of the granted entry and its completion fields
+  (kind, state, err and poison) directly. Each node of a tree keeps its lower
+  half when that half has a requester. As in the round robin before, one tree
+  covers the requests above the last grant and one covers all of them. The
+  index is the RAM read address, and the fields load the output stage, with no
+  one-hot grant on the way.
+* The index is registered in two halves, as one-hot codes of the entry
+  (``out_low_q``, ``out_high_q``) and as thermometer codes of the entries
+  above and below it (``next_*_q``). The entry in the output stage and the
+  mask of the next round are decoded from these registers in the next cycle.
+  The line address at the cache port is gathered by the decoded entry in that
+  cycle, which replaces ``out_addr_q``.
+* The pick fires late in the cycle, because it waits for
+  ``cache_cmp_ready_i``, so it now loads only the output stage and one flag
+  (``cmp_picked_q``). A picked entry moves from E_CMP to E_OUT in its first
+  cycle in the output stage. The mask of its own pick is not yet in
+  ``cmp_mask_q`` in that cycle, so two more trees then take the requests above
+  and below the picked entry from the registered codes, which also leaves the
+  picked entry out.
+
+Both runs are ``make synth`` at the slow corner, the "before" run on the tree
+just before the change and the "after" run on the RTL as committed with this
+document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Before
+     - After
+   * - Worst negative slack
+     - -54.4 ps (``jy_lphy_rx`` deskew)
+     - none, worst slack 46.0 ps (Mem Data ``jy_rxq``)
+   * - Total negative slack
+     - -264.8 ps
+     - 0
+   * - Failing endpoints
+     - 24
+     - 0
+   * - Area (``area.rpt``)
+     - 50781.5
+     - 50853.1 (+0.1 %)
+   * - Cells / registers
+     - 255852 / 41622
+     - 256945 / 41532
+
+Worst slack of the cache tracker's groups in the same two runs, in ps. The
+read address group was at -121.6 ps (48 ends) and -43.1 ps in the earlier runs
+named above, so the before run shows how far one group moves between runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Group
+     - Before
+     - After
+   * - Pick to the RAM read address (56 ends)
+     - 87.6
+     - 506.0
+   * - Pick to ``out_state_q``, ``out_kind_q``, ``out_poison_q`` and
+       ``out_err_q``
+     - 134.8, 145.7, 151.5, 183.6
+     - 362.9, 312.0, > 800, > 800
+   * - Pick to the round's mask (``cmp_mask_q``, now ``next_*_q``)
+     - 157.4
+     - 325.9
+   * - Pick to the output stage's entry (``out_addr_q``, now ``out_high_q``
+       and ``out_low_q``)
+     - 260.1
+     - 281.5
+   * - Output stage to ``cache_cmp_o``
+     - > 400
+     - 526.6
+   * - ``cache_req_i`` to ``cmp_request_q`` and ``state_q`` (allocation,
+       unchanged)
+     - 220.9, 212.6
+     - 245.6, 271.5
+
+Every group of the unit now has at least 245 ps of margin, and the worst one
+left is the allocation path, which the change does not touch.
+
+The change costs no cycle. A completion still reaches the cache port in the
+cycle after its entry becomes ready, and the order of completions is the same
+round robin. The previous RTL was run beside the new one in the cache tracker
+testbench (``tb_cachetrk``) with every output compared in every cycle: the
+five unit test settings and seeds 11 to 13 at 128 entries, and seeds 1 to 3 at
+2, 4, 8, 32 and 64 entries, 23 runs in all, gave no difference. Counted in
+the seed 1 runs at 128, 4 and 2 entries, a pick fired in the first cycle of an
+entry in the output stage 436, 107 and 32 times, and took the requests below
+that entry 47, 46 and 17 times. New assertions check the trees against the
+prefix-OR grant and the gathered fields, the registered codes against the
+last grant, and the move from E_CMP to E_OUT.
+
 Timing exceptions
 -----------------
 
@@ -233,11 +342,16 @@ minutes), the unpack unit tests and the packing, bandwidth, latency, mix and
 replay top-level tests pass, and mutant M026 is killed. The whole of CI
 (``.ci/run``) was then run on the merged tree.
 
+After the completion pick change, ``make lint`` and ``make elab`` are clean,
+the cache tracker unit tests (``TESTS='^cachetrk_'``, 5 tests) and every
+top-level test (``TESTS='^c2c_'``, 67 tests) pass, the three tasks of
+``formal/jy_cachetrk.sby`` pass, and ``make mutants`` kills the three rows of
+the unit (M004, M015 and M017). ``make coverage`` and the rest of CI were not
+run for this change.
+
 Next steps
 ----------
 
-* ``jy_cachetrk``: register the read address of the data RAM, or form it from
-  the one-hot grant without the pick in series.
 * ``jy_ram_1r1w``: keep the read row select off the port enable, for example
   by a registered read request, since ``rst_ni`` arrives with 1000 ps of the
   cycle spent outside the block.
