@@ -384,6 +384,17 @@ static void build_maps(void) {
   for (int n = 0; n < 16; n++) phy.rx_map[n] = order[n] >= 0 ? phy.rx_of_tx[order[n]] : -1;
 }
 
+/* Compare a report with the transmit lanes that the testbench left alive */
+static void check_report(const char *whose, uint32_t report, const char *dead_setting) {
+  uint32_t alive;
+  if (!model_setting("lane_reports_known", 0)) return;
+  alive = ~(uint32_t)model_setting(dead_setting, 0) & ((1u << phy.lanes) - 1);
+  if (report != alive) {
+    violation("Lane judgment and lane maps", "%s report %05x at cycle %lld, but the live transmit lanes are %05x",
+              whose, report, (long long)phy.cycle, alive);
+  }
+}
+
 /* Judge the receive lanes at the end of LOCK */
 static void judge_lanes(void) {
   phy.own_report = 0;
@@ -407,12 +418,14 @@ static void judge_lanes(void) {
   }
   model_note("hphy: receive lanes judged at cycle %lld, report %05x (%d lanes)", (long long)phy.cycle,
              phy.own_report, count_bits(phy.own_report));
+  check_report("own", phy.own_report, "lanes_dead_to_far");
 }
 
 /* Width from both reports, or failure */
 static void decide_width(void) {
   int own = count_bits(phy.own_report);
   int far = count_bits(phy.far_report);
+  check_report("far end's", phy.far_report, "lanes_dead_to_dev");
   if (own < MIN_LANES || far < MIN_LANES) {
     phy.train_failures++;
     model_note("hphy: reports of %d and %d lanes, training fails", own, far);
