@@ -180,6 +180,7 @@ module tb;
   bit     check_cap = 1'b0;
   logic [ApbDataWidth-1:0] expect_info;
   logic [ApbDataWidth-1:0] expect_info_mask;
+  bit     check_lanes = 1'b0;
 
   // Random streams of the lane set-up and the single bit errors
   tb_random lane_random = new($sformatf("%m.lanes"));
@@ -691,6 +692,129 @@ module tb;
     end
   endtask
 
+  // Device receive lane that the host end's transmit lane reaches
+  function automatic int unsigned device_rx_lane(int unsigned lane);
+    return to_dev.reversed ? PhyLanes - 1 - lane : lane;
+  endfunction
+
+  // Tell the host end which transmit lanes are dead, so that it checks both lanes-good reports
+  function automatic void tell_model_lanes();
+    longint dead_to_far;
+    longint dead_to_dev;
+    dead_to_far = 0;
+    dead_to_dev = 0;
+    for (int lane = 0; lane < PhyLanes; lane++) begin
+      dead_to_far[lane] = to_far.dead[lane];
+      dead_to_dev[lane] = to_dev.dead[lane];
+    end
+    jy_model_set("lanes_dead_to_far", dead_to_far);
+    jy_model_set("lanes_dead_to_dev", dead_to_dev);
+    jy_model_set("lane_reports_known", longint'(check_lanes && error_ppm == 0 && event_name != "outage"));
+  endfunction
+
+  // Read the lane registers and compare them with the lanes that the testbench killed or reversed
+  task automatic check_lane_registers(input string when);
+    logic [MaxPhyLanes-1:0]    device_report;
+    logic [MaxPhyLanes-1:0]    host_report;
+    logic [ApbDataWidth-1:0]   expected_status;
+    logic [ApbDataWidth-1:0]   expected_locked;
+    logic [ApbDataWidth-1:0]   expected_good;
+    logic [3*ApbDataWidth-1:0] expected_map;
+    logic [3*ApbDataWidth-1:0] map;
+    logic [ApbDataWidth-1:0]   data;
+    int unsigned               host_select[MaxPhyLanes];
+    int unsigned               width;
+    int unsigned               logical;
+
+`ifndef JY_FAR_RTL
+    // Wait for the host end's PHY, which counts its training once it sees the device's start of data
+    for (int waited = 0; jy_hend_get("phy_up") == 0; waited++) begin
+      if (waited == 5000) $fatal(1, "tb: host end PHY not up 5000 cycles after the device's link %s", when);
+      @(posedge clk);
+    end
+`endif
+
+    // Form both reports by transmit lane, and the locks and good lanes by device receive lane
+    device_report = '0;
+    host_report = '0;
+    expected_locked = '0;
+    expected_good = '0;
+    for (int lane = 0; lane < PhyLanes; lane++) begin
+      device_report[lane] = !to_dev.dead[lane];
+      host_report[lane] = !to_far.dead[lane];
+      expected_locked[device_rx_lane(lane)] = !to_dev.dead[lane] && !to_dev.lock_lost[lane];
+      expected_good[device_rx_lane(lane)] = !to_dev.dead[lane];
+    end
+    width = ($countones(device_report) < Lanes || $countones(host_report) < Lanes) ? Lanes / 2 : Lanes;
+
+    // Give logical lanes to the good host transmit lanes in ascending order until the width is filled
+    expected_map = '0;
+    for (int n = 0; n < Lanes; n++) expected_map[ApbDataWidth*(n/6)+LaneIdWidth*(n%6)+:LaneIdWidth] = '1;
+    logical = 0;
+    for (int lane = 0; lane < MaxPhyLanes; lane++) begin
+      host_select[lane] = 31;
+      if (lane < PhyLanes && device_report[lane] && logical < width) begin
+        expected_map[ApbDataWidth*(logical/6)+LaneIdWidth*(logical%6)+:LaneIdWidth] =
+            LaneIdWidth'(device_rx_lane(lane));
+        host_select[lane] = logical;
+        logical++;
+      end
+    end
+    expected_status = 32'h0000_0703 | (width == Lanes ? 32'h0 : 32'h10);
+    $display("tb: lane registers %s at cycle %0d: device report %05x, host report %05x, x%0d expected",
+             when, cycle, device_report, host_report, width);
+
+    // Read and compare the status, lock and good lane registers
+    expect_register(RegLinkStatus, expected_status, 32'h0000_0f3f, "LINK_STATUS");
+    expect_register(RegLaneStatus, expected_locked, '1, "LANE_STATUS");
+    expect_register(RegLaneGood, expected_good, '1, "LANE_GOOD");
+
+    // Read the map and compare it field by field, then the unused bits
+    for (int word = 0; word < 3; word++) begin
+      apb_read(RegLaneMap0 + ApbAddrWidth'(4 * word), data);
+      map[ApbDataWidth*word+:ApbDataWidth] = data;
+    end
+    $display("tb: LANE_MAP0 to LANE_MAP2 read %h %h %h", map[31:0], map[63:32], map[95:64]);
+    for (int n = 0; n < Lanes; n++) begin
+      logic [LaneIdWidth-1:0] seen;
+      logic [LaneIdWidth-1:0] expected;
+      seen = map[ApbDataWidth*(n/6)+LaneIdWidth*(n%6)+:LaneIdWidth];
+      expected = expected_map[ApbDataWidth*(n/6)+LaneIdWidth*(n%6)+:LaneIdWidth];
+      if (seen !== expected) $error("registers: LANE_MAP entry %0d is %0d %s, expected %0d", n, seen, when, expected);
+    end
+    for (int word = 0; word < 3; word++) begin
+      logic [ApbDataWidth-1:0] unused;
+      unused = word < 2 ? 32'hc000_0000 : 32'hfff0_0000;
+      if ((map[ApbDataWidth*word+:ApbDataWidth] & unused) !== '0) begin
+        $error("registers: LANE_MAP%0d reads %h %s, its unused bits set", word, map[ApbDataWidth*word+:ApbDataWidth],
+               when);
+      end
+    end
+
+`ifndef JY_FAR_RTL
+    // Check that the host end sends on the lanes the device's report allows, and that the device's map undoes it
+    for (int lane = 0; lane < PhyLanes; lane++) begin
+      longint select;
+      select = jy_hend_get($sformatf("phy.tx_select_%0d", lane));
+      if (select != longint'(host_select[lane])) begin
+        $error("lanes: host end transmit lane %0d carries logical lane %0d %s, expected %0d", lane, select, when,
+               host_select[lane]);
+      end else if (select < Lanes) begin
+        logic [LaneIdWidth-1:0] entry;
+        entry = map[ApbDataWidth*(select/6)+LaneIdWidth*(select%6)+:LaneIdWidth];
+        if (entry != device_rx_lane(lane)) begin
+          $error("lanes: LANE_MAP entry %0d is %0d %s, but the host end sends it to device receive lane %0d", select,
+                 entry, when, device_rx_lane(lane));
+        end
+      end
+    end
+
+    // Compare the repair and degrade counters with the host end's count of the same trainings
+    expect_register(RegCntRepair, 32'(jy_hend_get("phy.repairs")), '1, "CNT_REPAIR");
+    expect_register(RegCntDegrade, 32'(jy_hend_get("phy.degrades")), '1, "CNT_DEGRADE");
+`endif
+  endtask
+
   // Wait for the host end's link to go down after a reset, then to come back
   task automatic wait_link_up();
     longint start;
@@ -832,6 +956,7 @@ module tb;
       "kill_lane": begin
         to_far.dead[event_lane] = 1'b1;
         to_dev.dead[event_lane] = 1'b1;
+        tell_model_lanes();
       end
       "lock_drop": begin
         to_dev.lock_lost[event_lane] = 1'b1;
@@ -846,6 +971,7 @@ module tb;
       $error("cache: the link came up again after %s without a cache flush", event_name);
     end
     wait_device_up();
+    if (check_lanes) check_lane_registers({"after ", event_name});
   endtask
 
   // Model errors become simulator errors
@@ -906,6 +1032,14 @@ module tb;
       end
     end
 
+    // Lanes dead in one direction only, by transmit lane
+    if ($value$plusargs("dead_to_dev=%h", value)) begin
+      for (int lane = 0; lane < PhyLanes; lane++) to_dev.dead[lane] |= value[lane];
+    end
+    if ($value$plusargs("dead_to_far=%h", value)) begin
+      for (int lane = 0; lane < PhyLanes; lane++) to_far.dead[lane] |= value[lane];
+    end
+
     // Lane skew, bit offsets and reversal
     if ($value$plusargs("skew=%d", value)) begin
       for (int lane = 0; lane < PhyLanes; lane++) begin
@@ -931,6 +1065,8 @@ module tb;
       to_far.error_rate_ppm = error_ppm;
       to_dev.error_rate_ppm = error_ppm;
     end
+    check_lanes = $test$plusargs("check_lanes");
+    tell_model_lanes();
 
     // Host end credits
     for (int c = 0; c < NumClasses; c++) begin
@@ -1004,6 +1140,7 @@ module tb;
 
     // Run until the model has seen every transaction complete
     wait_device_up();
+    if (check_lanes) check_lane_registers("at bring-up");
     while (jy_model_done() == 0) begin
       if (event_name != "" && !event_fired && cycle >= link_up_cycle + event_at) run_event();
       if (!flip_exact && flips_done < flips && cycle >= link_up_cycle + flip_at + flips_done * flip_spacing) begin
@@ -1021,6 +1158,7 @@ module tb;
     end
     $display("tb: traffic complete at cycle %0d, %0d bit errors injected toward the host end, %0d toward the device",
              cycle, to_far.errors_injected, to_dev.errors_injected);
+    if (check_lanes) check_lane_registers("after traffic");
 
     // Errors and events logged at the device
     expect_register(RegErrStatus, expect_err, expect_err_mask, "ERR_STATUS");
@@ -1065,6 +1203,7 @@ module tb;
           $display("tb: lane %0d dies at cycle %0d", event_lane, cycle);
           to_far.dead[event_lane] = 1'b1;
           to_dev.dead[event_lane] = 1'b1;
+          tell_model_lanes();
         end else if (side == 0) begin
           to_far.flip_sent_bit(lane, age, bit_index);
         end else begin
