@@ -181,6 +181,7 @@ module tb;
   logic [ApbDataWidth-1:0] expect_info;
   logic [ApbDataWidth-1:0] expect_info_mask;
   bit     check_lanes = 1'b0;
+  logic [MaxPhyLanes-1:0] lane_disable = '0;
 
   // Random streams of the lane set-up and the single bit errors
   tb_random lane_random = new($sformatf("%m.lanes"));
@@ -697,7 +698,13 @@ module tb;
     return to_dev.reversed ? PhyLanes - 1 - lane : lane;
   endfunction
 
-  // Tell the host end which transmit lanes are dead, so that it checks both lanes-good reports
+  // Host end transmit lanes that the device must leave out of its report, dead or on a disabled receive lane
+  function automatic bit device_drops(int unsigned lane);
+    return to_dev.dead[lane] || lane_disable[device_rx_lane(lane)];
+  endfunction
+
+  // Tell the host end which transmit lanes are dead, so that it checks both lanes-good reports. A bit error in
+  // training can cost a working lane its judgment, so the reports are left unchecked while the lanes carry errors.
   function automatic void tell_model_lanes();
     longint dead_to_far;
     longint dead_to_dev;
@@ -705,11 +712,11 @@ module tb;
     dead_to_dev = 0;
     for (int lane = 0; lane < PhyLanes; lane++) begin
       dead_to_far[lane] = to_far.dead[lane];
-      dead_to_dev[lane] = to_dev.dead[lane];
+      dead_to_dev[lane] = device_drops(lane);
     end
     jy_model_set("lanes_dead_to_far", dead_to_far);
     jy_model_set("lanes_dead_to_dev", dead_to_dev);
-    jy_model_set("lane_reports_known", longint'(check_lanes && error_ppm == 0 && event_name != "outage"));
+    jy_model_set("lane_reports_known", longint'(error_ppm == 0 && event_name != "outage"));
   endfunction
 
   // Read the lane registers and compare them with the lanes that the testbench killed or reversed
@@ -740,10 +747,10 @@ module tb;
     expected_locked = '0;
     expected_good = '0;
     for (int lane = 0; lane < PhyLanes; lane++) begin
-      device_report[lane] = !to_dev.dead[lane];
+      device_report[lane] = !device_drops(lane);
       host_report[lane] = !to_far.dead[lane];
       expected_locked[device_rx_lane(lane)] = !to_dev.dead[lane] && !to_dev.lock_lost[lane];
-      expected_good[device_rx_lane(lane)] = !to_dev.dead[lane];
+      expected_good[device_rx_lane(lane)] = !device_drops(lane);
     end
     width = ($countones(device_report) < Lanes || $countones(host_report) < Lanes) ? Lanes / 2 : Lanes;
 
@@ -765,6 +772,7 @@ module tb;
              when, cycle, device_report, host_report, width);
 
     // Read and compare the status, lock and good lane registers
+    expect_register(RegTrainCtrl, 32'(lane_disable[PhyLanes-1:0]) << 8, '1, "TRAIN_CTRL");
     expect_register(RegLinkStatus, expected_status, 32'h0000_0f3f, "LINK_STATUS");
     expect_register(RegLaneStatus, expected_locked, '1, "LANE_STATUS");
     expect_register(RegLaneGood, expected_good, '1, "LANE_GOOD");
@@ -1066,6 +1074,7 @@ module tb;
       to_dev.error_rate_ppm = error_ppm;
     end
     check_lanes = $test$plusargs("check_lanes");
+    if ($value$plusargs("lane_disable=%h", value)) lane_disable = MaxPhyLanes'(value);
     tell_model_lanes();
 
     // Host end credits
@@ -1125,6 +1134,12 @@ module tb;
 
     $display("tb: checking register reset values");
     check_reset_registers();
+
+    // Disable receive lanes while training is still in HELLO, before the lanes are judged
+    if (lane_disable != '0) begin
+      $display("tb: LANE_DISABLE set to %05x at cycle %0d", lane_disable, cycle);
+      apb_write(RegTrainCtrl, 32'(lane_disable) << 8);
+    end
     if (ack_timer != 0) begin
       $display("tb: ACK_TIMER set to %h", ack_timer);
       apb_write(RegAckTimerLo, ack_timer);
