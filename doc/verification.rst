@@ -76,7 +76,9 @@ Testbench
    * - ``dv/model/jy_hphy.c``
      - PHY of the host end: sideband frames, training, lane judgment and
        maps, deskew, scrambler, striping and both gearboxes. It checks the
-       device's training words and frames against the training sequence.
+       device's training words and frames against the training sequence,
+       and both lanes-good reports against the dead lanes that the
+       testbench gives it.
    * - ``dv/model/jy_hlink.c``
      - Link layer of the host end: INIT.Param, the packer, credits,
        acknowledgments and LLCRD, the replay buffer and both retry state
@@ -202,6 +204,15 @@ Plusargs
        about 1,500 cycles apart and alternating in direction
    * - ``+dead_lanes=MASK``
      - Physical lanes dead in both directions from the start
+   * - ``+dead_to_dev=MASK``, ``+dead_to_far=MASK``
+     - Further lanes dead from the start toward the device or toward the
+       host end only, by transmit lane
+   * - ``+lane_disable=MASK``
+     - TRAIN_CTRL.LANE_DISABLE written with MASK while training is still in
+       HELLO, so the first judgment leaves those device receive lanes out
+   * - ``+check_lanes``
+     - Read the lane registers after bring-up, after each event and at the
+       end of traffic, as the Lane registers check describes
    * - ``+flip_spacing=N``
      - Space the single bit errors at least N cycles apart, and place each
        one on a gearbox phase of its direction from which no replay has
@@ -422,6 +433,30 @@ model's final check that nothing is left outstanding.
      - The C host end checks the device's sideband frames (framing, CRC, and
        every state passed in order with a whole frame sent in it) and the
        training words on its lanes.
+   * - Lanes-good reports
+     - The testbench gives the C host end the transmit lanes that are dead
+       in each direction (model settings ``lanes_dead_to_far`` and
+       ``lanes_dead_to_dev``), at the start and whenever a lane dies. A host
+       transmit lane that reaches a disabled device receive lane counts as
+       dead toward the device. In every training the host end's own report
+       must hold exactly its live receive lanes, and the report that the
+       device sends over the sideband exactly the host end's live transmit
+       lanes. The check is off in tests with bit errors on the lanes
+       (``+error_ppm`` and the ``outage`` event), because a bit error in
+       training can cost a working lane its judgment.
+   * - Lane registers
+     - With ``+check_lanes`` the testbench works out, from the dead,
+       disabled and reversed lanes it set, what the device must show once
+       its link is up: TRAIN_CTRL with the lanes disabled, LINK_STATUS with
+       LINK_UP, LL_ACTIVE, TRAIN_STATE ACTIVE and WIDTH_X8 set when either
+       direction has fewer than 16 live lanes, LANE_STATUS and LANE_GOOD by
+       device receive lane, and LANE_MAP0 to LANE_MAP2 with logical lane
+       ``n`` on the receive lane that carries the ``n``-th live host
+       transmit lane, 31 for the logical lanes above the width, and the
+       unused bits at 0. It also checks that the host end's transmit lane
+       select (``phy.tx_select_P``) gives each live lane the logical lane
+       that LANE_MAP maps back to it, and that CNT_REPAIR and CNT_DEGRADE
+       equal the host end's counts of the same trainings.
    * - Home agent
      - The host agent never sends a snoop of a line whose GO still waits for
        its CompAck or write-back data, and never sends a GO for a line while
@@ -503,7 +538,8 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        skew and bit offsets
      - Invariants, DR5 (mixed Sz and BE)
    * - ``c2c_mix_reversed``
-     - As ``c2c_mix`` with the lanes reversed
+     - As ``c2c_mix`` with the lanes reversed, and the lane registers
+       checked
      - Lane reversal
    * - ``c2c_pack_reads``
      - Stream of reads against a stalling AR channel, so the host's credits
@@ -547,14 +583,55 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
      - Delivery once and in order across replays
    * - ``c2c_dead_lane``, ``c2c_degrade``
      - One lane dead from the start (repaired with a spare), and three dead
-       (degraded to x8)
+       (degraded to x8), with the lane registers checked
      - Repair, degrade
    * - ``c2c_lane_kill``, ``c2c_nospare_kill``
-     - A lane dies in mid-traffic, in the default build and without spares
+     - A lane dies in mid-traffic, in the default build and without spares,
+       with the lane registers checked
      - Retrain with repair or degrade, no message lost
    * - ``c2c_lock_drop``, ``c2c_retrain``
-     - A lane loses lock for 20 cycles, and software requests a retrain
+     - A lane loses lock for 20 cycles (lane registers checked), and
+       software requests a retrain
      - Retrain with the link layer kept
+   * - ``c2c_lane_regs_bringup``
+     - Mixed traffic with full skew and bit offsets and every lane alive.
+       The lane registers must show x16 on lanes 0 to 15 with both spares
+       good and unused
+     - Lane registers after bring-up
+   * - ``c2c_lane_regs_repair``
+     - Lane 2 dead from the start, then lane 9 dies in mid-traffic, so
+       both spares end up in use
+     - Lane registers after two repairs
+   * - ``c2c_lane_regs_degrade``
+     - Lanes 1 and 2 dead from the start (x16 on both spares), then lane 9
+       dies, so the link drops to x8
+     - Lane registers after a degrade from x16
+   * - ``c2c_lane_regs_x8``
+     - Lanes 3 to 5 dead from the start, so training ends at x8
+     - Lane registers at x8 after reset
+   * - ``c2c_lane_regs_reversed``
+     - Reversed lanes with full skew and bit offsets, so the spares arrive
+       on device receive lanes 0 and 1
+     - Lane map under reversal
+   * - ``c2c_lane_regs_reversed_repair``
+     - Reversed lanes with lane 0 dead from the start, then lane 12 dies
+     - Lane map under reversal and repair
+   * - ``c2c_lane_regs_reversed_x8``
+     - Reversed lanes with lanes 4, 5 and 17 dead, so training ends at x8
+     - Lane map under reversal at x8
+   * - ``c2c_lane_regs_one_way``
+     - Host transmit lanes 4 and 5 dead toward the device, device transmit
+       lanes 8 and 17 dead toward the host end, so the two reports differ
+     - Reports and maps of each direction
+   * - ``c2c_lane_regs_nospare``
+     - Build without spares, lane 0 dies in mid-traffic, so the link drops
+       to x8
+     - Lane registers without spares
+   * - ``c2c_lane_regs_disable``
+     - Reversed lanes with device receive lanes 4 and 17 disabled through
+       TRAIN_CTRL before the first judgment, so host transmit lanes 13 and
+       0 are left out and both spares are used
+     - LANE_DISABLE, lane registers
    * - ``c2c_host_reinit``
      - Every bit in both directions is corrupted for 7,000 cycles, so the
        host end's retry reaches its limit and asks its PHY to retrain
@@ -613,7 +690,7 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
    * - ``c2c_replay_lane_die``
      - A host flit is corrupted, and a lane dies in both directions at the
        eighth replayed flit. The link must retrain with the spare and
-       finish the replay
+       finish the replay, and the lane registers must show the spare in use
      - Lane dying mid-replay
    * - ``c2c_nocache_credits``
      - Device without the cache classes against a host end that advertises
