@@ -24,6 +24,7 @@ module jy_lphy_align
 
   logic [LaneWidth-1:0] current_q;
   logic [LaneWidth-1:1] previous_q;
+  logic [LaneWidth-1:0] word_q;
   logic [WindowWidth-1:0] window;
   logic [LaneWidth-1:0] match;
   logic found;
@@ -46,7 +47,19 @@ module jy_lphy_align
 
   // Word at shift s starts at bit s + 1 of {current, previous}, so it always ends in the current word
   assign window = {current_q, previous_q};
-  assign word_o = LaneWidth'(window >> shift_q);
+
+  // Shift ahead of the word register, from the input and the word before it. The register holds
+  // the same word as the window shifted in the next cycle, so no cycle is added, and the shift
+  // select and its fan-out stay off the deskew and gearbox paths behind it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q <= '0;
+    end else begin
+      word_q <= LaneWidth'({lane_data_i, current_q[LaneWidth-1:1]} >> shift_q);
+    end
+  end
+
+  assign word_o = word_q;
 
   // Search every shift for the lock word
   for (genvar shift = 0; shift < LaneWidth; shift++) begin : gen_search
@@ -97,6 +110,7 @@ module jy_lphy_align
   `JY_ASSERT_KNOWN(aligned_known_a, aligned_o)
   `JY_ASSERT(confirm_range_a, confirm_q <= ConfirmWidth'(LockConfirm))
   `JY_ASSERT(frozen_a, !align_enable_i |=> $stable(shift_q))
+  `JY_ASSERT(word_match_a, $stable(shift_q) |-> (word_o === LaneWidth'(window >> shift_q)))
   `JY_ASSERT(id_range_a, (confirm_q != '0) |-> (lane_id_q < LaneIdWidth'(PhyLanes)))
 
 endmodule

@@ -50,6 +50,8 @@ module jy_lphy_deskew
   logic [ArriveWidth-1:0] latest_q;
   logic [ArriveWidth-1:0] earliest_q;
   logic [Lanes-1:0] arriving;
+  logic set_fail;
+  logic set_delays;
   logic [Lanes-1:0][DelayWidth-1:0] delay_q;
   logic [Lanes-1:0][DeskewDepth-1:0][LaneWidth-1:0] history_q;
 
@@ -93,6 +95,11 @@ module jy_lphy_deskew
     return result;
   endfunction
 
+  // Judge the spread and set the delays from registers only. Written out apart from state_d, so
+  // the wide delay update does not wait on the marker search of the incoming words.
+  assign set_fail   = mismatch_q || (int'(latest_q) - int'(earliest_q) > DeskewDepth);
+  assign set_delays = (state_q == DS_SET) && !set_fail && !clear_i && !start_i;
+
   // Sequence the measurement
   always_comb begin
     state_d = state_q;
@@ -119,7 +126,7 @@ module jy_lphy_deskew
       end
       DS_SPREAD: state_d = DS_SET;
       DS_SET: begin
-        if (mismatch_q || (int'(latest_q) - int'(earliest_q) > DeskewDepth)) begin
+        if (set_fail) begin
           state_d = DS_FAIL;
         end else begin
           state_d = DS_DONE;
@@ -170,7 +177,7 @@ module jy_lphy_deskew
         if (state_q == DS_MEASURE && arriving[lane]) begin
           arrive_q[lane] <= count_q[ArriveWidth-1:0];
         end
-        if (state_q == DS_SET && state_d == DS_DONE) begin
+        if (set_delays) begin
           delay_q[lane] <= active_i[lane] ? DelayWidth'(latest_q - arrive_q[lane]) : '0;
         end
       end
@@ -209,5 +216,6 @@ module jy_lphy_deskew
   `JY_ASSERT(done_fail_excl_a, !(done_o && fail_o))
   `JY_ASSERT(measure_bound_a, (state_q == DS_MEASURE) |-> (count_q < CountWidth'(DeskewWindow)))
   `JY_ASSERT(delays_stable_a, (state_q != DS_SET) |=> $stable(delay_q))
+  `JY_ASSERT(set_delays_a, set_delays == ((state_q == DS_SET) && (state_d == DS_DONE)))
 
 endmodule
