@@ -176,6 +176,11 @@ is frozen. The aligned word always ends in the current input word, so a bit
 offset costs at most one cycle of extra delay on that lane. ``lane_aligned_o``
 drops with ``lane_lock_i``.
 
+The offset is applied as the lane word is registered, to the incoming word and
+the one before it. The deskew, descrambler and gearbox therefore start from the
+aligned word register, and the shift adds no cycle. While the offset still
+moves during the search, the registered word follows it one cycle late.
+
 Deskew
 ~~~~~~
 
@@ -630,7 +635,7 @@ Timing
        when the gearbox holds them
    * - Last lane word of a flit at the receive pins, on the latest lane, to
        ``flit_valid_o``
-     - 2 (input register, then the flit register)
+     - 2 (aligned word register, then the flit register)
    * - Deskew added on an early lane
      - 0 to 7
    * - ``tx_pattern_o`` = ``TP_SOD`` to the start-of-data word on the lanes

@@ -12,9 +12,9 @@ clocks and wires by fan-out alone. The tool that runs each step is named in
 ``tools/README.rst``.
 
 The "before" figures are the ``make synth`` run that closed the previous round
-of fixes, and the "after" figures the run on the RTL as committed with this
-document, after the packer, credit, cache tracker, register and receive queue
-changes were merged.
+of fixes, and the "after" figures the run on the RTL after the packer, credit,
+cache tracker, register and receive queue changes were merged. The receive
+deskew change that followed has its own two runs, in `Receive deskew path`_.
 
 Result
 ------
@@ -48,7 +48,8 @@ by 190 ps or more, the packer as a whole by 147 ps, and the Mem Data receive
 queue (``jy_rxq`` of ``jy_unpack``), which missed by up to -157 ps in runs of
 the changed packer, by 129 ps. The failing endpoints left lie in the cache
 tracker's data RAM read address and in the receive deskew of ``jy_lphy_rx``,
-which met timing in the runs before.
+which met timing in the runs before. A later change fixed the receive deskew
+group (see `Receive deskew path`_).
 
 An earlier run of the merged design, whose RTL differed only in how the
 packer's slot layout indexes its sequence positions (the same logic), gave a
@@ -159,6 +160,89 @@ endpoints with less than 300 ps of slack is shown as "> 300".
        -18.6 (RAM write pins), in the run of the changed packer
      - 254.2, 139.4, 268.5, 129.3
 
+Receive deskew path
+-------------------
+
+In ``jy_lphy_rx`` the offset register of each lane's word alignment
+(``u_align.shift_q``, 37 loads) drove the 32-to-1 shift of the aligned word.
+The lane map, the deskew marker search and the next state of the deskew
+sequencer followed it in one cycle, and the delays (``u_deskew.delay_q``, 48
+registers) loaded on a compare of that next state. Two changes take this path
+apart, and neither adds a cycle:
+
+* The shift now sits in front of the aligned word register (``word_q``). It
+  takes the incoming lane word and the last one, so the register holds the
+  word that the shift after the input register gave before. The offset is
+  frozen in data mode, and an assertion checks the two words are equal
+  whenever the offset has not just changed. The lane inputs pass the shift
+  before their first register, with over 1100 ps of slack left after the
+  1000 ps spent outside the block.
+* The delays load on a condition formed from registers and the two control
+  inputs only (``set_delays``), which an assertion checks against the
+  sequencer's next state.
+
+The receive latency is unchanged. ``c2c_latency`` and ``c2c_latency_skew``
+(``make test``) measure 5 and 11 cycles, as before, against 6 cycles plus the
+deskew (12 at 6 cycles of skew).
+
+The cost is one 32-bit register per physical lane (576 at 18 lanes). Both
+columns are ``make synth`` runs with two threads, on the RTL before and after
+the change, with nothing else changed. The endpoint slacks of ``jy_lphy_rx``
+below the worst 20 paths of the run come from timing each run's written
+netlist again for the unit's registers only, which gives the run's own
+figure for its worst path (-54.4 ps before).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Before
+     - After
+   * - Worst negative slack
+     - -54.4 ps
+     - met, worst slack 30.4 ps (``prdata_o`` of ``jy_csr``)
+   * - Total negative slack
+     - -264.8 ps
+     - 0
+   * - Failing endpoints
+     - 24, every one ``u_deskew.delay_q``
+     - 0
+   * - Worst slack in ``jy_lphy_rx``
+     - -54.4 ps
+     - 307.4 ps
+   * - Area (``area.rpt``)
+     - 50781.5
+     - 50965.0 (+0.4 %)
+   * - Cells / registers
+     - 255852 / 41622
+     - 256526 / 42198
+
+The before run missed by less than the -88.6 ps over 26 endpoints of the
+earlier run in `Worst paths after`_, with the same path. The worst paths left
+in ``jy_lphy_rx`` after the change are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Slack
+     - Path
+   * - 307.4
+     - Lock word search of lane 17: ``current_q`` through the 32 compares and
+       the offset pick to ``shift_q``. This logic is unchanged (339.8 ps in
+       the before run).
+   * - 317.7
+     - ``lfsr_q`` through the descrambler and the gearbox shift to
+       ``flit_q``.
+   * - 768.8
+     - ``rx_map_q`` of ``jy_train`` through the lane map and the marker
+       search to ``u_deskew.target_q``.
+   * - 1039.3
+     - ``u_deskew.latest_q`` to ``u_deskew.delay_q``.
+   * - 1127.9
+     - ``lane_rx_data_i`` through the offset shift to ``word_q``.
+
 Timing exceptions
 -----------------
 
@@ -241,7 +325,5 @@ Next steps
 * ``jy_ram_1r1w``: keep the read row select off the port enable, for example
   by a registered read request, since ``rst_ni`` arrives with 1000 ps of the
   cycle spent outside the block.
-* ``jy_lphy_rx``: register the aligned word before the deskew delay line, or
-  check whether this group moves with the run-to-run spread only.
 * Give every group at least 150 ps of margin in the estimate, so that the
   run-to-run movement cannot make it fail.
