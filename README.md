@@ -90,7 +90,7 @@ the C host end of the testbench over a 40-cycle wire.
 | Line and branch coverage | at least 90 % | 98.4 % of lines, 97.4 % of branches, every cover point reached | `make coverage` |
 | Formal proofs | every proof passes | all pass | `make formal` |
 | Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass | `make model` |
-| Full-size design at 400 MHz | no negative slack | worst slack -121.6 ps over 74 endpoints, in the cache tracker's data RAM read address and the receive deskew, not met (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
+| Full-size design at 400 MHz | no negative slack | met in the latest run, worst slack 30.4 ps (register read data), after the receive deskew change; earlier runs missed by up to -121.6 ps in the cache tracker's data RAM read address, and the estimate moves by about 100 ps from run to run (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
 | Layout build, every net routed | every net routed | 342,311 of 342,311 signal nets | `make pnr` |
 | Layout build, router DRC violations | none | 0 | `make pnr` |
 | Layout build, setup slack at the slow corner (WC) | no negative slack | -82.1 ps, not met (207.8 ps at BC) | `make pnr` |
