@@ -247,6 +247,8 @@ equivalence_run = \
   EQUIV_LIBS='$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' \
   EQUIV_NETLIST='$(2)' \
   EQUIV_CLOCK=clk_i \
+  EQUIV_RESET='por_rst_ni=0 rst_ni=0' \
+  EQUIV_RESET_CYCLES=4 \
   EQUIV_THREADS='$(4)' \
   EQUIV_WALL_S='$(PNR_TIMEOUT)' \
   $(call equivalence_cmd,$(1))
@@ -345,6 +347,7 @@ pnr: check-flow-home
 	$(PYTHON) $(JY_ROOT)/syn/pnr_report.py \
 	  --dir $(PNR_DIR) \
 	  --reports $(PNR_REPORTS) \
+	  --results $(PNR_RESULTS) \
 	  --netlist $(PNR_NETLIST) \
 	  --macros '$(subst $(space),|,$(strip $(RAM_MACROS)))' \
 	  --gate-tests $(JY_ROOT)/dv/tests/gate_tests.txt

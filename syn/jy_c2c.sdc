@@ -12,11 +12,20 @@ set input_min 20
 set output_max [expr {0.40 * $clock_period}]
 set output_min 20
 
+# Count the port budgets from the clock at the flip-flops, as the interface specifies. The first
+# flop of the power-on reset synchronizer stands for them all, since the tree keeps the flops within
+# a few tens of picoseconds. While the clock is ideal both references are the same edge, so a netlist
+# without that flop is timed from the clock edge alone; the layout report checks the reference.
+set port_reference {}
+if {![catch {get_pins {u_rst_ctrl.por_sync_q*/CLK}} reference_pins] && [llength $reference_pins] > 0} {
+  set port_reference [list -reference_pin [lindex $reference_pins 0]]
+}
+
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_input_delay -clock clk {*}$port_reference -max $input_max $data_inputs
+set_input_delay -clock clk {*}$port_reference -min $input_min $data_inputs
+set_output_delay -clock clk {*}$port_reference -max $output_max [all_outputs]
+set_output_delay -clock clk {*}$port_reference -min $output_min [all_outputs]
 
 # Drive and load at the ports
 set_load 2.0 [all_outputs]

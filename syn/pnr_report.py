@@ -161,6 +161,33 @@ def check_drc(report, path):
     report.figure("router DRC violations", violations, violations == 0)
 
 
+def check_port_delays(report, path):
+    """Every data port has a minimum and a maximum delay, counted from the flop clock pin."""
+    text = read_text(report, "port delays", path)
+    if text is None:
+        return
+    delays = {}
+    references = set()
+    for line in text.splitlines():
+        if not line.startswith(("set_input_delay", "set_output_delay")):
+            continue
+        port = re.search(r"\[get_ports (?:\{([^}]+)\}|([^\s\]]+))\]", line)
+        bound = re.search(r" -(min|max)\b", line)
+        if not port or not bound:
+            report.fail("port delays", f"line '{line.strip()}' is not understood")
+            return
+        reference = re.search(r"-reference_pin \[get_pins (?:\{([^}]+)\}|([^\s\]]+))\]", line)
+        references.add((reference.group(1) or reference.group(2)) if reference else "the clock port")
+        name = port.group(1) or port.group(2)
+        delays.setdefault((line.split()[0], name), set()).add(bound.group(1))
+    both = sum(1 for bounds in delays.values() if bounds == {"min", "max"})
+    report.figure("ports with min and max delay", f"{both} of {len(delays)}",
+                  both == len(delays) and both > 0)
+    reference = ", ".join(sorted(references)) or "none"
+    report.figure("port delays counted from", reference,
+                  len(references) == 1 and "the clock port" not in references)
+
+
 def read_verdict(report, label, path):
     text = read_text(report, label, path)
     if text is None:
@@ -216,6 +243,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", type=Path, required=True, help="build folder of make pnr")
     parser.add_argument("--reports", type=Path, required=True, help="reports of the flow")
+    parser.add_argument("--results", type=Path, required=True, help="results of the flow")
     parser.add_argument("--netlist", type=Path, required=True, help="synthesized netlist")
     parser.add_argument("--macros", required=True, help="regular expression of macro names")
     parser.add_argument("--gate-tests", type=Path, required=True)
@@ -226,6 +254,7 @@ def main():
     count_netlist(report, args.netlist, re.compile(args.macros))
     check_signoff(report, args.reports / "6_signoff.rpt")
     check_drc(report, args.reports / "5_route_drc.rpt")
+    check_port_delays(report, args.results / "6_final.sdc")
     check_equivalence(report, args.dir / "equivalence")
     check_gates(report, args.dir / "gates" / "results.txt", args.gate_tests)
 
