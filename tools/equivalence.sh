@@ -13,6 +13,8 @@ params=${EQUIV_PARAMS:-}
 boxes=${EQUIV_BLACKBOXES:-}
 threads=${EQUIV_THREADS:-4}
 wall=${EQUIV_WALL_S:-3600}
+resets=${EQUIV_RESET:-}
+reset_cycles=${EQUIV_RESET_CYCLES:-4}
 
 mkdir -p "$EQUIV_DIR/in"
 work=$(realpath "$EQUIV_DIR")
@@ -79,10 +81,16 @@ else
     golden_x=dont_care
   fi
 
-  # Job, with the inner stages of synthesis as hints
+  # Job, with the inner stages of synthesis as hints, from the named resets
   hints=
   if [ -d in/stages ]; then
     hints="hints: ['in/stages']"
+  fi
+  reset_lines=
+  if [ -n "$resets" ]; then
+    reset_map=$(printf "%s, " $resets | sed -e 's/=/: /g' -e 's/, $//')
+    reset_lines="reset: {$reset_map}
+reset_cycles: $reset_cycles"
   fi
   cat > job.yaml <<EOF
 input_paths:
@@ -95,6 +103,7 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['$EQUIV_CLOCK']
+$reset_lines
 $hints
 threads: $threads
 budget_wall_s: $wall
