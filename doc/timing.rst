@@ -187,7 +187,9 @@ deskew (12 at 6 cycles of skew).
 
 The cost is one 32-bit register per physical lane (576 at 18 lanes). Both
 columns are ``make synth`` runs with two threads, on the RTL before and after
-the change, with nothing else changed. The endpoint slacks of ``jy_lphy_rx``
+the change, with nothing else changed. The after run was repeated once the
+port budgets of the constraints counted from the clock at the flip-flops, and
+gave the same figures, since the clocks are ideal here. The endpoint slacks of ``jy_lphy_rx``
 below the worst 20 paths of the run come from timing each run's written
 netlist again for the unit's registers only, which gives the run's own
 figure for its worst path (-54.4 ps before).
