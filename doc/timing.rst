@@ -437,12 +437,13 @@ minutes), the unpack unit tests and the packing, bandwidth, latency, mix and
 replay top-level tests pass, and mutant M026 is killed. The whole of CI
 (``.ci/run``) was then run on the merged tree.
 
-After the completion pick change, ``make lint`` and ``make elab`` are clean,
-the cache tracker unit tests (``TESTS='^cachetrk_'``, 5 tests) and every
-top-level test (``TESTS='^c2c_'``, 67 tests) pass, the three tasks of
-``formal/jy_cachetrk.sby`` pass, and ``make mutants`` kills the three rows of
-the unit (M004, M015 and M017). ``make coverage`` and the rest of CI were not
-run for this change.
+After the completion pick change, and again on the merged tree, ``make lint``
+and ``make elab`` are clean, the cache tracker unit tests
+(``TESTS='^cachetrk_'``, 5 tests) and every top-level test
+(``TESTS='^c2c_'``, 67 tests before the merge and 77 after) pass, the three
+tasks of ``formal/jy_cachetrk.sby`` pass, and ``make mutants`` kills the
+three rows of the unit (M004, M015 and M017). ``make coverage`` and the rest
+of CI were not run for this change.
 
 Next steps
 ----------
