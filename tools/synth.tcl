@@ -65,11 +65,13 @@ foreach lef $lefs {
   read_lef $lef
 }
 
-# Keep registers at the polarity of the RTL and write the inner stages when the netlist is to be
-# proved against the RTL
+# Keep registers at the polarity and under the names of the RTL, and write the inner stages and
+# the hints, when the netlist is to be proved against the RTL
 set synth_options {}
-if {[string trim $stages] ne ""} {
+set proved [expr {[string trim $stages] ne ""}]
+if {$proved} {
   set_design_rules -same_polarity
+  set_register_policy keep
   lappend synth_options -stages $stages
 }
 
@@ -89,6 +91,9 @@ read_sdc $sdc
 
 # Build and report
 synthesize {*}$synth_options
+if {$proved} {
+  write_hints $stages
+}
 file mkdir $out
 write_netlist $out/$top.v
 report_results > $out/results.rpt
