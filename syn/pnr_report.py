@@ -207,6 +207,10 @@ def check_equivalence(report, equivalence_dir):
         if verdict is not None:
             report.figure(f"equivalence, {label}", verdict, verdict == "proven")
         verdicts.append(verdict)
+    job = equivalence_dir / "rtl" / "job.yaml"
+    if job.is_file() and re.search(r"^control_rule: off$", job.read_text(), re.M):
+        print("pnr: equivalence, RTL to synthesized: the rule on pulses at clocks and clears was off,"
+              " so the proof does not cover them (doc/layout.rst)")
     if None not in verdicts:
         proven = all(verdict == "proven" for verdict in verdicts)
         report.figure("equivalence, routed to RTL", "proven" if proven else "not proven", proven)
