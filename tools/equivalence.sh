@@ -14,6 +14,7 @@ boxes=${EQUIV_BLACKBOXES:-}
 threads=${EQUIV_THREADS:-4}
 wall=${EQUIV_WALL_S:-3600}
 resets=${EQUIV_RESET:-}
+control_rule=${EQUIV_CONTROL_RULE:-on}
 reset_cycles=${EQUIV_RESET_CYCLES:-4}
 
 mkdir -p "$EQUIV_DIR/in"
@@ -103,6 +104,7 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['$EQUIV_CLOCK']
+control_rule: $control_rule
 $reset_lines
 $hints
 threads: $threads
