@@ -281,6 +281,8 @@ PNR_EQUIV_DIR = $(PNR_DIR)/equivalence
 PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/$(TOP)/base
 PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/$(TOP)/base
 PNR_TIMEOUT ?= 3600
+# The proof against the RTL takes 2 threads beside layout, and all of them alone
+PNR_RTL_THREADS = $(if $(filter layout,$(PNR_STEPS)),2,$(PNR_CORES))
 PNR_FLOW = env -u MAKEFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(JY_ROOT)/syn/config.mk \
   WORK_HOME=$(PNR_DIR)/flow \
@@ -318,7 +320,7 @@ pnr: check-flow-home
 	if [ $$synthesized -eq 1 ]; then \
 	  rtl_proof=; \
 	  if wants equivalence_rtl; then \
-	    step equivalence_rtl env $(call equivalence_run,$(PNR_EQUIV_DIR)/rtl,$(PNR_NETLIST),,2) & \
+	    step equivalence_rtl env $(call equivalence_run,$(PNR_EQUIV_DIR)/rtl,$(PNR_NETLIST),,$(PNR_RTL_THREADS)) & \
 	    rtl_proof=$$!; \
 	  fi; \
 	  layout=0; \
