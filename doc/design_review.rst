@@ -84,7 +84,7 @@ the test or run that covers it.
        registered reserve flag. The slot muxes and header encode move to
        cycle 2 with the CRC.
      - Synthesis and timing of the full-size design
-     - Run in ``make synth``: the packer paths meet 400 MHz with 147 ps or more. The latest run of the whole design meets it with 46.0 ps to spare, but some groups keep less margin than synthesis moves a path between runs, so this is not yet met reliably; the paths are in :ref:`timing-closure` and the known issues
+     - Run in ``make synth``: the packer paths meet 400 MHz with 147 ps or more. The latest run of the whole full-size design misses by 74.6 ps in the header receive queues, and groups keep less margin than synthesis moves a path between runs, so this is not met reliably; the paths are in :ref:`timing-closure` and the known issues. Run in ``make pnr``: the layout build meets 400 MHz after routing, at the slow and fast corners (:ref:`layout`)
    * - DR7
      - A snoop takes a line whose DirtyEvict is still held on REQ because
        all tracker entries are in use. The eviction is not marked, so the

@@ -21,9 +21,10 @@ flip-flops, not from the edge at the ``clk_i`` port. An input must be stable
 from 1.0 ns before the next edge at the flip-flops until 20 ps after it, and an
 output is given 1.0 ns after it leaves the block and is held for 20 ps after
 the edge. This assumes that the neighbours' flip-flops take the clock from the
-same balanced tree, so the insertion delay of the block's clock tree (about
-550 ps at the slow corner in the layout build) is shared with them and not
-spent on the ports. The constraints take the clock pin of the first flip-flop
+same balanced tree, so the insertion delay of the block's clock tree (243 to
+492 ps in the layout build, as clock tree synthesis reports it in
+``make pnr``) is shared with
+them and not spent on the ports. The constraints take the clock pin of the first flip-flop
 of the power-on reset synchronizer as the reference for all ports; the clock
 tree keeps the other flip-flops within a few tens of picoseconds of it. The
 RAM macros are clocked earlier than the flip-flops, so a path from a port to a

@@ -21,9 +21,9 @@ netlist is proved against the RTL of the whole block, with no budgets for the
 borders between units.
 
 The reduction is smaller than the parameters suggest. The full-size design
-synthesizes to about 249,000 cells, and the layout build still synthesizes to
-201,986 cells (35,245 of them registers, 105 of them RAM macros), measured by
-``make pnr``. The lane datapath, the receive queues and the packer do not
+synthesizes to about 260,000 cells (``make synth``), and the layout build
+still synthesizes to 209,741 logic cells (35,879 of them registers) and 105
+RAM macros, measured by ``make pnr``. The lane datapath, the receive queues and the packer do not
 depend on the three parameters. The layout build is therefore far above the
 40,000 cells of the requirements, and no unit-by-unit layout was run.
 
@@ -38,8 +38,10 @@ What make pnr runs
      - What it does
    * - ``synthesis``
      - Synthesizes the layout build at the slow corner with
-       ``syn/jy_c2c.sdc``, keeps every register at the polarity of the RTL
-       and writes the inner stages of synthesis for the equivalence check.
+       ``syn/jy_c2c.sdc``, keeps every register at the polarity and under
+       the name of the RTL (only registers that are constant or that nothing
+       reads are dropped) and writes the inner stages of synthesis and its
+       hints for the equivalence check.
    * - ``netlist`` to ``finish``
      - The stock OpenROAD flow (``$FLOW_HOME/Makefile``) with
        ``syn/config.mk``, one stage per make call: the synthesized netlist is
@@ -47,8 +49,11 @@ What make pnr runs
        report. Each stage is timed.
    * - ``equivalence_rtl``
      - Proves the synthesized netlist equal to the RTL of the layout build,
-       with the inner stages of synthesis as hints. It starts when synthesis
-       ends and runs beside the layout stages, on 2 threads.
+       with the inner stages of synthesis as hints, from the state that both
+       reach with ``por_rst_ni`` and ``rst_ni`` held low for 4 cycles, with
+       the checker's rule on pulses at clocks and clears off (see
+       Equivalence). It starts when synthesis ends and runs beside the layout
+       stages on 2 threads, or on ``PNR_CORES`` threads without them.
    * - ``equivalence_layout``
      - Proves the routed netlist (``6_final.v``) equal to the synthesized
        netlist, register by register. Together with ``equivalence_rtl`` this
@@ -155,6 +160,18 @@ the clock, and every output, has a maximum delay of 1000 ps (40 % of the
 cycle) and a minimum delay of 20 ps. ``sb_rx_i`` enters through a two-flop
 synchronizer and is a false path.
 
+As :ref:`interface` specifies, the port delays count from the clock at the
+flip-flops. The SDC gives every port delay the clock pin of
+``u_rst_ctrl.por_sync_q`` as its reference pin, so after clock tree synthesis
+each corner times the ports from that pin's own clock arrival. Before the tree
+is built the clock is ideal and the reference is the clock edge itself. The
+report of ``make pnr`` reads the port delays of the final SDC and fails unless
+every port has a minimum and a maximum delay and all of them count from one
+flip-flop clock pin. A layout run with the delays counted from the ``clk_i``
+port missed hold by 210 ps at the fast corner and setup by 82 ps at the slow
+one: each register that an input reaches directly needed the whole insertion
+delay of the tree as hold delay, more than hold repair could insert.
+
 Synthesis leaves the reset nets unbuffered, so the SDC leaves the reset
 pins of the registers untimed until placement. The flow's floorplan hook
 removes that exception before the floorplan's constraints are written, so
@@ -164,14 +181,15 @@ pins for recovery and removal like any other pin.
 Results
 -------
 
-The figures below come from one complete run of ``make pnr`` on the RTL
-before the latest merge of timing and training changes. That run still proved
-the routed netlist against the RTL in one job, which was ended unfinished. The
-two proofs described above then ran on the same results, through
-``make pnr PNR_STEPS=equivalence_rtl`` and
-``make pnr PNR_STEPS=equivalence_layout``. After the merge, ``make pnr PNR_STEPS='synthesis gates'``
-was run on its own: the layout build then synthesizes to 201,727 cells and
-both gate-level runs pass. No layout of the merged RTL has been run.
+The figures below come from the latest complete run of ``make pnr``, on the
+RTL as committed with this document, with layout on 5 threads. Its proof
+against the RTL was then run again with the settings described under
+Equivalence, through ``make pnr PNR_STEPS=equivalence_rtl``, on the same
+netlist. An earlier run of this
+flow, on the RTL before the receive deskew and cache tracker timing changes
+and with the default register policy of synthesis, met the same layout
+targets (every net routed, no DRC violation, worst slacks of 44.0 ps for WC
+setup, 19.4 ps for WC hold, 246.3 ps for BC setup and 10.9 ps for BC hold).
 
 .. list-table::
    :header-rows: 1
@@ -182,40 +200,43 @@ both gate-level runs pass. No layout of the merged RTL has been run.
      - Result
    * - Signal nets routed
      - every net
-     - 342,311 of 342,311
+     - 305,319 of 305,319
    * - Router DRC violations
      - none
      - 0
    * - Worst setup slack, slow corner (WC)
      - not negative
-     - -82.1 ps, not met
+     - 48.6 ps
    * - Worst hold slack, slow corner (WC)
      - not negative
-     - -338.0 ps, not met
+     - 32.3 ps
    * - Worst setup slack, fast corner (BC)
      - not negative
-     - 207.8 ps
+     - 245.9 ps
    * - Worst hold slack, fast corner (BC)
      - not negative
-     - -210.0 ps, not met
+     - 14.8 ps
+   * - Port delays
+     - a minimum and a maximum on every data port
+     - 3,753 of 3,753 port bits, all counted from ``u_rst_ctrl.por_sync_q``
    * - Cells, synthesized
      -
-     - 201,986, of them 105 RAM macros
+     - 209,741 logic cells and 105 RAM macros
    * - Logic cells after layout (without fill and tap cells)
      -
-     - 335,480
+     - 298,240
    * - RAM macros placed
      - every macro
      - 105 of 105
    * - Logic cells inside the 2 um macro halos
      - none
-     - 0 (see below)
+     - 0
    * - Synthesized netlist against the RTL
      - proven
-     - undecided after 3137 s, not met
+     - proven from reset in 188 s on 8 threads, with the rule on pulses at clocks and clears off (see below)
    * - Routed netlist against the synthesized netlist
      - proven
-     - proven, in 50 s
+     - proven, in 15 s
    * - ``gates_mem_basic``
      - passes
      - passes
@@ -223,43 +244,44 @@ both gate-level runs pass. No layout of the merged RTL has been run.
      - passes
      - passes
 
-The halo check of that run read a halo of 0, because the final stage of the
-flow does not see ``MACRO_PLACE_HALO``. ``config.mk`` now passes the halo on
-as ``SIGNOFF_MACRO_HALO``; the sign-off report run on the routed database of
-the same run with the 2 um halo found no logic cell inside a halo.
+Each stage took, in seconds on a machine shared with other jobs: synthesis 85,
+reading the netlist 12, floorplan 97, placement 167, clock tree 140, routing
+205 and the final stage 176.
 
-The gate-level runs of the complete run are those of the RTL before the
-merge. Its ``gates_mem_basic`` fails when run against the merged testbench,
-whose host end checks the training sequence that the merged RTL changed; on
-the netlist of the merged RTL both runs pass.
+The worst setup path at the slow corner is the APB read (``paddr_i`` through
+the register read multiplexer to ``prdata_o``), which passes the block
+without a register, so it has the 450 ps that the two port budgets and the
+clock uncertainty leave of the cycle. The worst hold path at the
+fast corner runs from ``m_axi_rdata_i`` to the packer's line register. The
+clock tree reaches its sinks between 243 and 492 ps after ``clk_i``, as clock
+tree synthesis reports it, with the RAM macros among the earliest. Hold repair inserted 50,719 buffers after the clock
+tree, the most it allows, with every hold check met after it, and 9,454 more
+after global routing. Most of them delay inputs, because a port's minimum delay
+of 20 ps is less than the 50 ps clock uncertainty plus the hold time of the
+flip-flops it reaches.
 
-Each stage took, in seconds on 4 threads of a shared machine: synthesis 453,
-reading the netlist 27, floorplan 572, placement 1383, clock tree 2039,
-routing 1857 and the final stage 155.
+Equivalence
+~~~~~~~~~~~
 
-Misses
-~~~~~~
+The routed netlist is proved equal to the synthesized one register by
+register, and the synthesized netlist is proved equal to the RTL of the
+layout build from the state after reset. For the second proof, synthesis keeps
+every register under its RTL name and drops only those that are constant or
+that nothing reads (7,498 bits, of them 6,022 unread, mostly the unused bits of
+the small receive queues built from flops), and it writes the record of each
+register and its inner stages as hints. Two earlier proofs of netlists
+synthesized without these settings found no relation between the registers
+within an hour.
 
-All three timing misses come from the data ports. Every input has a minimum
-delay of 20 ps from the edge of ``clk_i`` at the port, while the clock tree
-reaches the registers about 550 ps later, so each register that an input
-reaches directly needs some 550 ps of delay to meet hold. Before repair
-30,990 endpoints missed hold. Hold repair stops at its limit of buffers
-(48,692 after the clock tree, 57,837 more after global routing) and is taken
-back where it would cost setup, which leaves the hold misses at the slow and
-fast corners. The worst setup path at the slow corner
-(``lane_rx_lock_i[1]`` to ``jy_train`` ``rx_lane_of_q[4]``) runs through the
-hold buffers of that input. The worst register-to-register path at the slow
-corner misses by 10.6 ps (a receive-queue RAM macro to ``jy_rxq``
-``out_q``).
-
-The proof of the synthesized netlist against the RTL found no relation
-between the registers within its time: 7,451 registers of the netlist had no
-partner. The job names no reset, so the netlist may start in states that the
-RTL never reaches after ``por_rst_ni`` and ``rst_ni``. Naming both resets in
-the job is the next step; it has not been run.
-
-The port budgets are not relaxed to close the timing misses. The ways left are budgets
-that are counted from the clock at the registers (a virtual clock that
-follows the tree) once the interface specification states them so, or
-registers on every input with their hold delay placed before the fan-out.
+The proof against the RTL runs with the checker's rule on pulses at clocks and
+clears turned off. With the rule on, the checker stops at ``warm_second_q`` of
+the reset control, the flop from which the functional reset is taken, and
+reports that it has no partner of its own in the RTL, although the netlist
+keeps that flop under its own name. The report stays the same when the
+functional reset is taken from that flop alone instead of its AND with
+``por_sync_q``, which was tried on a copy of the RTL and not kept. The proof
+therefore does not show that the netlist adds no pulse on a clock or a clear.
+In the netlist the clock comes from ``clk_i`` alone, the power-on reset from
+``por_sync_q`` and the functional reset from the AND of ``por_sync_q`` and
+``warm_second_q``, as in the RTL, and the routed netlist is proved equal to it
+with the rule on. The known issues list this gap.

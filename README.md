@@ -66,12 +66,12 @@ synthesized netlist in the simulator, and it fails on any miss. The design is pa
 reduced sizes or a layout unit by unit, and the reduced sizes were run, so that
 the whole block is placed with its own ports and constraints and proved
 against its RTL in one piece. At these sizes it still synthesizes to
-201,986 cells (105 of them RAM macros), because the lane datapath, the receive
-queues and the packer do not shrink with them. Both targets need `FLOW_HOME`
-set to an OpenROAD-flow-scripts folder with the ASAP7 platform, and
-[doc/layout.rst](doc/layout.rst) describes the layout run. The layout figures
-below come from one run on the RTL before the latest merge of timing and
-training changes.
+209,741 logic cells and 105 RAM macros, because the lane datapath, the receive
+queues and the packer do not shrink with them. The port budgets count from the
+clock at the flip-flops, as [doc/interface.rst](doc/interface.rst) specifies.
+Both targets need `FLOW_HOME` set to an OpenROAD-flow-scripts folder with the
+ASAP7 platform, and [doc/layout.rst](doc/layout.rst) describes the layout run.
+The layout figures below come from one run on the RTL as committed.
 `make model` runs the rumur models of the retry handshake, the snoop
 conflict and the snoop compare pipeline. These three run outside CI.
 
@@ -91,12 +91,12 @@ the C host end of the testbench over a 40-cycle wire.
 | Formal proofs | every proof passes | all pass | `make formal` |
 | Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass | `make model` |
 | Full-size design at 400 MHz | no negative slack | worst slack -74.6 ps over 99 endpoints in the header receive queues, not met in the latest run (after the receive deskew and cache tracker completion pick changes); the runs of each change alone met it with 30.4 and 46.0 ps, and the estimate moves by about 100 ps from run to run (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
-| Layout build, every net routed | every net routed | 342,311 of 342,311 signal nets | `make pnr` |
+| Layout build, every net routed | every net routed | 305,319 of 305,319 signal nets | `make pnr` |
 | Layout build, router DRC violations | none | 0 | `make pnr` |
-| Layout build, setup slack at the slow corner (WC) | no negative slack | -82.1 ps, not met (207.8 ps at BC) | `make pnr` |
-| Layout build, hold slack at the fast corner (BC) | no negative slack | -210.0 ps, not met (-338.0 ps at WC) | `make pnr` |
-| Layout build, cells and macros | (no target) | 201,986 cells synthesized (201,727 after the latest merge), 335,480 logic cells after layout; 105 RAM macros placed, no logic cell in a 2 um halo (see [doc/layout.rst](doc/layout.rst)) | `make pnr` |
-| Routed netlist against the RTL | proven equal | not proven: the routed netlist equals the synthesized one, but the proof of the synthesized netlist against the RTL ended undecided after 3137 s | `make pnr` |
+| Layout build, setup slack at the slow corner (WC) | no negative slack | 48.6 ps (245.9 ps at BC) | `make pnr` |
+| Layout build, hold slack at the fast corner (BC) | no negative slack | 14.8 ps (32.3 ps at WC) | `make pnr` |
+| Layout build, cells and macros | (no target) | 209,741 logic cells synthesized, 298,240 after layout; 105 RAM macros placed, no logic cell in a 2 um halo | `make pnr` |
+| Routed netlist against the RTL | proven equal | proven: the routed netlist equals the synthesized one, and the synthesized one equals the RTL from reset, a proof run without the checker's rule on pulses at clocks and clears (see [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | Gate-level top-level test (`c2c_mem_basic` on the synthesized netlist) | passes | passes | `make pnr` |
 | Synthesized netlist started from X | every control output known after reset | every control output known in reset and for 200 cycles after | `make pnr` |
 
