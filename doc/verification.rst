@@ -831,8 +831,8 @@ Results
 -------
 
 The figures below are from the ``make test`` step of one run of ``.ci/run``,
-on the seeds of ``tests.txt``, with the C host end as the far end. All 113
-tests pass, 67 of them top-level tests.
+on the seeds of ``tests.txt``, with the C host end as the far end. All 123
+tests pass, 77 of them top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -1413,8 +1413,8 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below are from the ``make coverage`` step of one run of
-``.ci/run`` on the committed design: 113 tests in 21 builds, all passing under
-Verilator, with eight jobs in 6.2 minutes. The C host end is the far end of
+``.ci/run`` on the committed design: 123 tests in 21 builds, all passing under
+Verilator, with eight jobs in 6.9 minutes. The C host end is the far end of
 every top-level test except the three of ``tb_far_rtl.f``, which with the unit
 tests reach the host-role code of ``jy_c2c_link``.
 
@@ -1438,7 +1438,7 @@ tests reach the host-role code of ``jy_c2c_link``.
      - 7 of 7 (100.0 %)
      - 2 of 2 (100.0 %)
    * - ``jy_csr.sv``
-     - 227 of 239 (95.0 %)
+     - 238 of 239 (99.6 %)
      - 64 of 64 (100.0 %)
    * - ``jy_crc16.sv``
      - 3 of 3 (100.0 %)
@@ -1474,8 +1474,8 @@ tests reach the host-role code of ``jy_c2c_link``.
      - 157 of 157 (100.0 %)
      - 38 of 40 (95.0 %)
    * - ``jy_lphy_align.sv``
-     - 29 of 29 (100.0 %)
-     - 8 of 8 (100.0 %)
+     - 34 of 34 (100.0 %)
+     - 10 of 10 (100.0 %)
    * - ``jy_lphy_deskew.sv``
      - 79 of 81 (97.5 %)
      - 29 of 32 (90.6 %)
@@ -1501,8 +1501,8 @@ tests reach the host-role code of ``jy_c2c_link``.
      - 14 of 14 (100.0 %)
      - 4 of 4 (100.0 %)
    * - ``jy_cachetrk.sv``
-     - 349 of 360 (96.9 %)
-     - 105 of 106 (99.1 %)
+     - 405 of 416 (97.4 %)
+     - 117 of 118 (99.2 %)
    * - ``jy_memtrk.sv``
      - 81 of 81 (100.0 %)
      - 18 of 18 (100.0 %)
@@ -1510,8 +1510,8 @@ tests reach the host-role code of ``jy_c2c_link``.
      - 40 of 40 (100.0 %)
      - 14 of 14 (100.0 %)
    * - Total
-     - 2,756 of 2,802 (98.4 %)
-     - 829 of 851 (97.4 %)
+     - 2,828 of 2,863 (98.8 %)
+     - 843 of 865 (97.5 %)
 
 .. list-table::
    :header-rows: 1
@@ -1584,8 +1584,9 @@ failing PHY:
   INIT_State showing the credit stall;
 * ``jy_train`` and ``jy_lphy_deskew``: a failed deskew, state timeouts, a
   width that the far end disagrees with, and a far restart;
-* ``jy_csr``: reads of RX_CRD_RET's upper word, LANE_STATUS, LANE_GOOD and
-  the lane map registers;
-* ``jy_c2c_link``: an uncorrectable event from ``jy_llr`` alone;
+* ``jy_csr``: the read of RX_CRD_RET's upper word;
+* ``jy_cachetrk``: a GO_ERR for a read, a GO whose opcode is neither GO_S nor
+  GO_E, the link going down while a Bogus write-back waits or is being sent,
+  and the default arm of the flush state;
 * ``jy_credit``: the saturation of a return counter, which only a far end
   that sends without credits reaches.
