@@ -109,6 +109,9 @@ Register map
    * - 0x08C
      - TRAIN_CTRL
      - Retrain request and lane disable
+   * - 0x090
+     - CNT_TRAIN_RESTART
+     - Training restarts after a time limit
 
 Link layer registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -345,6 +348,11 @@ Every register in this group resets to 0, except BUILD_CONFIG.
      - TRAIN_STATE
      - RO
      - State of the training state machine
+   * - 15:12
+     - TIMEOUT_STATE
+     - RO
+     - The training state whose time limit expired last, or 0 if none has
+       expired since reset
 
 LANE_STATUS (0x044) shows the receive lock of each physical lane and
 LANE_GOOD (0x048) the lanes that training found good, one bit per physical
@@ -380,7 +388,7 @@ holding the physical lane that carries it.
        6 Retry.Req outside the unacknowledged range, 7 reinitialization
        limit, 8 training failure, 9 far end reset, 10 acknowledgment beyond
        the unacknowledged flits, 11 Retry.Ack field out of range, 12 INIT.Param
-       wrap value not allowed
+       wrap value not allowed, 13 received message field not allowed
 
 ERR_INFO (0x05C) is RO and sticky. It holds the details that the unit
 reporting the first error attached to it, and reads 0 once UE_VALID is
@@ -444,6 +452,9 @@ cleared.
    * - 7
      - DEGRADE
      - The link dropped to x8
+   * - 8
+     - TRAIN_RESTART
+     - Training reached the time limit of a state and started again
 
 .. list-table:: PROTO_STATUS (0x064), all RW1C
    :header-rows: 1
@@ -529,6 +540,9 @@ value, and an event in the same cycle counts on the written value.
    * - 0x084
      - CNT_DEGRADE
      - Drops to x8
+   * - 0x090
+     - CNT_TRAIN_RESTART
+     - Training restarts after a time limit
 
 .. list-table:: BUILD_CONFIG (0x088), RO
    :header-rows: 1

@@ -38,6 +38,7 @@
 #define JY_CNT_DEGRADE        0x084u
 #define JY_BUILD_CONFIG       0x088u
 #define JY_TRAIN_CTRL         0x08Cu
+#define JY_CNT_TRAIN_RESTART  0x090u
 
 /* Field access */
 #define JY_FIELD_GET(reg, name)   (((reg) & name##_MASK) >> name##_SHIFT)
@@ -134,6 +135,8 @@
 #define JY_LINK_STATUS_MDH_DISABLED_MASK    0x00000040u
 #define JY_LINK_STATUS_TRAIN_STATE_SHIFT    8
 #define JY_LINK_STATUS_TRAIN_STATE_MASK     0x00000F00u
+#define JY_LINK_STATUS_TIMEOUT_STATE_SHIFT  12
+#define JY_LINK_STATUS_TIMEOUT_STATE_MASK   0x0000F000u
 
 /* LANE_STATUS and LANE_GOOD, one bit per physical lane */
 #define JY_LANE_BITS_MASK                   0x0003FFFFu
@@ -164,6 +167,7 @@
 #define JY_ERR_CAUSE_ACK_RANGE              10u
 #define JY_ERR_CAUSE_RETRY_ACK              11u
 #define JY_ERR_CAUSE_WRAP_VALUE             12u
+#define JY_ERR_CAUSE_MSG_FIELD              13u
 
 /* CORR_STATUS */
 #define JY_CORR_CRC_ERROR                   0x00000001u
@@ -174,6 +178,7 @@
 #define JY_CORR_RETRAIN                     0x00000020u
 #define JY_CORR_REPAIR                      0x00000040u
 #define JY_CORR_DEGRADE                     0x00000080u
+#define JY_CORR_TRAIN_RESTART               0x00000100u
 
 /* PROTO_STATUS */
 #define JY_PROTO_MEM_TAG_REUSE              0x00000001u

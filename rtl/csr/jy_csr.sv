@@ -37,7 +37,7 @@ module jy_csr
 
   localparam int unsigned PhyLanes = Lanes + SpareLanes;
   localparam int unsigned CounterWidth = 32;
-  localparam int unsigned NumCounters = 6;
+  localparam int unsigned NumCounters = 7;
   localparam int unsigned IrqBits = 4;
   localparam int unsigned CorrBits = $bits(corr_events_t);
   localparam int unsigned ProtoBits = $bits(proto_events_t);
@@ -50,6 +50,7 @@ module jy_csr
   localparam int unsigned CntPhyReinit = 3;
   localparam int unsigned CntRepair = 4;
   localparam int unsigned CntDegrade = 5;
+  localparam int unsigned CntTrainRestart = 6;
 
   // Interrupt sources
   localparam int unsigned IrqUncorr = 0;
@@ -75,7 +76,7 @@ module jy_csr
 
   // Counter offsets in counter order
   function automatic logic [ApbAddrWidth-1:0] counter_offset(int unsigned index);
-    return RegCntCrc + ApbAddrWidth'(4 * index);
+    return (index == CntTrainRestart) ? RegCntTrainRestart : RegCntCrc + ApbAddrWidth'(4 * index);
   endfunction
 
   // Apply a write under byte strobes
@@ -185,7 +186,7 @@ module jy_csr
       RegDefeatureLo, RegDefeatureHi, RegLinkStatus, RegLaneStatus, RegLaneGood, RegLaneMap0,
       RegLaneMap1, RegLaneMap2, RegErrStatus, RegErrInfo, RegCorrStatus, RegProtoStatus,
       RegIrqEnable, RegIrqStatus, RegCntCrc, RegCntRetry, RegCntTimeout, RegCntPhyReinit,
-      RegCntRepair, RegCntDegrade, RegBuildConfig, RegTrainCtrl:
+      RegCntRepair, RegCntDegrade, RegBuildConfig, RegTrainCtrl, RegCntTrainRestart:
       mapped = 1'b1;
       default: mapped = 1'b0;
     endcase
@@ -261,6 +262,7 @@ module jy_csr
         read_value[5] = phy_status_i.train_failed;
         read_value[6] = mdh_active_q;
         read_value[11:8] = phy_status_i.train_state;
+        read_value[15:12] = phy_status_i.timeout_state;
       end
       RegLaneStatus: read_value = 32'(phy_status_i.lanes_locked);
       RegLaneGood: read_value = 32'(phy_status_i.lanes_good);
@@ -295,6 +297,7 @@ module jy_csr
       RegCntPhyReinit: read_value = counters_q[CntPhyReinit];
       RegCntRepair: read_value = counters_q[CntRepair];
       RegCntDegrade: read_value = counters_q[CntDegrade];
+      RegCntTrainRestart: read_value = counters_q[CntTrainRestart];
       RegBuildConfig: begin
         read_value[0] = CacheEn;
         read_value[7:4] = 4'(SpareLanes);
@@ -392,6 +395,7 @@ module jy_csr
     count_events[CntPhyReinit] = corr_events_i.phy_reinit;
     count_events[CntRepair] = corr_events_i.repair;
     count_events[CntDegrade] = corr_events_i.degrade;
+    count_events[CntTrainRestart] = corr_events_i.train_restart;
   end
 
   // Functional registers

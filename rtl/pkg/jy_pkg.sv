@@ -317,6 +317,7 @@ package jy_pkg;
 
   // Correctable events, one pulse each
   typedef struct packed {
+    logic train_restart;
     logic degrade;
     logic repair;
     logic retrain;
@@ -341,7 +342,8 @@ package jy_pkg;
     UE_FAR_RESET     = 4'd9,
     UE_ACK_RANGE     = 4'd10,
     UE_RETRY_ACK     = 4'd11,
-    UE_WRAP_VALUE    = 4'd12
+    UE_WRAP_VALUE    = 4'd12,
+    UE_MSG_FIELD     = 4'd13
   } uncorr_cause_e;
 
   typedef struct packed {

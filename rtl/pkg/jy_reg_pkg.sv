@@ -42,6 +42,7 @@ package jy_reg_pkg;
   localparam logic [ApbAddrWidth-1:0] RegCntDegrade = 12'h084;
   localparam logic [ApbAddrWidth-1:0] RegBuildConfig = 12'h088;
   localparam logic [ApbAddrWidth-1:0] RegTrainCtrl = 12'h08C;
+  localparam logic [ApbAddrWidth-1:0] RegCntTrainRestart = 12'h090;
 
   // Defaults
   localparam logic [7:0] AckForceDefault = 8'h10;
@@ -87,6 +88,7 @@ package jy_reg_pkg;
   // Training and lane status to the registers
   typedef struct packed {
     logic [3:0]                              train_state;
+    logic [3:0]                              timeout_state;
     logic                                    width_x8;
     logic                                    train_failed;
     logic [MaxPhyLanes-1:0]                  lanes_locked;
