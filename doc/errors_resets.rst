@@ -55,6 +55,11 @@ The retry rules are given in :ref:`link-layer` and the training rules in
      - Fewer than 16 lanes are good, spares included, but at least 8 are,
        and the link runs at x8.
      - Correctable status, degrade count
+   * - Training restart
+     - A training state reached its time limit, or FAILED ended its wait.
+       Training starts again from HELLO by itself, and the link status
+       register shows the state whose limit expired.
+     - Correctable status, training restart count
 
 No correctable event loses or repeats a message, and none is visible at the
 AXI4 or cache ports except as delay.
@@ -100,7 +105,8 @@ event does not overwrite them and sets a flag for multiple errors instead.
      - Num_Phy_Reinit reached its limit.
      - LL_Reset or reset
    * - ``UE_TRAIN_FAIL``
-     - Training failed, for example with fewer than 8 good lanes.
+     - Training failed four attempts in a row or found fewer than 8 good
+       lanes. The lanes train again by themselves after a wait.
      - LL_Reset or reset
    * - ``UE_FAR_RESET``
      - The far end announced a fresh link layer while this end's was active.

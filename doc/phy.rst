@@ -167,19 +167,53 @@ Receive path
 Word alignment
 ~~~~~~~~~~~~~~
 
-While ``align_enable_i`` is high, each physical lane searches the 63 bits made
-of the current word and bits 31 to 1 of the previous one for a lock word at
-each of the 32 possible offsets. A lane is aligned once four consecutive words
-show a lock word at the same offset with the same lane number, and
-``lane_id_o`` then gives that number. When ``align_enable_i`` falls, the offset
-is frozen. The aligned word always ends in the current input word, so a bit
-offset costs at most one cycle of extra delay on that lane. ``lane_aligned_o``
-drops with ``lane_lock_i``.
+While ``align_enable_i`` is high, each physical lane looks for lock words in
+the 63 bits made of the current word and bits 31 to 1 of the previous one, at
+each of the 32 possible offsets. The alignment of a lane has two phases.
 
-The offset is applied as the lane word is registered, to the incoming word and
-the one before it. The deskew, descrambler and gearbox therefore start from the
-aligned word register, and the shift adds no cycle. While the offset still
-moves during the search, the registered word follows it one cycle late.
+#. Search. A lane is aligned once four consecutive words show a lock word at
+   the same offset with the same lane number, and ``lane_id_o`` then gives
+   that number. A word with no lock word sets the count back to zero, and a
+   lock word at another offset or with another number starts a new count of
+   one there.
+#. Aligned. The lane now checks each word at its own offset only. A word that
+   is not the lock word with its own lane number is a miss, whatever it holds,
+   and a lock word clears the count of misses. The 16th consecutive miss ends
+   the alignment, and the search starts again with the next word.
+
+The search starts afresh, with every lane unaligned, in the first cycle in
+which ``align_enable_i`` is high. When ``align_enable_i`` falls, the offset, the
+lane number and the alignment are frozen. ``lane_aligned_o`` is the alignment
+gated by ``lane_lock_i``, so it drops at once with the SerDes lock.
+
+The numbers have a wide margin against random bit errors. The testbench lane
+model flips at most one bit per cycle in each direction, on a lane and bit
+drawn at random, with a probability of ``error_ppm`` / 10^6 per cycle. At
+``+error_ppm=100000`` a given word of a lane is hit with a probability of
+1/180, so 16 misses in a row on a working lane have a probability of about
+10^-36 per word. The highest rate that the tests use, 10^6 ppm during an
+outage, hits a word with a probability of 1/18 and gives about 10^-20. A single
+bit error cannot move an aligned lane either, because the complement check
+rejects a lock word with one wrong lane number bit, and every rotation of a
+lock word by 1 to 31 bits differs from every lock word in at least 4 bits. The
+search needs four clean words in a row, which is the case on 79% of tries at
+1/18 and on 98% at 1/180, so a lane still aligns within a few cycles of the
+first lock word.
+
+A lane that is dead or stuck is never aligned at the end of LOCK. A lane
+without SerDes lock shows no alignment. A lane that carries a constant word,
+such as all zeros or all ones, never shows a lock word, so it never aligns,
+and a lane that stops while it is aligned loses its alignment 16 words later.
+Note that a lane that keeps repeating one received lock word cannot be told
+from a working lane by its lock words. It fails the deskew, which then fails
+the attempt (see `Failures`_).
+
+The aligned word always ends in the current input word, so a bit offset costs
+at most one cycle of extra delay on that lane. The offset is applied as the
+lane word is registered, to the incoming word and the one before it. The
+deskew, descrambler and gearbox therefore start from the aligned word
+register, and the shift adds no cycle. While the offset still moves during the
+search, the registered word follows it one cycle late.
 
 Deskew
 ~~~~~~
@@ -384,7 +418,7 @@ follows.
    * - State
      - Leaves for the next state when
    * - HELLO
-     - any valid frame arrives.
+     - any valid frame arrives, whatever state it shows.
    * - LOCK
      - the far end is in LOCK or later and this end has been in LOCK for 64
        cycles. The receive lanes are then judged (see below) and the result is
@@ -410,6 +444,11 @@ follows.
 flit stream in each direction starts with its own start of data. The two
 directions come up within about one frame of each other.
 
+Training returns to HELLO after a failed attempt, a retrain, a far end's
+restart and the time limits of HELLO and FAILED (see `Failures`_). Every entry
+to HELLO holds ``align_enable_o`` low for one cycle, so the receive lanes start
+their search afresh and no alignment is kept from an earlier training.
+
 Three rules make the exchange safe whichever end starts first and however
 frames cross:
 
@@ -426,8 +465,16 @@ frames cross:
 Lane judgment and lane maps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A receive lane is good when it is aligned, locked, and not disabled by
-``lane_disable_i`` (bit ``p`` for receive lane ``p``). The lanes good report is
+A receive lane is good when, in the cycle in which training leaves LOCK, it is
+aligned, locked, and not disabled by ``lane_disable_i`` (bit ``p`` for receive
+lane ``p``). Training leaves LOCK only after 64 cycles in LOCK and a whole frame
+sent in it, and only once it has heard the far end in LOCK or later. The far
+end sends lock words on every lane from HELLO to MAP, so by then every working
+lane has been aligned for hundreds of cycles, and the bit errors of a working
+lane cannot end its alignment (see `Word alignment`_). A lane that has been dead
+or stuck for the last 18 cycles of LOCK (16 misses and the input registers) is
+judged bad. A lane that fails after the judgment is caught by the deskew or, in
+ACTIVE, by its lost lock. The lanes good report is
 indexed by the lane number that the good lanes carry, which is the far end's
 physical transmit lane. If two receive lanes carry the same number, the lower
 receive lane is used.
@@ -473,22 +520,80 @@ after reset. The next training after the lanes recover goes back to x16.
 Failures
 ~~~~~~~~
 
-An attempt fails when LOCK, REPORT, DESKEW or DESKEWED lasts 16384 cycles,
-when the deskew fails, when the far end's width differs from this end's, or
-when ACTIVE sees no start of data from the far end within 4096 cycles. A failed
-attempt restarts from HELLO. The fourth failed attempt in a row, or fewer than
-8 good lanes in either report, ends in FAILED. FAILED pulses
-``uncorr_event_o`` with cause ``UE_TRAIN_FAIL`` and info ``{state, far lanes
-good count, own lanes good count}`` (4, 5 and 5 bits, low bits last), sends idle
-words, and waits for ``retrain_request_i`` or ``phy_reinit_req_i``. HELLO has no
-timeout, so an end waits there for a far end that is not running.
+Every state that waits on the far end has a time limit, counted from the
+cycle in which the state was entered. The limits are whole numbers of frame
+times (488 cycles).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - State
+     - Time limit (cycles)
+     - On expiry
+   * - HELLO
+     - 15,616 (32 frames)
+     - Training restarts from HELLO.
+   * - LOCK, REPORT, DESKEW, DESKEWED
+     - 15,616 (32 frames)
+     - The attempt fails.
+   * - ACTIVE, until the far end's start of data arrives
+     - 5,368 (11 frames)
+     - The attempt fails.
+   * - FAILED
+     - 7,808 (16 frames)
+     - Training restarts from HELLO.
+
+RESET lasts one cycle and MAP waits only for its own frame, so neither has a
+limit. A limit expires in the cycle in which the state's timer reaches it,
+unless a rule of the sequence, a retrain, a failure or a request leaves the
+state in that same cycle. Every expiry loads ``phy_status_o.timeout_state``
+(TIMEOUT_STATE in LINK_STATUS) with the expired state, and every expiry that
+sends training back to HELLO pulses ``corr_events_o.train_restart``. Training
+thus starts again by itself, without a register write or a request from the
+far end. A restart from HELLO enters HELLO afresh, with its timer, its frame
+announcement and the lane search started over.
+
+An attempt also fails when the deskew fails or when the far end's width
+differs from this end's. A failed attempt restarts from HELLO. The fourth
+failed attempt in a row, or fewer than 8 good lanes in either report, ends in
+FAILED instead, and the expiry that ends in FAILED gives no ``train_restart``
+pulse. The count of failed attempts is cleared when training reaches ACTIVE or
+FAILED. The expiry of HELLO, a far end's restart and a retrain are not failed
+attempts.
+
+On every entry, FAILED pulses ``uncorr_event_o`` with cause ``UE_TRAIN_FAIL``
+and info ``{state, far lanes good count, own lanes good count}`` (4, 5 and 5
+bits, low bits last), where the state is the one that failed. FAILED sends
+idle words and starts again from HELLO when its limit expires.
+``retrain_request_i`` or ``phy_reinit_req_i`` ends the wait at once, without a
+``train_restart`` pulse. The link layer stays down after the uncorrectable
+event until LL_Reset or reset, but the lanes train again by themselves.
+
+The limits let the two ends find each other whatever either of them does:
+
+- An end whose far end is not running waits in HELLO and restarts it every
+  15,616 cycles. It never counts a failed attempt, so it never enters FAILED.
+  The first valid frame in each direction after the far end starts moves both
+  ends on.
+- A far end that is reset during training sends HELLO frames. This end
+  restarts from HELLO when it is in REPORT or later (third rule of the
+  sequence), and waits when it is in HELLO or LOCK. A far end held in reset
+  sends no frames, so this end loses at most one attempt, to the limit of the
+  state it waits in, and then waits in HELLO.
+- An end that hears FAILED frames enters LOCK and waits there. The far end
+  leaves FAILED within 7,808 cycles, hears this end in LOCK within 1,018 cycles
+  and is heard in LOCK 1,018 cycles later. The sum, 9,844 cycles, is 5,772
+  cycles short of the limit of LOCK, so the end in LOCK does not fail an
+  attempt while the far end is in FAILED, and the two ends cannot fail in
+  turn.
 
 Lost frames
 ~~~~~~~~~~~
 
 Training acts only on valid frames. Every frame repeats the sender's state, so
 a lost frame only delays what this end learns of the far end, by one frame
-time (384 cycles). Each condition of the sequence asks for the far end to be
+time (488 cycles). Each condition of the sequence asks for the far end to be
 in a state or beyond it, so a far state whose frames were all lost is
 learned from a later frame.
 
@@ -501,7 +606,8 @@ learned from a later frame.
    * - RESET, MAP, FAILED
      - None. These states wait for no frame.
    * - HELLO
-     - The end stays in HELLO until the next valid frame.
+     - The end stays in HELLO until the next valid frame, restarting HELLO
+       at its time limit.
    * - LOCK, REPORT
      - The move waits for the next valid frame that shows the far end in
        LOCK (REPORT) or later.
@@ -519,24 +625,24 @@ learned from a later frame.
 
 Without lost frames, an end leaves HELLO, LOCK, REPORT and DESKEWED within two
 frame times plus the sideband delay after the later of the two ends entered
-it. With a 40-cycle wire and the synchronizer, that is 810 cycles, and 818 for
-HELLO, whose first frame starts up to 8 cycles after reset. DESKEW needs up to
-70 cycles more for the deskew measurement, and MAP needs up to two frame times
-(768 cycles) to send a whole frame. Training from both ends in reset to ACTIVE
-therefore takes at most 4,900 cycles.
+it. With a 40-cycle wire and the synchronizer, that is 1,018 cycles, and 1,026
+for HELLO, whose first frame starts up to 8 cycles after reset. DESKEW needs up
+to 70 cycles more for the deskew measurement (1,088 cycles), and MAP needs up
+to two frame times (976 cycles) to send a whole frame. Training from both ends
+in reset to ACTIVE therefore takes at most 6,144 cycles.
 
 A lost frame delays every later step by at most one frame time. Each bit error
-on the sideband costs at most two frames, so it adds at most 768 cycles to
-training, as long as no timeout fires.
+on the sideband costs at most two frames, so it adds at most 976 cycles to
+training, as long as no time limit expires.
 
-Lost frames end an attempt only through a timeout. An end in ACTIVE waits
-4,096 cycles for the far end's start of data, which the far end sends once it
+Lost frames end an attempt only through a time limit. An end in ACTIVE waits
+5,368 cycles for the far end's start of data, which the far end sends once it
 has a valid frame from this end in DESKEWED or ACTIVE. Frames lost toward the
-far end for more than 4,096 cycles at that point (11 frames in a row)
-therefore fail the attempt. LOCK,
-REPORT, DESKEW and DESKEWED time out after 16,384 cycles, about 42 frames. The
-end that failed restarts from HELLO, the far end sees the restart in the next
-valid frame, and the next attempt has the bounds above.
+far end for more than 5,368 cycles at that point (11 frames in a row)
+therefore fail the attempt. LOCK, REPORT, DESKEW and DESKEWED fail the attempt
+after 15,616 cycles (32 frames). The end that failed restarts from HELLO, the
+far end sees the restart in the next valid frame, and the next attempt has the
+bounds above.
 
 Fresh link layer
 ~~~~~~~~~~~~~~~~
@@ -590,7 +696,8 @@ Ports
      - Receive lane words and SerDes lock.
    * - ``align_enable_i``
      - in
-     - Search for lock words. Also ends data mode.
+     - Search for lock words. A rise starts the search afresh. Also ends data
+       mode.
    * - ``lane_map_i[16]``
      - in
      - Receive lane of each logical lane, 31 for none. Constant in data mode.
@@ -617,8 +724,10 @@ Ports
 ``tx_lane_select_o``, ``width_x8_o`` (shared by both directions),
 ``tx_pattern_o``, ``align_enable_o`` and ``deskew_start_o``. Its other ports
 are listed in the interface description. ``phy_status_o`` reports the training
-state, the width, the failed flag, the raw lane locks, the good receive lanes
-(by physical lane) and the receive lane map.
+state, the state whose time limit expired last (0 if none since reset), the
+width, the failed flag, the raw lane locks, the good receive lanes (by
+physical lane) and the receive lane map. ``corr_events_o`` pulses
+``retrain``, ``repair``, ``degrade`` and ``train_restart`` for one cycle each.
 
 Timing
 ------
