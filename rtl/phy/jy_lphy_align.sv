@@ -21,6 +21,7 @@ module jy_lphy_align
   localparam int unsigned ShiftWidth = $clog2(LaneWidth);
   localparam int unsigned WindowWidth = 2 * LaneWidth - 1;
   localparam int unsigned ConfirmWidth = $clog2(LockConfirm + 1);
+  localparam int unsigned MissWidth = $clog2(LockLoss);
 
   logic [LaneWidth-1:0] current_q;
   logic [LaneWidth-1:1] previous_q;
@@ -30,8 +31,13 @@ module jy_lphy_align
   logic found;
   logic [ShiftWidth-1:0] found_shift;
   logic [LaneIdWidth-1:0] found_id;
+  logic enable_q;
+  logic start;
+  logic hit;
   logic [ShiftWidth-1:0] shift_q;
   logic [ConfirmWidth-1:0] confirm_q;
+  logic [MissWidth-1:0] miss_q;
+  logic aligned_q;
   logic [LaneIdWidth-1:0] lane_id_q;
 
   // Register the lane input
@@ -45,12 +51,11 @@ module jy_lphy_align
     end
   end
 
-  // Word at shift s starts at bit s + 1 of {current, previous}, so it always ends in the current word
+  // Join the current and previous words
   assign window = {current_q, previous_q};
 
-  // Shift ahead of the word register, from the input and the word before it. The register holds
-  // the same word as the window shifted in the next cycle, so no cycle is added, and the shift
-  // select and its fan-out stay off the deskew and gearbox paths behind it.
+  // Shift the incoming words ahead of the word register. This keeps the shift select off the
+  // deskew and gearbox paths behind it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_q <= '0;
@@ -82,26 +87,58 @@ module jy_lphy_align
     found_id = LaneIdWidth'(window >> found_shift);
   end
 
-  // Confirm the same shift on consecutive words
+  // Check an aligned lane at its offset. The word register equals the window there, because the
+  // offset has not moved since the search confirmed it.
+  assign hit = (word_q == lock_word(lane_id_q));
+
+  // Restart the search on enable
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= align_enable_i;
+    end
+  end
+
+  assign start = align_enable_i && !enable_q;
+
+  // Confirm the shift, then count misses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shift_q   <= '0;
       confirm_q <= '0;
+      miss_q    <= '0;
+      aligned_q <= 1'b0;
       lane_id_q <= LaneNone;
     end else if (align_enable_i) begin
-      if (!found) begin
-        confirm_q <= '0;
-      end else if (found_shift == shift_q && found_id == lane_id_q) begin
-        if (confirm_q != ConfirmWidth'(LockConfirm)) confirm_q <= confirm_q + 1'b1;
+      if (aligned_q && !start) begin
+        if (hit) begin
+          miss_q <= '0;
+        end else if (miss_q == MissWidth'(LockLoss - 1)) begin
+          miss_q    <= '0;
+          aligned_q <= 1'b0;
+          confirm_q <= '0;
+        end else begin
+          miss_q <= miss_q + 1'b1;
+        end
       end else begin
-        shift_q   <= found_shift;
-        lane_id_q <= found_id;
-        confirm_q <= ConfirmWidth'(1);
+        miss_q    <= '0;
+        aligned_q <= 1'b0;
+        if (!found) begin
+          confirm_q <= '0;
+        end else if (!start && found_shift == shift_q && found_id == lane_id_q) begin
+          confirm_q <= confirm_q + 1'b1;
+          if (confirm_q == ConfirmWidth'(LockConfirm - 1)) aligned_q <= 1'b1;
+        end else begin
+          shift_q   <= found_shift;
+          lane_id_q <= found_id;
+          confirm_q <= ConfirmWidth'(1);
+        end
       end
     end
   end
 
-  assign aligned_o = (confirm_q == ConfirmWidth'(LockConfirm)) && lane_lock_i;
+  assign aligned_o = aligned_q && lane_lock_i;
   assign lane_id_o = lane_id_q;
 
   // Assertions
@@ -109,7 +146,16 @@ module jy_lphy_align
   /* verilator lint_off SYNCASYNCNET */
   `JY_ASSERT_KNOWN(aligned_known_a, aligned_o)
   `JY_ASSERT(confirm_range_a, confirm_q <= ConfirmWidth'(LockConfirm))
-  `JY_ASSERT(frozen_a, !align_enable_i |=> $stable(shift_q))
+  `JY_ASSERT(aligned_confirmed_a, aligned_q |-> (confirm_q == ConfirmWidth'(LockConfirm)))
+  `JY_ASSERT(miss_idle_a, !aligned_q |-> (miss_q == '0))
+  `JY_ASSERT(frozen_a, !align_enable_i |=> $stable(shift_q) && $stable(aligned_q))
+  `JY_ASSERT(aligned_shift_a, (aligned_q && !start) |=> $stable(shift_q) && $stable(lane_id_q))
+  `JY_ASSERT(rise_clears_a, start |=> !aligned_q && (miss_q == '0))
+  `JY_ASSERT(gain_after_confirm_a,
+             $rose(aligned_q) |-> $past(confirm_q == ConfirmWidth'(LockConfirm - 1)))
+  `JY_ASSERT(loss_after_misses_a,
+             ($fell(aligned_q) && $past(!start)) |->
+             $past(align_enable_i && miss_q == MissWidth'(LockLoss - 1) && !hit))
   `JY_ASSERT(word_match_a, $stable(shift_q) |-> (word_o === LaneWidth'(window >> shift_q)))
   `JY_ASSERT(id_range_a, (confirm_q != '0) |-> (lane_id_q < LaneIdWidth'(PhyLanes)))
 

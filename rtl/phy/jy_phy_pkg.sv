@@ -19,6 +19,7 @@ package jy_phy_pkg;
 
   // Alignment and deskew
   localparam int unsigned LockConfirm = 4;
+  localparam int unsigned LockLoss = 16;
   localparam int unsigned DeskewPeriod = 16;
   localparam int unsigned DeskewDepth = MaxSkew + 1;
   localparam int unsigned DeskewWindow = 2 * DeskewPeriod;
@@ -105,14 +106,14 @@ package jy_phy_pkg;
     return (word[31:16] == LockSymbol) && (word[15:10] == MarkFill) && (word[9:5] == ~word[4:0]);
   endfunction
 
-  // The sequence field is left to the caller
+  // Leave the sequence field to the caller
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic is_deskew(logic [LaneWidth-1:0] word);
     return (word[31:16] == DeskewSymbol) && (word[9:5] == ~word[4:0]);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Transmit gearbox schedule: x16 takes on every phase but the last, x8 on even phases
+  // Transmit gearbox schedule
   function automatic logic gear_takes(logic [GearPhaseWidth-1:0] phase, logic x8);
     if (int'(phase) == FlitUnits - 1) return 1'b0;
     return x8 ? !phase[0] : 1'b1;

@@ -39,8 +39,12 @@ module jy_train
 
   localparam int unsigned TimerWidth = 15;
   localparam int unsigned LockSettle = 64;
-  localparam int unsigned StateTimeout = 16384;
-  localparam int unsigned SodTimeout = 4096;
+
+  // Time limits in 488-cycle frame times
+  localparam int unsigned FrameTime = 488;
+  localparam int unsigned StateLimit = 32 * FrameTime;
+  localparam int unsigned SodLimit = 11 * FrameTime;
+  localparam int unsigned FailedWait = 16 * FrameTime;
   localparam int unsigned TrainAttempts = 4;
   localparam int unsigned AttemptWidth = $clog2(TrainAttempts + 1);
   localparam int unsigned CountWidth = $clog2(PhyLanes + 1);
@@ -69,6 +73,11 @@ module jy_train
   train_state_e state_q;
   train_state_e state_d;
   logic [TimerWidth-1:0] timer_q;
+  logic enter;
+  logic limited;
+  logic expired_q;
+  logic time_out;
+  train_state_e timeout_state_q;
   logic [AttemptWidth-1:0] attempts_q;
   logic deskew_started_q;
   logic rx_up_q;
@@ -107,12 +116,12 @@ module jy_train
   corr_events_t corr_q;
   uncorr_event_t uncorr_q;
 
-  // Order of progress; a failed end counts as not started
+  // Rank progress, FAILED as none
   function automatic int unsigned rank(train_state_e state);
     return (state == TS_FAILED) ? 0 : int'(state);
   endfunction
 
-  // Far state that let this end enter a state
+  // Far state each state needs
   function automatic int unsigned prerequisite(train_state_e state);
     unique case (state)
       TS_REPORT: return int'(TS_LOCK);
@@ -120,6 +129,15 @@ module jy_train
       TS_DESKEWED: return int'(TS_DESKEW);
       TS_ACTIVE: return int'(TS_DESKEWED);
       default: return 0;
+    endcase
+  endfunction
+
+  // Time limit of a state
+  function automatic logic [TimerWidth-1:0] time_limit(train_state_e state);
+    unique case (state)
+      TS_ACTIVE: return TimerWidth'(SodLimit);
+      TS_FAILED: return TimerWidth'(FailedWait);
+      default: return TimerWidth'(StateLimit);
     endcase
   endfunction
 
@@ -172,12 +190,12 @@ module jy_train
     end
   end
 
-  // A far state whose own prerequisite is ahead of us predates our last restart
+  // Spot stale far states and far restarts
   assign far_consistent = prerequisite(far_state_q) <= rank(state_q);
   assign far_restarted  = rx_valid && (rank(rx_msg.state) < prerequisite(state_q));
 
-  // Take the lock status of the lanes through a register: it comes from the lane receivers
-  // at a chip port and changes seldom, and the training decisions that read it are deep
+  // Register the lane locks. They come from the SerDes at the chip port and feed deep training
+  // decisions.
   logic [PhyLanes-1:0] lock_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,7 +206,7 @@ module jy_train
     end
   end
 
-  // Judge receive lanes by the far lane number they carry
+  // Judge lanes by far lane number
   always_comb begin
     for (int phy = 0; phy < PhyLanes; phy++) begin
       rx_phy_good[phy] = lane_aligned_i[phy] && lock_q[phy] && !lane_disable_i[phy];
@@ -205,10 +223,10 @@ module jy_train
     end
   end
 
-  // Index the lane tables with as many bits as they have lanes
+  // Index lane tables by slot
   assign map_slot = map_index_q[PhyIndexWidth-1:0];
 
-  // Widen the lane tables to every slot number; a slot past the lanes reads as a bad lane
+  // Widen lane tables to every slot. A slot past the lanes reads as a bad lane.
   localparam int unsigned SlotCount = 2 ** PhyIndexWidth;
 
   logic [SlotCount-1:0] far_good_slots;
@@ -244,6 +262,7 @@ module jy_train
     state_d = state_q;
     failure = 1'b0;
     retrain = 1'b0;
+    time_out = 1'b0;
     unique case (state_q)
       TS_RESET: state_d = TS_HELLO;
       TS_HELLO: if (announced_q && rx_valid) state_d = TS_LOCK;
@@ -276,19 +295,12 @@ module jy_train
           state_d = TS_ACTIVE;
         end
       end
-      TS_ACTIVE: begin
-        if (phy_reinit_req_i || retrain_request_i || lane_lost) retrain = 1'b1;
-        if (!rx_up_q && timer_q == TimerWidth'(SodTimeout)) failure = 1'b1;
-      end
+      TS_ACTIVE: if (phy_reinit_req_i || retrain_request_i || lane_lost) retrain = 1'b1;
       TS_FAILED: if (phy_reinit_req_i || retrain_request_i) state_d = TS_HELLO;
       default: state_d = TS_RESET;
     endcase
 
-    // Restart on timeout, a far restart, or a width the far end disagrees with
-    if (state_q inside {TS_LOCK, TS_REPORT, TS_DESKEW, TS_DESKEWED} &&
-        timer_q == TimerWidth'(StateTimeout)) begin
-      failure = 1'b1;
-    end
+    // Fail on a width mismatch, restart on a far restart
     if (state_q inside {TS_DESKEW, TS_DESKEWED} && far_consistent && rank(
             far_state_q
         ) >= int'(TS_MAP) && far_x8_q != x8_q) begin
@@ -297,19 +309,46 @@ module jy_train
     if (far_restarted && state_q == TS_ACTIVE) retrain = 1'b1;
     if (far_restarted && state_q != TS_ACTIVE) state_d = TS_HELLO;
     if (retrain) state_d = TS_HELLO;
+
+    // Expire a time limit unless the state is left anyway
+    if (expired_q && !failure && state_d == state_q) begin
+      time_out = 1'b1;
+      if (state_q inside {TS_HELLO, TS_FAILED}) begin
+        state_d = TS_HELLO;
+      end else begin
+        failure = 1'b1;
+      end
+    end
     if (failure) begin
       state_d = (int'(attempts_q) == TrainAttempts - 1) ? TS_FAILED : TS_HELLO;
     end
   end
 
-  // Leave a state only once a whole frame has announced it
+  // Enter a state, or HELLO again
+  assign enter = (state_d != state_q) || time_out;
+
+  // Compare the timer one cycle early, so the limit reaches the sequencer from a register
+  assign limited = (state_q inside {TS_HELLO, TS_LOCK, TS_REPORT, TS_DESKEW, TS_DESKEWED,
+      TS_FAILED}) || (state_q == TS_ACTIVE && !rx_up_q && !sod_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expired_q <= 1'b0;
+      timeout_state_q <= TS_RESET;
+    end else begin
+      expired_q <= !enter && limited && (timer_q == time_limit(state_q) - 1'b1);
+      if (time_out) timeout_state_q <= state_q;
+    end
+  end
+
+  // Track the announcing frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_state_q <= TS_RESET;
       announced_q   <= 1'b0;
     end else begin
       if (tx_load) frame_state_q <= state_q;
-      if (state_d != state_q) begin
+      if (enter) begin
         announced_q <= 1'b0;
       end else if (tx_load && frame_state_q == state_q) begin
         announced_q <= 1'b1;
@@ -326,7 +365,7 @@ module jy_train
       rx_up_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      if (state_d != state_q) begin
+      if (enter) begin
         timer_q <= '0;
       end else if (timer_q != '1) begin
         timer_q <= timer_q + 1'b1;
@@ -413,7 +452,7 @@ module jy_train
       uncorr_q <= '0;
     end else begin
       pattern_q <= pattern_d;
-      align_enable_q <= (state_d inside {TS_HELLO, TS_LOCK});
+      align_enable_q <= (state_d inside {TS_HELLO, TS_LOCK}) && !(state_d == TS_HELLO && enter);
       deskew_start_q <= (state_q == TS_DESKEW) && !deskew_started_q && !deskew_start_q &&
           far_consistent && (rank(
           far_state_q
@@ -423,6 +462,7 @@ module jy_train
 
       corr_q <= '0;
       corr_q.retrain <= retrain;
+      corr_q.train_restart <= time_out && (state_d == TS_HELLO);
       if (state_q == TS_MAP && state_d == TS_DESKEW) begin
         corr_q.degrade <= x8_q && !width_x8_o;
         corr_q.repair <= !x8_q && (own_count != CountWidth'(PhyLanes) ||
@@ -439,7 +479,7 @@ module jy_train
     end
   end
 
-  // Switch both directions to the new width as the map completes
+  // Switch width as the map completes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       width_x8_q <= 1'b0;
@@ -462,6 +502,7 @@ module jy_train
   always_comb begin
     phy_status_o = '0;
     phy_status_o.train_state = state_q;
+    phy_status_o.timeout_state = timeout_state_q;
     phy_status_o.width_x8 = width_x8_q;
     phy_status_o.train_failed = (state_q == TS_FAILED);
     phy_status_o.lanes_locked = MaxPhyLanes'(lock_q);
@@ -481,7 +522,21 @@ module jy_train
   `JY_ASSERT(attempts_range_a, int'(attempts_q) < TrainAttempts)
   `JY_ASSERT(deskew_pulse_a, deskew_start_o |=> !deskew_start_o)
   `JY_ASSERT(map_slot_range_a, (state_q == TS_MAP) |-> (32'(map_index_q) <= PhyLanes))
+  `JY_ASSERT(limit_reached_a, time_out |-> (timer_q == time_limit(state_q)))
+  `JY_ASSERT(limit_bound_a,
+             (state_q inside {TS_HELLO, TS_LOCK, TS_REPORT, TS_DESKEW, TS_DESKEWED, TS_FAILED}) |->
+             (timer_q <= time_limit(state_q)))
+  `JY_ASSERT(timeout_loaded_a, time_out |=> (timeout_state_q == $past(state_q)))
+  `JY_ASSERT(timeout_held_a, !time_out |=> $stable(timeout_state_q))
+  `JY_ASSERT(restart_hello_a, corr_events_o.train_restart |-> (state_q == TS_HELLO))
+  `JY_ASSERT(restart_pulse_a, corr_events_o.train_restart |=> !corr_events_o.train_restart)
+  `JY_ASSERT(restart_cause_a, corr_events_o.train_restart |-> $past(time_out))
+  `JY_ASSERT(failed_leaves_a, (state_q == TS_FAILED && time_out) |-> (state_d == TS_HELLO))
+  `JY_ASSERT(hello_search_a, (state_d == TS_HELLO && enter) |=> !align_enable_o)
   `JY_COVER(frame_error_c, rx_error)
+  `JY_COVER(hello_limit_c, time_out && state_q == TS_HELLO)
+  `JY_COVER(failed_limit_c, time_out && state_q == TS_FAILED)
+  `JY_COVER(sod_limit_c, time_out && state_q == TS_ACTIVE)
 
   for (genvar phy = 0; phy < PhyLanes; phy++) begin : gen_select_check
     `JY_ASSERT(select_tidy_a,
