@@ -26,6 +26,8 @@ module tb_lphy_rx;
   localparam logic [22:0] Poly = 23'h210125;
   localparam logic [22:0] SeedBase = 23'h1DBFBC;
   localparam logic [22:0] SeedStep = 23'h0A1B3;
+  localparam int unsigned AlignConfirm = 4;
+  localparam int unsigned AlignMisses = 16;
 
   typedef enum int {
     P_IDLE,
@@ -80,6 +82,16 @@ module tb_lphy_rx;
   longint flits_checked = 0;
   int unsigned sod_count = 0;
   int unsigned latency_worst = 0;
+
+  // Lane faults for the alignment session
+  int unsigned burst_left[PhyLanes];
+  logic [LaneWidth-1:0] burst_mask[PhyLanes];
+  bit stuck[PhyLanes];
+  logic [LaneWidth-1:0] stuck_word[PhyLanes];
+  bit random_errors = 1'b0;
+  longint bit_errors = 0;
+  int unsigned drops[PhyLanes];
+  logic [PhyLanes-1:0] aligned_before = '0;
 
   always #1.25 clk = ~clk;
 
@@ -202,23 +214,50 @@ module tb_lphy_rx;
         P_DATA:  word = active ? data[select_of[phy]] : IdleWord;
         default: word = IdleWord;
       endcase
+      if (burst_left[phy] != 0) begin
+        word = word ^ burst_mask[phy];
+        burst_left[phy]--;
+      end
+      if (stuck[phy]) word = stuck_word[phy];
       if (dead[phy]) word = '0;
       for (int stage = HistoryDepth - 1; stage > 0; stage--)
       history[phy][stage] = history[phy][stage-1];
       history[phy][0] = word;
     end
 
-    for (int rx = 0; rx < PhyLanes; rx++) begin
-      int unsigned tx;
-      logic [LaneWidth-1:0] newer;
-      logic [LaneWidth-1:0] older;
-      tx = wiring_of[rx];
-      newer = history[tx][skew[tx]];
-      older = history[tx][skew[tx]+1];
-      lane_data[rx] <= (offset[tx] == 0) ? newer :
-          ((newer << offset[tx]) | (older >> (LaneWidth - offset[tx])));
-      lane_lock[rx] <= !dead[tx];
+    begin
+      logic [PhyLanes-1:0][LaneWidth-1:0] received;
+      for (int rx = 0; rx < PhyLanes; rx++) begin
+        int unsigned tx;
+        logic [LaneWidth-1:0] newer;
+        logic [LaneWidth-1:0] older;
+        tx = wiring_of[rx];
+        newer = history[tx][skew[tx]];
+        older = history[tx][skew[tx]+1];
+        received[rx] = (offset[tx] == 0) ? newer :
+            ((newer << offset[tx]) | (older >> (LaneWidth - offset[tx])));
+        lane_lock[rx] <= !dead[tx];
+      end
+
+      // Flip one bit a cycle on a random lane, the highest rate of the top-level lane model
+      if (random_errors) begin
+        received[$urandom_range(PhyLanes-1)][$urandom_range(LaneWidth-1)] ^= 1'b1;
+        bit_errors++;
+      end
+      lane_data <= received;
     end
+  end
+
+  // Count lost alignments while the search runs
+  always @(posedge clk) begin
+    if (rst_n && align_enable) begin
+      for (int rx = 0; rx < PhyLanes; rx++) begin
+        if (aligned_before[rx] && !lane_aligned[rx]) begin
+          drops[rx]++;
+        end
+      end
+    end
+    aligned_before <= lane_aligned;
   end
 
   // Watchdog
@@ -284,8 +323,8 @@ module tb_lphy_rx;
 
   task automatic check_alignment();
     for (int rx = 0; rx < PhyLanes; rx++) begin
-      if (dead[wiring_of[rx]]) begin
-        if (lane_aligned[rx]) `TB_ERROR(("dead lane %0d reports alignment", rx));
+      if (dead[wiring_of[rx]] || stuck[wiring_of[rx]]) begin
+        if (lane_aligned[rx]) `TB_ERROR(("dead or stuck lane %0d reports alignment", rx));
       end else if (!lane_aligned[rx] || lane_id[rx] != LaneIdWidth'(wiring_of[rx])) begin
         `TB_ERROR(
             ("lane %0d: aligned %0b id %0d, expected id %0d", rx, lane_aligned[rx], lane_id[rx],
@@ -388,6 +427,119 @@ module tb_lphy_rx;
     $display("  %0d data words, %0d flits checked so far", data_words, flits_checked);
   endtask
 
+  function automatic int unsigned receiver_of(int unsigned tx);
+    for (int rx = 0; rx < PhyLanes; rx++) if (wiring_of[rx] == tx) return rx;
+    return 0;
+  endfunction
+
+  function automatic int unsigned total_drops();
+    int unsigned total;
+    total = 0;
+    for (int rx = 0; rx < PhyLanes; rx++) total += drops[rx];
+    return total;
+  endfunction
+
+  task automatic clear_drops();
+    for (int rx = 0; rx < PhyLanes; rx++) drops[rx] = 0;
+  endtask
+
+  // Corrupt a number of consecutive lock words on one far lane
+  task automatic lock_burst(int unsigned tx, int unsigned count, logic [LaneWidth-1:0] mask);
+    burst_mask[tx] = mask;
+    burst_left[tx] = count;
+    wait_cycles(count + MaxSkew + 30);
+  endtask
+
+  // Alignment under bit errors, bursts, a moved offset, and stuck and dead lanes
+  task automatic run_alignment();
+    int unsigned tx;
+    int unsigned rx;
+    int unsigned waited;
+    longint started;
+
+    $display("alignment: one bit error a cycle on a random lane");
+    x8 = 1'b0;
+    width_x8 = 1'b0;
+    pattern = P_LOCK;
+    set_channel(2, 0, MaxSkew);
+    align_enable = 1'b1;
+    wait_cycles(40);
+    check_alignment();
+    clear_drops();
+    random_errors = 1'b1;
+    wait_cycles(20_000);
+    random_errors = 1'b0;
+    wait_cycles(4);
+    if (total_drops() != 0) `TB_ERROR(("%0d alignments lost to isolated bit errors", total_drops()));
+    check_alignment();
+    $display("  %0d bit errors, %0d alignments lost", bit_errors, total_drops());
+
+    $display("alignment: bursts of corrupted and missing lock words");
+    tx = $urandom_range(PhyLanes - 1);
+    rx = receiver_of(tx);
+    lock_burst(tx, AlignMisses - 1, 32'h0001_0000 << $urandom_range(15));
+    if (drops[rx] != 0) `TB_ERROR(("lane %0d lost its alignment to 15 corrupted lock words", rx));
+    lock_burst(tx, AlignMisses - 1, lock_word(tx));
+    if (drops[rx] != 0) `TB_ERROR(("lane %0d lost its alignment to 15 idle words", rx));
+    lock_burst(tx, AlignMisses, 32'h0000_0400);
+    if (drops[rx] != 1) `TB_ERROR(("lane %0d lost its alignment %0d times to 16 corrupted words",
+                                   rx, drops[rx]));
+    check_alignment();
+    lock_burst(tx, AlignMisses, lock_word(tx));
+    if (drops[rx] != 2) `TB_ERROR(("lane %0d lost its alignment %0d times to 16 idle words", rx,
+                                   drops[rx] - 1));
+    check_alignment();
+    if (total_drops() != 2) `TB_ERROR(("bursts on lane %0d cost other lanes", rx));
+    $display("  lane %0d kept its alignment through 15 bad words and realigned after 16", rx);
+
+    $display("alignment: a moved bit offset is found again after 16 misses");
+    clear_drops();
+    tx = $urandom_range(PhyLanes - 1);
+    rx = receiver_of(tx);
+    offset[tx] = (offset[tx] + 1 + $urandom_range(LaneWidth - 2)) % LaneWidth;
+    wait_cycles(AlignMisses + AlignConfirm + 10);
+    if (drops[rx] != 1 || total_drops() != 1)
+      `TB_ERROR(("moved offset on lane %0d: %0d drops, %0d in all", rx, drops[rx], total_drops()));
+    check_alignment();
+
+    $display("alignment: lanes stuck at ones and zeros, and a dead lane, while aligned");
+    clear_drops();
+    tx = $urandom_range(PhyLanes - 1);
+    stuck_word[tx] = '1;
+    stuck[tx] = 1'b1;
+    stuck_word[(tx+6)%PhyLanes] = '0;
+    stuck[(tx+6)%PhyLanes] = 1'b1;
+    started = cycle;
+    waited = 0;
+    while (lane_aligned[receiver_of(tx)] && waited < 100) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (waited < AlignMisses || waited > AlignMisses + MaxSkew + 4)
+      `TB_ERROR(("stuck lane %0d lost its alignment after %0d cycles", receiver_of(tx), waited));
+    $display("  stuck lane lost its alignment %0d cycles after the first stuck word was sent",
+             waited);
+    dead[(tx+12)%PhyLanes] = 1'b1;
+    wait_cycles(3);
+    if (lane_aligned[receiver_of((tx+12)%PhyLanes)]) `TB_ERROR(("dead lane still aligned"));
+    wait_cycles(30);
+    check_alignment();
+
+    $display("alignment: a new search finds no stuck or dead lane");
+    align_enable = 1'b0;
+    wait_cycles(5);
+    align_enable = 1'b1;
+    wait_cycles(1);
+    if (lane_aligned != '0) `TB_ERROR(("alignment kept across a new search: %h", lane_aligned));
+    wait_cycles(40);
+    check_alignment();
+    align_enable = 1'b0;
+    for (int lane = 0; lane < PhyLanes; lane++) begin
+      stuck[lane] = 1'b0;
+      dead[lane]  = 1'b0;
+    end
+  endtask
+
   initial begin
     int seed_value;
     if ($value$plusargs("seed=%d", seed_value)) process::self().srandom(seed_value);
@@ -397,6 +549,11 @@ module tb_lphy_rx;
       wiring_of[lane] = lane;
       skew[lane] = 0;
       offset[lane] = 0;
+      burst_left[lane] = 0;
+      burst_mask[lane] = '0;
+      stuck[lane] = 1'b0;
+      stuck_word[lane] = '0;
+      drops[lane] = 0;
       for (int stage = 0; stage < HistoryDepth; stage++) history[lane][stage] = '0;
     end
     for (int lane = 0; lane < Lanes; lane++) lfsr[lane] = '0;
@@ -404,6 +561,14 @@ module tb_lphy_rx;
     wait_cycles(4);
     rst_n = 1'b1;
     wait_cycles(2);
+
+    // Alignment only in this run
+    if ($test$plusargs("alignment")) begin
+      run_alignment();
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     run_session(0, 1'b0, 0, 0, 1'b0, 1'b0);
     run_session(1, 1'b0, 1, 0, 1'b0, 1'b0);

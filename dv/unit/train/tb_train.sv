@@ -22,6 +22,22 @@ module tb_train;
   localparam int unsigned SbBitCycles = jy_phy_pkg::SbBitCycles;
   localparam int unsigned FrameCycles = 48 * SbBitCycles;
 
+  // Time limits of the training states, in frame times of the 61-bit frame
+  localparam int unsigned LimitFrame = 488;
+  localparam int unsigned StateLimit = 32 * LimitFrame;
+  localparam int unsigned SodLimit = 11 * LimitFrame;
+  localparam int unsigned FailedWait = 16 * LimitFrame;
+  localparam int unsigned LockSettle = 64;
+
+  // Training states as the sideband message numbers them
+  localparam int unsigned StateHello = 1;
+  localparam int unsigned StateLock = 2;
+  localparam int unsigned StateReport = 3;
+  localparam int unsigned StateDeskew = 5;
+  localparam int unsigned StateDeskewed = 6;
+  localparam int unsigned StateActive = 7;
+  localparam int unsigned StateFailed = 8;
+
   logic clk = 1'b0;
   logic rst_a_n = 1'b0;
   logic rst_b_n = 1'b0;
@@ -32,6 +48,8 @@ module tb_train;
   logic [PhyLanes-1:0][LaneWidth-1:0] b_to_wire;
   logic [PhyLanes-1:0][LaneWidth-1:0] wire_to_a;
   logic [PhyLanes-1:0][LaneWidth-1:0] wire_to_b;
+  logic [PhyLanes-1:0][LaneWidth-1:0] lanes_to_a;
+  logic [PhyLanes-1:0][LaneWidth-1:0] lanes_to_b;
   logic [PhyLanes-1:0] lock_a;
   logic [PhyLanes-1:0] lock_b;
   logic sb_a;
@@ -66,6 +84,28 @@ module tb_train;
   int unsigned degrades[2];
   int unsigned fails[2];
   int unsigned far_freshes[2];
+
+  // Time limits: restart events, the state each ended, and how long that state lasted
+  int unsigned restarts[2];
+  int unsigned last_limit_state[2];
+  longint last_limit_cycles[2];
+  int unsigned seen_state[2];
+  longint entered[2];
+  longint fail_info[2];
+
+  // Lane faults at the receivers: one bit error a cycle while an end searches, and stuck lanes
+  bit lane_errors = 1'b0;
+  longint lane_errors_sent = 0;
+  logic [PhyLanes-1:0][LaneWidth-1:0] flip_to_a = '0;
+  logic [PhyLanes-1:0][LaneWidth-1:0] flip_to_b = '0;
+  bit stuck_to_b[PhyLanes];
+  logic [LaneWidth-1:0] stuck_word_to_b[PhyLanes];
+
+  // Frames cut on their way, from the state given on (0 for none)
+  int unsigned cut_from_b = 0;
+  int unsigned cut_from_a = 0;
+  logic [SidebandDelay-1:0] cut_b_line = '0;
+  logic [SidebandDelay-1:0] cut_a_line = '0;
   longint latency_min = 1000;
   longint latency_max = 0;
 
@@ -80,7 +120,7 @@ module tb_train;
       .lane_data_i      (wire_to_a),
       .lane_lock_i      (lock_a),
       .lane_data_o      (a_to_wire),
-      .sb_rx_i          (sb_b_line[SidebandDelay-1]),
+      .sb_rx_i          (sb_b_line[SidebandDelay-1] || cut_b_line[SidebandDelay-1]),
       .sb_tx_o          (sb_a),
       .phy_reinit_req_i (reinit_a),
       .retrain_request_i(retrain_a),
@@ -102,7 +142,7 @@ module tb_train;
       .lane_data_i      (wire_to_b),
       .lane_lock_i      (lock_b),
       .lane_data_o      (b_to_wire),
-      .sb_rx_i          (sb_a_line[SidebandDelay-1]),
+      .sb_rx_i          (sb_a_line[SidebandDelay-1] || cut_a_line[SidebandDelay-1]),
       .sb_tx_o          (sb_b),
       .phy_reinit_req_i (reinit_b),
       .retrain_request_i(retrain_b),
@@ -121,7 +161,7 @@ module tb_train;
   ) u_a_to_b (
       .clk_i    (clk),
       .tx_data_i(a_to_wire),
-      .rx_data_o(wire_to_b),
+      .rx_data_o(lanes_to_b),
       .rx_lock_o(lock_b)
   );
 
@@ -131,7 +171,7 @@ module tb_train;
   ) u_b_to_a (
       .clk_i    (clk),
       .tx_data_i(b_to_wire),
-      .rx_data_o(wire_to_a),
+      .rx_data_o(lanes_to_a),
       .rx_lock_o(lock_a)
   );
 
@@ -139,6 +179,68 @@ module tb_train;
   always @(posedge clk) begin
     sb_a_line <= {sb_a_line[SidebandDelay-2:0], (rst_a_n ? sb_a : 1'b1) ^ sb_flip_a};
     sb_b_line <= {sb_b_line[SidebandDelay-2:0], rst_b_n ? sb_b : 1'b1};
+  end
+
+  // Order of progress, a failed end counting as not started
+  function automatic int unsigned rank(int unsigned state);
+    return (state == StateFailed) ? 0 : state;
+  endfunction
+
+  // Cut every frame that starts in a state at or past the cut, for its whole length
+  always @(posedge clk) begin
+    cut_b_line <= {
+      cut_b_line[SidebandDelay-2:0],
+      cut_from_b != 0 && rank(int'(u_b.u_train.frame_state_q)) >= cut_from_b
+    };
+    cut_a_line <= {
+      cut_a_line[SidebandDelay-2:0],
+      cut_from_a != 0 && rank(int'(u_a.u_train.frame_state_q)) >= cut_from_a
+    };
+  end
+
+  // Flip one bit a cycle on a random lane toward an end that searches for lock words
+  always @(posedge clk) begin
+    flip_to_a <= '0;
+    flip_to_b <= '0;
+    if (lane_errors && u_a.u_train.align_enable_o) begin
+      flip_to_a[$urandom_range(PhyLanes-1)][$urandom_range(LaneWidth-1)] <= 1'b1;
+      lane_errors_sent++;
+    end
+    if (lane_errors && u_b.u_train.align_enable_o) begin
+      flip_to_b[$urandom_range(PhyLanes-1)][$urandom_range(LaneWidth-1)] <= 1'b1;
+      lane_errors_sent++;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < PhyLanes; lane++) begin
+      wire_to_a[lane] = lanes_to_a[lane] ^ flip_to_a[lane];
+      wire_to_b[lane] = stuck_to_b[lane] ? stuck_word_to_b[lane] : lanes_to_b[lane] ^ flip_to_b[lane];
+    end
+  end
+
+  // Time each state, and note the state and length of each time limit that ends one
+  always @(posedge clk) begin
+    if (rst_a_n && corr_a.train_restart) begin
+      restarts[0]++;
+      last_limit_state[0] = status_a.timeout_state;
+      last_limit_cycles[0] = cycle - entered[0];
+    end
+    if (rst_b_n && corr_b.train_restart) begin
+      restarts[1]++;
+      last_limit_state[1] = status_b.timeout_state;
+      last_limit_cycles[1] = cycle - entered[1];
+    end
+    if (rst_a_n && uncorr_a.valid) fail_info[0] = longint'(uncorr_a.info);
+    if (rst_b_n && uncorr_b.valid) fail_info[1] = longint'(uncorr_b.info);
+    if (!rst_a_n || status_a.train_state != 4'(seen_state[0]) || corr_a.train_restart) begin
+      seen_state[0] = status_a.train_state;
+      entered[0] = cycle;
+    end
+    if (!rst_b_n || status_b.train_state != 4'(seen_state[1]) || corr_b.train_restart) begin
+      seen_state[1] = status_b.train_state;
+      entered[1] = cycle;
+    end
   end
 
   // Every frame that B takes from A is one that A sent
@@ -285,12 +387,204 @@ module tb_train;
     signal = 1'b0;
   endtask
 
+  // Wait for a number of restart events at one end, then check the state and its length
+  task automatic expect_restarts(string step, int side, int unsigned count, int unsigned state,
+                                 int unsigned limit);
+    int unsigned target;
+    longint waited;
+    target = restarts[side] + count;
+    waited = 0;
+    while (restarts[side] < target && waited < longint'(count) * (limit + TrainBound)) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (restarts[side] < target) begin
+      `TB_ERROR(("%s: %0d restart(s) at %s, expected %0d more", step, restarts[side],
+                 side ? "B" : "A", count));
+      return;
+    end
+    if (last_limit_state[side] != state)
+      `TB_ERROR(("%s: time-out state %0d, expected %0d", step, last_limit_state[side], state));
+    if (last_limit_cycles[side] < limit || last_limit_cycles[side] > limit + 2)
+      `TB_ERROR(("%s: state %0d ended after %0d cycles, limit %0d", step, state,
+                 last_limit_cycles[side], limit));
+    $display("  %s: %s restarted after %0d cycles in state %0d", step, side ? "B" : "A",
+             last_limit_cycles[side], last_limit_state[side]);
+  endtask
+
+  // Wait until both ends are in FAILED
+  task automatic wait_failed(string step);
+    int unsigned waited;
+    waited = 0;
+    while (!(status_a.train_failed && status_b.train_failed) && waited < TrainBound) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (!status_a.train_failed || !status_b.train_failed || up_a || up_b)
+      `TB_ERROR(("%s: ends not in the failed state", step));
+    wait_cycles(2);
+  endtask
+
+  // Hold B without time limits, cut the frames that would let A leave a state, and check that
+  // the state's limit restarts A once and the link then comes up
+  task automatic limit_step(string step, int unsigned state, int unsigned limit, bit cut_to_b,
+                            int unsigned cut_state);
+    int unsigned restarts_b;
+    int unsigned fails_a;
+    $display("time limit of state %0d: %s", state, step);
+    restarts_b = restarts[1];
+    fails_a = fails[0];
+    u_a.tolerate = 1'b1;
+    u_b.tolerate = 1'b1;
+    force u_b.u_train.timer_q = 15'(LockSettle);
+    if (cut_to_b) cut_from_a = cut_state;
+    else cut_from_b = cut_state;
+    pulse(retrain_a);
+    expect_restarts(step, 0, 1, state, limit);
+    cut_from_a = 0;
+    cut_from_b = 0;
+    release u_b.u_train.timer_q;
+    wait_down();
+    expect_up(step, 1'b0, 1000);
+    if (restarts[1] != restarts_b) `TB_ERROR(("%s: B restarted", step));
+    if (fails[0] != fails_a) `TB_ERROR(("%s: A failed the training", step));
+  endtask
+
+  // Leave reset together and come up
+  task automatic bring_up();
+    wait_cycles(4);
+    rst_a_n = 1'b1;
+    rst_b_n = 1'b1;
+    expect_up("bring-up", 1'b0, 1000);
+    fresh_a = 1'b0;
+    fresh_b = 1'b0;
+  endtask
+
+  // Every time limit, one after another
+  task automatic run_limits();
+    int unsigned fails_a;
+    $display("bring-up");
+    bring_up();
+
+    limit_step("no frame from B in LOCK or later", StateLock, StateLimit, 1'b0, StateLock);
+    limit_step("no frame from B in REPORT or later", StateReport, StateLimit, 1'b0, StateReport);
+    limit_step("no frame from B in DESKEW or later", StateDeskew, StateLimit, 1'b0, StateDeskew);
+    limit_step("no frame from B in DESKEWED or later", StateDeskewed, StateLimit, 1'b0,
+               StateDeskewed);
+    limit_step("B never hears A in DESKEWED, so sends no start of data", StateActive, SodLimit,
+               1'b1, StateDeskewed);
+
+    $display("time limit of HELLO: B held in reset, then started late");
+    u_a.tolerate = 1'b1;
+    u_b.tolerate = 1'b1;
+    rst_b_n = 1'b0;
+    fresh_b = 1'b1;
+    pulse(retrain_a);
+    expect_restarts("B in reset", 0, 2, StateHello, StateLimit);
+    rst_b_n = 1'b1;
+    wait_down();
+    expect_up("B started late", 1'b0, 1000);
+    fresh_b = 1'b0;
+
+    $display("the fourth failed attempt ends in FAILED, which restarts by itself");
+    fails_a = fails[0];
+    u_a.tolerate = 1'b1;
+    u_b.tolerate = 1'b1;
+    force u_b.u_train.timer_q = 15'(LockSettle);
+    cut_from_b = StateLock;
+    pulse(retrain_a);
+    expect_restarts("three attempts", 0, 3, StateLock, StateLimit);
+    expect_restarts("fourth attempt and FAILED", 0, 1, StateFailed, FailedWait);
+    cut_from_b = 0;
+    release u_b.u_train.timer_q;
+    if (fails[0] != fails_a + 1)
+      `TB_ERROR(("%0d training failures at A, expected 1", fails[0] - fails_a));
+    if (fail_info[0][13:10] != 4'(StateLock))
+      `TB_ERROR(("training failure info %h names state %0d", fail_info[0], fail_info[0][13:10]));
+    wait_down();
+    expect_up("after FAILED", 1'b0, 1000);
+  endtask
+
+  // Bit errors on the lanes in every search, then stuck lanes
+  task automatic run_lane_errors();
+    logic [PhyLanes-1:0] all_lanes;
+    all_lanes = '1;
+    $display("bring-up with a bit error a cycle toward each end while it searches");
+    lane_errors = 1'b1;
+    bring_up();
+    for (int round = 0; round < 4; round++) begin
+      if (round[0]) pulse(retrain_b);
+      else pulse(retrain_a);
+      wait_down();
+      expect_up("retrain", 1'b0, 1000);
+    end
+    if (status_a.lanes_good[PhyLanes-1:0] != all_lanes ||
+        status_b.lanes_good[PhyLanes-1:0] != all_lanes) begin
+      `TB_ERROR(("lanes judged bad under bit errors: %h %h", status_a.lanes_good,
+                 status_b.lanes_good));
+    end
+    if (repairs[0] + repairs[1] + degrades[0] + degrades[1] != 0)
+      `TB_ERROR(("repair or degrade under bit errors"));
+    $display("  %0d bit errors while the ends searched, every lane judged good", lane_errors_sent);
+
+    $display("two receive lanes at B stuck, at ones and at zeros, with their lock kept");
+    begin
+      int unsigned first;
+      int unsigned second;
+      first = $urandom_range(PhyLanes - 1);
+      second = (first + 1 + $urandom_range(PhyLanes - 2)) % PhyLanes;
+      u_a.tolerate = 1'b1;
+      u_b.tolerate = 1'b1;
+      stuck_word_to_b[first] = '1;
+      stuck_word_to_b[second] = '0;
+      stuck_to_b[first] = 1'b1;
+      stuck_to_b[second] = 1'b1;
+      pulse(retrain_b);
+      wait_down();
+      expect_up("stuck lanes", 1'b0, 1000);
+      if (status_b.lanes_good[first] || status_b.lanes_good[second] ||
+          status_b.lanes_good[PhyLanes-1:0] != (all_lanes & ~(PhyLanes'(1) << first) &
+                                                ~(PhyLanes'(1) << second))) begin
+        `TB_ERROR(("stuck lanes %0d and %0d: lanes good %h", first, second,
+                   status_b.lanes_good));
+      end
+      if (repairs[1] == 0) `TB_ERROR(("no repair at B for stuck lanes"));
+    end
+    lane_errors = 1'b0;
+  endtask
+
   initial begin
     int seed_value;
     int unsigned dead_a;
     int unsigned dead_b;
     if ($value$plusargs("seed=%d", seed_value)) process::self().srandom(seed_value);
+    for (int side = 0; side < 2; side++) begin
+      restarts[side] = 0;
+      last_limit_state[side] = 0;
+      last_limit_cycles[side] = 0;
+      seen_state[side] = 0;
+      entered[side] = 0;
+      fail_info[side] = 0;
+    end
+    for (int lane = 0; lane < PhyLanes; lane++) begin
+      stuck_to_b[lane] = 1'b0;
+      stuck_word_to_b[lane] = '0;
+    end
     shuffle_lanes();
+
+    // Time limits, or lane errors, only in this run
+    if ($test$plusargs("time_limits") || $test$plusargs("lane_errors")) begin
+      if ($test$plusargs("time_limits")) run_limits();
+      else run_lane_errors();
+      $display(
+          "events: retrain %0d/%0d repair %0d/%0d degrade %0d/%0d fail %0d/%0d restart %0d/%0d",
+          retrains[0], retrains[1], repairs[0], repairs[1], degrades[0], degrades[1], fails[0],
+          fails[1], restarts[0], restarts[1]);
+      errors += u_a.errors + u_b.errors;
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Only bring-up and sideband errors in this run
     if ($test$plusargs("sideband_sweep")) begin
@@ -386,11 +680,19 @@ module tb_train;
     u_b.tolerate = 1'b1;
     for (int lane = 0; lane < 11; lane++) u_b_to_a.dead[(dead_b+lane)%PhyLanes] = 1'b1;
     wait_down();
-    wait_cycles(TrainBound);
+    wait_failed("dead lanes");
     if (fails[0] == 0 || fails[1] == 0)
       `TB_ERROR(("training failure events %0d %0d", fails[0], fails[1]));
-    if (!status_a.train_failed || !status_b.train_failed || up_a || up_b) begin
-      `TB_ERROR(("ends not in the failed state"));
+
+    $display("the failed state restarts training by itself, and fails again");
+    begin
+      int unsigned fails_before[2];
+      fails_before = fails;
+      expect_restarts("FAILED", 0, 1, StateFailed, FailedWait);
+      expect_restarts("FAILED", 1, 1, StateFailed, FailedWait);
+      wait_failed("dead lanes again");
+      if (fails[0] != fails_before[0] + 1 || fails[1] != fails_before[1] + 1)
+        `TB_ERROR(("training failure events %0d %0d after the restart", fails[0], fails[1]));
     end
 
     $display("recovery from the failed state on a register request");
@@ -402,8 +704,22 @@ module tb_train;
     retrain_b = 1'b0;
     expect_up("after failure", 1'b0, 1500);
 
-    $display("events: retrain %0d/%0d repair %0d/%0d degrade %0d/%0d fail %0d/%0d", retrains[0],
-             retrains[1], repairs[0], repairs[1], degrades[0], degrades[1], fails[0], fails[1]);
+    $display("failure again, then recovery from the failed state without a request");
+    u_a.tolerate = 1'b1;
+    u_b.tolerate = 1'b1;
+    for (int lane = 0; lane < 11; lane++) u_a_to_b.dead[(dead_a+lane)%PhyLanes] = 1'b1;
+    wait_down();
+    wait_failed("dead lanes from A to B");
+    for (int lane = 0; lane < PhyLanes; lane++) u_a_to_b.dead[lane] = 1'b0;
+    expect_restarts("FAILED", 0, 1, StateFailed, FailedWait);
+    expect_up("after failure by itself", 1'b0, 1500);
+    if (restarts[0] != 2 || restarts[1] != 2)
+      `TB_ERROR(("restart events %0d %0d, expected 2 at each end", restarts[0], restarts[1]));
+
+    $display(
+        "events: retrain %0d/%0d repair %0d/%0d degrade %0d/%0d fail %0d/%0d restart %0d/%0d",
+        retrains[0], retrains[1], repairs[0], repairs[1], degrades[0], degrades[1], fails[0],
+        fails[1], restarts[0], restarts[1]);
     $display(
         "flits A to B: %0d received, %0d lost in retrains, %0d fillers, latency %0d to %0d cycles",
         u_b.rx_flits, u_b.rx_lost, u_b.rx_fillers, latency_min, latency_max);
