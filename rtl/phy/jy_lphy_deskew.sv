@@ -70,11 +70,11 @@ module jy_lphy_deskew
     end
   end
 
-  // Spread of the arrivals. The count only rises while measuring, so the first lanes to arrive
-  // give the earliest arrival and the last ones the latest; no search over the lanes is needed.
+  // Track the arrival spread. The count only rises while measuring, so the first and last arrivals
+  // need no search over the lanes.
   assign arriving = on_target & ~captured_q;
 
-  // Arrival extremes over the active lanes, for the check only
+  // Arrival extremes, for the check only
   function automatic logic [ArriveWidth-1:0] arrive_max(
       logic [Lanes-1:0] active, logic [Lanes-1:0][ArriveWidth-1:0] arrive);
     logic [ArriveWidth-1:0] result;
@@ -95,8 +95,8 @@ module jy_lphy_deskew
     return result;
   endfunction
 
-  // Judge the spread and set the delays from registers only. Written out apart from state_d, so
-  // the wide delay update does not wait on the marker search of the incoming words.
+  // Judge the spread from registers. This stays apart from state_d, so the wide delay update does
+  // not wait on the marker search of the incoming words.
   assign set_fail   = mismatch_q || (int'(latest_q) - int'(earliest_q) > DeskewDepth);
   assign set_delays = (state_q == DS_SET) && !set_fail && !clear_i && !start_i;
 
@@ -183,7 +183,7 @@ module jy_lphy_deskew
       end
     end
 
-    // Delay line; tap 0 is the undelayed word
+    // Shift the delay line
     always_ff @(posedge clk_i) begin
       history_q[lane][0] <= words_i[lane];
       for (int stage = 1; stage < DeskewDepth; stage++) begin
@@ -191,8 +191,8 @@ module jy_lphy_deskew
       end
     end
 
-    // Pick the tap by the delay; taps past the delay line repeat its last stage, so every
-    // value of the delay selects a defined word
+    // Pick the tap by the delay. Taps past the line repeat its last stage, so every delay value
+    // selects a defined word.
     logic [TapCount-1:0][LaneWidth-1:0] taps;
 
     assign taps[0] = words_i[lane];

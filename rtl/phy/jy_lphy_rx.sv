@@ -136,10 +136,9 @@ module jy_lphy_rx
     end
   end
 
-  // Append the word to the residue and cut a flit once 33 units are held. Only the units
-  // below the fill count of the residue are read, so a clear only resets the fill count, and
-  // the residue and the flit register load by the fill count alone; the late decision on
-  // training words and data then reaches a few registers and not every data bit.
+  // Append the word and cut 33-unit flits. Units past the fill count are masked, so a clear resets
+  // only the fill count and the late training-word decision reaches a few registers, not every
+  // data bit.
   logic [WordWidth-1:0] residue_kept;
   logic cut;
 
