@@ -200,10 +200,11 @@ search needs four clean words in a row, which is the case on 79% of tries at
 1/18 and on 98% at 1/180, so a lane still aligns within a few cycles of the
 first lock word.
 
-A lane that is dead or stuck is never aligned at the end of LOCK. A lane
-without SerDes lock shows no alignment. A lane that carries a constant word,
-such as all zeros or all ones, never shows a lock word, so it never aligns,
-and a lane that stops while it is aligned loses its alignment 16 words later.
+A dead or stuck lane soon shows no alignment. A lane without SerDes lock
+shows none at once. A lane that carries a constant word, such as all zeros or
+all ones, never shows a lock word, so it never aligns, and a lane that stops
+while it is aligned loses its alignment 16 words later, about 18 cycles after
+the first bad word reaches its input.
 Note that a lane that keeps repeating one received lock word cannot be told
 from a working lane by its lock words. It fails the deskew, which then fails
 the attempt (see `Failures`_).
@@ -545,9 +546,10 @@ times (488 cycles).
      - Training restarts from HELLO.
 
 RESET lasts one cycle and MAP waits only for its own frame, so neither has a
-limit. A limit expires in the cycle in which the state's timer reaches it,
+limit. The timer of a state reads 0 in the cycle in which the state is
+entered, and the limit expires in the cycle in which the timer reads the limit,
 unless a rule of the sequence, a retrain, a failure or a request leaves the
-state in that same cycle. Every expiry loads ``phy_status_o.timeout_state``
+state in that same cycle. The next state and the event show one cycle later. Every expiry loads ``phy_status_o.timeout_state``
 (TIMEOUT_STATE in LINK_STATUS) with the expired state, and every expiry that
 sends training back to HELLO pulses ``corr_events_o.train_restart``. Training
 thus starts again by itself, without a register write or a request from the
