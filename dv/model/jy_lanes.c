@@ -1007,3 +1007,13 @@ int lanes_check_plan(void) {
   }
   return failed;
 }
+
+/* Logical lane that a transmit lane has carried since the last start of data, 31 for none, -1 out of data */
+int jy_lane_select(int side, int lane) {
+  phy_t *phy = &phys[side & 1];
+  if (!phy->data_mode) return -1;
+  for (int n = 0; n < phy->width; n++) {
+    if (phy->physical_of[n] == lane) return n;
+  }
+  return 31;
+}

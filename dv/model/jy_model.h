@@ -184,6 +184,7 @@ void jy_lane_error(int side, int64_t cycle, int lane, int bit);
 int jy_lane_phase_open(int side, int64_t cycle);
 void jy_lane_plan(const char *text);
 int jy_lane_action(int side, int *lane, int *age, int *bit);
+int jy_lane_select(int side, int lane);
 #ifdef __cplusplus
 }
 #endif

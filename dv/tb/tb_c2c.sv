@@ -799,7 +799,27 @@ module tb;
       end
     end
 
-`ifndef JY_FAR_RTL
+    // Compare the device's map with the lane select that the host end's deskew markers showed on its lanes
+    for (int lane = 0; lane < PhyLanes; lane++) begin
+      int select;
+      select = jy_lane_select(1, lane);
+      if (select < 0) begin
+        $error("lanes: the host end was not sending data %s", when);
+        break;
+      end
+      if (select != int'(host_select[lane])) begin
+        $error("lanes: host end deskew markers put logical lane %0d on transmit lane %0d %s, expected %0d", select,
+               lane, when, host_select[lane]);
+      end else if (select < Lanes
+                   && map[ApbDataWidth*(select/6)+LaneIdWidth*(select%6)+:LaneIdWidth] != device_rx_lane(lane)) begin
+        $error("lanes: LANE_MAP entry %0d is %0d %s, but the host end's markers put it on device receive lane %0d",
+               select, map[ApbDataWidth*(select/6)+LaneIdWidth*(select%6)+:LaneIdWidth], when, device_rx_lane(lane));
+      end
+    end
+
+`ifdef JY_FAR_RTL
+    check_far_lanes(when, host_report, width);
+`else
     // Check that the host end sends on the lanes the device's report allows, and that the device's map undoes it
     for (int lane = 0; lane < PhyLanes; lane++) begin
       longint select;
@@ -822,6 +842,54 @@ module tb;
     expect_register(RegCntDegrade, 32'(jy_hend_get("phy.degrades")), '1, "CNT_DEGRADE");
 `endif
   endtask
+
+`ifdef JY_FAR_RTL
+  // Far end receive lane that the device's transmit lane reaches
+  function automatic int unsigned far_rx_lane(int unsigned lane);
+    return to_far.reversed ? PhyLanes - 1 - lane : lane;
+  endfunction
+
+  // Compare the host-role RTL's own lane status with the device's transmit lane select, seen in its markers
+  task automatic check_far_lanes(input string when, input logic [MaxPhyLanes-1:0] far_report, input int unsigned width);
+    logic [MaxPhyLanes-1:0] expected_good;
+    int unsigned            logical;
+    expected_good = '0;
+    logical = 0;
+    for (int lane = 0; lane < PhyLanes; lane++) begin
+      int select;
+      int unsigned expected;
+      expected_good[far_rx_lane(lane)] = far_report[lane];
+      expected = 31;
+      if (far_report[lane] && logical < width) begin
+        expected = logical;
+        logical++;
+      end
+      select = jy_lane_select(0, lane);
+      if (select != int'(expected)) begin
+        $error("lanes: device deskew markers put logical lane %0d on transmit lane %0d %s, expected %0d", select, lane,
+               when, expected);
+      end else if (select < Lanes && far_phy_status.lane_map[select] != LaneIdWidth'(far_rx_lane(lane))) begin
+        $error("lanes: far end receive map entry %0d is %0d %s, but the device's markers put it on its lane %0d",
+               select, far_phy_status.lane_map[select], when, far_rx_lane(lane));
+      end
+    end
+    for (int n = int'(width); n < Lanes; n++) begin
+      if (far_phy_status.lane_map[n] != '1) begin
+        $error("lanes: far end receive map entry %0d is %0d %s, beyond the x%0d width", n, far_phy_status.lane_map[n],
+               when, width);
+      end
+    end
+    if (far_phy_status.lanes_good[PhyLanes-1:0] !== expected_good[PhyLanes-1:0]) begin
+      $error("lanes: far end good receive lanes %05x %s, expected %05x", far_phy_status.lanes_good, when,
+             expected_good);
+    end
+    if (far_phy_status.width_x8 !== (width != Lanes)) begin
+      $error("lanes: far end width x8 flag is %0b %s at x%0d", far_phy_status.width_x8, when, width);
+    end
+    $display("tb: far end lane status %s: good %05x, receive map checked against the device's markers", when,
+             far_phy_status.lanes_good);
+  endtask
+`endif
 
   // Wait for the host end's link to go down after a reset, then to come back
   task automatic wait_link_up();

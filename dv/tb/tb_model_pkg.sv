@@ -116,6 +116,9 @@ package tb_model_pkg;
     output int bit_index
   );
 
+  // Lane select of a transmitter, as its deskew markers showed it
+  import "DPI-C" function int jy_lane_select(input int side, input int lane);
+
   // Host end of the link in C
   import "DPI-C" function void jy_hend_reset(input int in_reset);
   import "DPI-C" function void jy_hend_tick(
