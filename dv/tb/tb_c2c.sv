@@ -181,6 +181,7 @@ module tb;
   logic [ApbDataWidth-1:0] expect_info;
   logic [ApbDataWidth-1:0] expect_info_mask;
   bit     check_lanes = 1'b0;
+  bit     check_reports = 1'b0;
   logic [MaxPhyLanes-1:0] lane_disable = '0;
 
   // Random streams of the lane set-up and the single bit errors
@@ -704,7 +705,8 @@ module tb;
   endfunction
 
   // Tell the host end which transmit lanes are dead, so that it checks both lanes-good reports. A bit error in
-  // training can cost a working lane its judgment, so the reports are left unchecked while the lanes carry errors.
+  // training may cost a working lane its judgment, so with errors on the lanes the reports are checked only where
+  // a test asks with +check_reports.
   function automatic void tell_model_lanes();
     longint dead_to_far;
     longint dead_to_dev;
@@ -716,7 +718,7 @@ module tb;
     end
     jy_model_set("lanes_dead_to_far", dead_to_far);
     jy_model_set("lanes_dead_to_dev", dead_to_dev);
-    jy_model_set("lane_reports_known", longint'(error_ppm == 0 && event_name != "outage"));
+    jy_model_set("lane_reports_known", longint'((error_ppm == 0 && event_name != "outage") || check_reports));
   endfunction
 
   // Read the lane registers and compare them with the lanes that the testbench killed or reversed
@@ -1142,6 +1144,7 @@ module tb;
       to_dev.error_rate_ppm = error_ppm;
     end
     check_lanes = $test$plusargs("check_lanes");
+    check_reports = $test$plusargs("check_reports");
     if ($value$plusargs("lane_disable=%h", value)) lane_disable = MaxPhyLanes'(value);
     tell_model_lanes();
 
