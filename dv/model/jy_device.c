@@ -72,6 +72,8 @@ static struct {
   fifo_t stale_ar;
   fifo_t stale_aw;
   fifo_t stale_snoops;
+  fifo_t refused_snoops;
+  fifo_t refused_lines;
   int pending[4096];
 } dev;
 
@@ -94,6 +96,8 @@ void device_start(void) {
   fifo_init(&dev.stale_ar, sizeof(axi_expect_t));
   fifo_init(&dev.stale_aw, sizeof(axi_expect_t));
   fifo_init(&dev.stale_snoops, sizeof(snoop_expect_t));
+  fifo_init(&dev.refused_snoops, sizeof(snoop_expect_t));
+  fifo_init(&dev.refused_lines, sizeof(uint64_t));
 
   /* The link is down from reset until the first initialization completes */
   dev.down = 1;
@@ -139,6 +143,8 @@ void device_link_up(void) {
   fifo_clear(&dev.stale_ar);
   fifo_clear(&dev.stale_aw);
   fifo_clear(&dev.stale_snoops);
+  fifo_clear(&dev.refused_snoops);
+  fifo_clear(&dev.refused_lines);
   fifo_clear(&dev.aw_taken);
   fifo_clear(&dev.w_seen);
   memset(dev.pending, 0, sizeof dev.pending);
@@ -146,6 +152,66 @@ void device_link_up(void) {
   memset(dev.write_open, 0, sizeof dev.write_open);
   for (int c = 0; c < NUM_CLASSES; c++) fifo_clear(&dev.late[c]);
   dev.down = 0;
+}
+
+/* Outcome of a host message's fields at the device's receive decode: the uncorrectable cause, or 0 when the
+   flit is accepted. sz is the flit's, which decides whether a Mem Data flag is used. */
+#define UE_MSG_FIELD 13
+
+unsigned device_message_cause(int index, uint64_t hdr, int sz) {
+  static const unsigned opcodes[NUM_CLASSES] = {2, 5, 1, 16, 16};
+  uint64_t id = 255ull << 15;
+  uint64_t poison = 1ull << 23;
+  uint64_t flag = 1ull << 24;
+  uint64_t addr = ~0ull << 25;
+  uint64_t zero[NUM_CLASSES] = {id | poison | flag, poison | flag | addr, id | flag | addr, id | poison | flag, id};
+  if (index < 0 || index >= NUM_CLASSES) return 0;
+  if (index <= CI_CACHE_DATA && !model_setting("cache_en", 1)) return 0;
+  if (index == CI_MEM_DATA && sz) zero[index] |= flag;
+  if (msg_op(hdr) >= opcodes[index] || (hdr & zero[index])) return UE_MSG_FIELD;
+  return 0;
+}
+
+/* A memory message whose opcode is unassigned is dropped by the tracker, and the link stays up */
+int device_drops_memory(int index, uint64_t hdr) {
+  return (index == CI_MEM_REQ_RSP || index == CI_MEM_DATA) && msg_op(hdr) >= 2;
+}
+
+/* Messages in a refused flit or after it: take back what they would have caused */
+static int take_by_id(fifo_t *queue, unsigned id, axi_expect_t *expect);
+
+void device_refuse_axi(int is_write, unsigned tag) {
+  axi_expect_t expect;
+  fifo_t *queue = is_write ? &dev.aw : &dev.ar;
+  fifo_t *stale = is_write ? &dev.stale_aw : &dev.stale_ar;
+  while (take_by_id(queue, tag, &expect) || take_by_id(stale, tag, &expect)) {
+    model_note("device: %s of tag %u refused with its flit", is_write ? "write" : "read", tag);
+  }
+}
+
+static int snoop_matches(const snoop_expect_t *expect, unsigned op, unsigned tag, uint64_t line) {
+  return expect->op == op && expect->tag == tag && expect->line == line;
+}
+
+void device_refuse_snoop(unsigned op, unsigned tag, uint64_t line) {
+  snoop_expect_t refused = {op, tag, line};
+  fifo_t *queues[2] = {&dev.snoops, &dev.stale_snoops};
+  for (int q = 0; q < 2; q++) {
+    for (size_t i = 0; i < queues[q]->count; i++) {
+      if (!snoop_matches((snoop_expect_t *)fifo_at(queues[q], i), op, tag, line)) continue;
+      fifo_remove(queues[q], i);
+      break;
+    }
+  }
+  fifo_push(&dev.refused_snoops, &refused);
+}
+
+void device_refuse_line(uint64_t line) {
+  for (size_t i = 0; i < dev.completions.count;) {
+    if (((cmp_expect_t *)fifo_at(&dev.completions, i))->line == line) fifo_remove(&dev.completions, i);
+    else i++;
+  }
+  fifo_push(&dev.refused_lines, &line);
 }
 
 /* Expectations from the host's requests */
@@ -194,6 +260,18 @@ static int expect_late(int index, uint64_t hdr, uint64_t ignore, const line_t *d
   expect.since = model_cycle;
   fifo_push(&dev.late[index], &expect);
   return 1;
+}
+
+/* A completion that the host must no longer receive, because its request was dropped */
+void device_refuse_completion(int index, unsigned tag) {
+  fifo_t *queues[2] = {&dev.ordered[index], &dev.unordered[index]};
+  for (int q = 0; q < 2; q++) {
+    for (size_t i = 0; i < queues[q]->count; i++) {
+      if (msg_tag(((host_expect_t *)fifo_at(queues[q], i))->hdr) != tag) continue;
+      fifo_remove(queues[q], i);
+      return;
+    }
+  }
 }
 
 void device_expect_host(int index, uint64_t hdr, const line_t *data, int check_data, int ordered) {
@@ -379,6 +457,13 @@ void jy_dev_cache_req(int64_t cycle, int op, int64_t line) {
 void jy_dev_cache_snp(int64_t cycle, int op, int tag, int64_t line) {
   snoop_expect_t expect;
   model_cycle = cycle;
+  for (size_t i = 0; i < dev.refused_snoops.count; i++) {
+    if (snoop_matches((snoop_expect_t *)fifo_at(&dev.refused_snoops, i), (unsigned)op, (unsigned)tag, (uint64_t)line)) {
+      model_error("device: snoop op %d tag %02x line %llx at the cache port, sent in or after a refused flit", op, tag,
+                  (unsigned long long)line);
+      return;
+    }
+  }
   if (dev.snoops.count == 0 && dev.stale_snoops.count) {
     fifo_pop(&dev.stale_snoops, NULL);
     return;
@@ -403,6 +488,12 @@ void jy_dev_cache_cmp(int64_t cycle, int kind, int state, int err, int poison, i
   model_cycle = cycle;
   line_from_sv(&seen, data);
   if (kind != CK_PULL && *pending_count((uint64_t)line) > 0) (*pending_count((uint64_t)line))--;
+  for (size_t i = 0; i < dev.refused_lines.count && !err; i++) {
+    if (*(uint64_t *)fifo_at(&dev.refused_lines, i) != (uint64_t)line) continue;
+    model_error("device: cache completion kind %d for line %llx without an error, though its GO or data was refused",
+                kind, (unsigned long long)line);
+    return;
+  }
   for (index = 0; index < dev.completions.count; index++) {
     cmp_expect_t *candidate = (cmp_expect_t *)fifo_at(&dev.completions, index);
     if (candidate->line == (uint64_t)line) break;

@@ -113,6 +113,7 @@ static struct {
   duty_t *duty;
   snoop_entry_t snoop_tags[256];
   id_entry_t ids[256];
+  unsigned device_tag_line[256];
   fifo_t tx[NUM_CLASSES];
   int presented[NUM_CLASSES];
   fifo_t steps;
@@ -441,6 +442,7 @@ static void home_request(unsigned line, unsigned op, unsigned device_tag) {
   }
   host.ids[id].used = 1;
   host.ids[id].line = line;
+  host.device_tag_line[device_tag & 255] = line;
   home->id = (unsigned)id;
   switch (op) {
     case OP_RD_SHARED:
@@ -663,6 +665,32 @@ void host_sent(int index) {
   } else if (index == CI_CACHE_RSP) {
     duty_go_sent(msg.home_line, msg_op(msg.hdr));
   }
+}
+
+/* A message went out in a flit that the device refuses, or after it: none of it may reach AXI or the cache */
+void host_refused(int index, uint64_t hdr) {
+  unsigned tag = msg_tag(hdr);
+  if (index == CI_MEM_REQ_RSP && msg_op(hdr) == OP_MEM_RD) device_refuse_axi(0, tag);
+  else if (index == CI_MEM_DATA) device_refuse_axi(1, tag);
+  else if (index == CI_CACHE_REQ) device_refuse_snoop(msg_op(hdr), tag, msg_addr(hdr));
+  else if ((index == CI_CACHE_RSP || index == CI_CACHE_DATA) && host.host_lines) {
+    device_refuse_line(HOST_BASE_LINE + host.device_tag_line[tag]);
+  }
+}
+
+/* A memory request or write that the device's tracker drops for its opcode ends with no completion and no
+   effect on memory */
+void host_dropped(int index, uint64_t hdr) {
+  unsigned tag = msg_tag(hdr);
+  tag_entry_t *entry = &host.tags[tag];
+  host_refused(index, hdr);
+  if (index == CI_MEM_REQ_RSP && msg_op(hdr) == OP_MEM_INV) device_refuse_completion(CI_MEM_REQ_RSP, tag);
+  if (!entry->used) return;
+  model_note("host: memory request of tag %u dropped at the device", tag);
+  entry->used = 0;
+  host.mem[entry->line].busy = 0;
+  host.outstanding--;
+  host.completed++;
 }
 
 /* A message arrived from the device */

@@ -70,10 +70,11 @@ static int monitors_active;
 /* Kinds of flit a planned fault can wait for */
 enum {
   FK_INIT, FK_PROTO, FK_ALLDATA, FK_LLCRD, FK_FRAME, FK_REQ, FK_ACK, FK_IDLE, FK_REPLAY, FK_FULL, FK_WRAP,
-  FK_WRAPACK, NUM_KINDS
+  FK_WRAPACK, FK_CACHEREQ, FK_CACHERSP, FK_CACHEDATA, FK_MEMREQ, FK_MEMDATA, NUM_KINDS
 };
-static const char *const kind_names[NUM_KINDS] = {"init", "proto", "alldata", "llcrd", "frame", "req",
-                                                  "ack", "idle", "replay", "full", "wrap", "wrapack"};
+static const char *const kind_names[NUM_KINDS] = {
+  "init", "proto", "alldata", "llcrd", "frame", "req", "ack", "idle", "replay", "full", "wrap", "wrapack",
+  "cachereq", "cachersp", "cachedata", "memreq", "memdata"};
 static void plan_flit(int side, unsigned kinds);
 static const uint32_t *planned_flit;
 static int64_t data_start[2];
@@ -81,6 +82,33 @@ static uint64_t replay_phases[2];
 static int64_t error_cycle[2] = {-1, -1};
 static int64_t both_full;
 static int64_t current_arrival[33];
+
+/* Messages of the flit being decoded, each at its bit in the flit or at -1 where its last chunk completed it */
+#define FLIT_MESSAGES 16
+static struct {
+  uint64_t hdr[FLIT_MESSAGES];
+  int bit[FLIT_MESSAGES];
+  int count;
+} flit_messages;
+
+/* Past a refused flit every message that a side sends is lost, until its next INIT.Param */
+static int refusing[2];
+
+/* Retryable flits that the far side had sent when this side sent its last Retry.Req, and that this side had
+   sent with its last Retry.Ack, -1 for none in the session. They bound a Retry.Ack's discard count. */
+static int64_t req_mark[2] = {-1, -1};
+static int64_t ack_mark[2] = {-1, -1};
+
+static void note_message(int side, uint64_t hdr, int bit) {
+  if (flit_messages.count < FLIT_MESSAGES) {
+    flit_messages.hdr[flit_messages.count] = hdr;
+    flit_messages.bit[flit_messages.count] = bit;
+    flit_messages.count++;
+  }
+  if (refusing[side] && side == 1 && msg_cls(hdr) >= 1 && msg_cls(hdr) <= NUM_CLASSES) {
+    host_refused((int)msg_cls(hdr) - 1, hdr);
+  }
+}
 
 /* Retryable flits each transmitter has sent, with the cycle, to tell what has reached the far end */
 #define SENT_HISTORY 1024
@@ -198,8 +226,8 @@ static void track_index(int side, uint64_t hdr) {
 }
 
 /* One message header found in a flit */
-static void take_header(int side, uint64_t hdr, int be, int sz, int64_t first_cycle, int64_t last_cycle,
-                        int new_flit) {
+static void take_header(int side, uint64_t hdr, unsigned bit, int be, int sz, int64_t first_cycle,
+                        int64_t last_cycle, int new_flit) {
   side_t *self = &sides[side];
   unsigned cls = msg_cls(hdr);
   if (cls < 1 || cls > NUM_CLASSES) {
@@ -225,6 +253,7 @@ static void take_header(int side, uint64_t hdr, int be, int sz, int64_t first_cy
     self->sent[cls - 1]++;
     self->messages++;
     track_index(side, hdr);
+    note_message(side, hdr, (int)bit);
   }
 }
 
@@ -245,6 +274,7 @@ static void take_chunk(int side, int is_be, int64_t last_cycle, int new_flit) {
   self->owed_chunks--;
   if (owed->chunks == 0 && !owed->be_chunk) {
     if (new_flit) message_complete(side, owed->hdr, owed->first_cycle, last_cycle);
+    if (new_flit) note_message(side, owed->hdr, -1);
     if (new_flit && msg_cls(owed->hdr) >= 1 && msg_cls(owed->hdr) <= NUM_CLASSES) {
       self->completed_in_flit[msg_cls(owed->hdr) - 1]++;
     }
@@ -268,6 +298,8 @@ static void take_control(int side, const uint32_t *flit, int retry, unsigned *ki
   }
   if (type == CT_RETRY) {
     if (subtype == RT_REQ) self->retry_reqs++;
+    if (subtype == RT_REQ) req_mark[side] = sides[!side].retryable;
+    if (subtype == RT_ACK) ack_mark[side] = sides[side].retryable;
     if (subtype == RT_FRAME) *kinds |= 1u << FK_FRAME;
     if (subtype == RT_REQ) *kinds |= 1u << FK_REQ;
     if (subtype == RT_IDLE) *kinds |= 1u << FK_IDLE;
@@ -306,6 +338,9 @@ static void take_control(int side, const uint32_t *flit, int retry, unsigned *ki
     self->init_sent = 1;
     self->session++;
     self->wrap = flit_bits(flit, 20, 8);
+    refusing[side] = 0;
+    req_mark[side] = -1;
+    ack_mark[side] = -1;
     *kinds |= 1u << FK_INIT;
   } else if (type == CT_LLCRD) {
     unsigned ack = flit_bits(flit, 16, 8);
@@ -355,7 +390,7 @@ static void take_protocol(int side, const uint32_t *flit, int64_t first_cycle, i
     if (slot == 0) {
       if (format == SF_MSG) {
         uint64_t hdr = flit_bits64(flit, 64);
-        take_header(side, hdr, be, sz, first_cycle, last_cycle, new_flit);
+        take_header(side, hdr, 64, be, sz, first_cycle, last_cycle, new_flit);
         headers++;
         if (msg_cls(hdr) >= 1 && msg_cls(hdr) <= NUM_CLASSES) per_class[msg_cls(hdr) - 1]++;
       } else if (format != SF_EMPTY || flit_bits64(flit, 64)) {
@@ -376,7 +411,7 @@ static void take_protocol(int side, const uint32_t *flit, int64_t first_cycle, i
             if (hdr) model_error("lanes: side %d empty half of slot %u is not zero", side, slot);
             continue;
           }
-          take_header(side, hdr, be, sz, first_cycle, last_cycle, new_flit);
+          take_header(side, hdr, 128 * slot + 64 * half, be, sz, first_cycle, last_cycle, new_flit);
           headers++;
           if (msg_cls(hdr) <= NUM_CLASSES) per_class[msg_cls(hdr) - 1]++;
         }
@@ -409,6 +444,7 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
   monitors_active = 1;
   planned_flit = flit;
   self->flits++;
+  flit_messages.count = 0;
 
   /* Retry flits take no sequence number and may appear anywhere */
   if (received == (crc ^ RETRY_CRC_MARK)) {
@@ -487,6 +523,10 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
     take_protocol(side, flit, first_cycle, last_cycle, new_flit);
     self->protocol_flits++;
     if (new_flit) kinds |= 1u << FK_PROTO;
+    for (int i = 0; i < flit_messages.count; i++) {
+      unsigned cls = msg_cls(flit_messages.hdr[i]);
+      if (flit_messages.bit[i] >= 0 && cls >= 1 && cls <= NUM_CLASSES) kinds |= 1u << (FK_CACHEREQ + cls - 1);
+    }
     if (new_flit && occupancy(side) >= (int64_t)self->wrap - 4) kinds |= 1u << FK_FULL;
   }
   for (int c = 0; c < NUM_CLASSES; c++) {
@@ -743,9 +783,17 @@ typedef struct {
   unsigned width;
 } field_t;
 
+#define MESSAGE_FIELD NUM_KINDS
+#define PROTO_MEM_UNKNOWN_OPCODE 4
+#define UE_RETRY_ACK 11
+
+/* Message fields are placed from the first message of the planned class in the flit */
 static const field_t fields[] = {
   {"ak", FK_PROTO, 1, 1},  {"fullack", FK_LLCRD, 16, 8}, {"wrptr", FK_ACK, 16, 8},
   {"echo", FK_ACK, 24, 8}, {"freebuf", FK_ACK, 32, 8},   {"wrap", FK_INIT, 20, 8},
+  {"opcode", MESSAGE_FIELD, 3, 4}, {"tag", MESSAGE_FIELD, 7, 8}, {"id", MESSAGE_FIELD, 15, 8},
+  {"poison", MESSAGE_FIELD, 23, 1}, {"flag", MESSAGE_FIELD, 24, 1}, {"addr", MESSAGE_FIELD, 25, 7},
+  {"toack", FK_REQ, 16, 8},
 };
 #define NUM_FIELDS ((int)(sizeof fields / sizeof fields[0]))
 
@@ -814,7 +862,8 @@ void jy_lane_plan(const char *text) {
     if (fault->field >= 0) {
       /* A field fault needs a value that fits and a flit kind that carries the field */
       const field_t *field = &fields[fault->field];
-      int kind_fits = fault->kind == field->kind || (field->kind == FK_PROTO && fault->kind == FK_FULL);
+      int kind_fits = fault->kind == field->kind || (field->kind == FK_PROTO && fault->kind == FK_FULL)
+                      || (field->kind == MESSAGE_FIELD && side == 1 && fault->kind >= FK_CACHEREQ);
       fault->action = ACT_FIELD;
       fault->value = (unsigned)value;
       if (value < 0 || value >= (1ll << field->width) || !kind_fits) fault->kind = -1;
@@ -873,11 +922,81 @@ static void rewrite_bits(int side, unsigned low, unsigned width, unsigned value)
   }
 }
 
+/* Every message of a refused flit, and every one still owed chunks, is lost with the link */
+static void refuse_flit(int side) {
+  refusing[side] = 1;
+  for (int i = 0; i < flit_messages.count; i++) host_refused((int)msg_cls(flit_messages.hdr[i]) - 1, flit_messages.hdr[i]);
+  for (int i = 0; i < sides[side].owed_count; i++) {
+    host_refused((int)msg_cls(sides[side].owed[i].hdr) - 1, sides[side].owed[i].hdr);
+  }
+}
+
+/* Rewrite a field of the first message of the planned class, and predict the device's outcome */
+static void rewrite_message(int side, const fault_t *fault) {
+  const field_t *field = &fields[fault->field];
+  unsigned cls = (unsigned)(fault->kind - FK_CACHEREQ + 1);
+  uint64_t mask = ((1ull << field->width) - 1) << field->low;
+  for (int i = 0; i < flit_messages.count; i++) {
+    uint64_t hdr = flit_messages.hdr[i];
+    uint64_t faulty = (hdr & ~mask) | ((uint64_t)fault->value << field->low);
+    unsigned cause;
+    if (flit_messages.bit[i] < 0 || msg_cls(hdr) != cls) continue;
+    if (faulty == hdr) model_error("lanes: planned %s=%u leaves message %016llx as it is", field->name, fault->value,
+                                   (unsigned long long)hdr);
+    rewrite_bits(side, (unsigned)flit_messages.bit[i] + field->low, field->width, fault->value);
+    cause = device_message_cause((int)cls - 1, faulty, (int)flit_bits(planned_flit, 3, 1));
+    model_note("lanes: side %d message %016llx sent as %016llx, expected outcome cause %u", side,
+               (unsigned long long)hdr, (unsigned long long)faulty, cause);
+    jy_model_set("fault_cause", cause);
+    jy_model_set("fault_info", cause ? (int64_t)(faulty & 0xffffffffu) : 0);
+    if (cause) {
+      refuse_flit(side);
+    } else if (device_drops_memory((int)cls - 1, faulty)) {
+      host_dropped((int)cls - 1, hdr);
+      jy_model_set("fault_proto", PROTO_MEM_UNKNOWN_OPCODE);
+    }
+    return;
+  }
+  model_error("lanes: side %d flit has no class %u message for the planned %s", side, cls, field->name);
+}
+
+/* Turn a Retry.Req into a Retry.Ack that sets the far receiver's discard count to the planned value. The
+   Retry.Ack claims the write pointer that the far end has reached and no free entries, so only Echo_Eseq can
+   break a rule. The spans come from the flits seen at this transmitter, so a test must keep clear of their
+   edges by more than the flits on the wire. */
+static void req_to_ack(int side, unsigned discard) {
+  side_t *self = &sides[side];
+  unsigned period = self->wrap + 1;
+  unsigned pointer = (unsigned)(self->retryable % period);
+  unsigned echo = (pointer + period - discard % period) % period;
+  int64_t since_ack = self->retryable - (ack_mark[side] >= 0 ? ack_mark[side] : 0);
+  int64_t request_span = req_mark[!side] >= 0 ? self->retryable - req_mark[!side] : 256;
+  int64_t span = since_ack < 256 ? since_ack : 256;
+  unsigned cause = 0;
+  if (request_span > 256) request_span = 256;
+  if ((int64_t)discard < request_span || (int64_t)discard > span) cause = UE_RETRY_ACK;
+  model_note("lanes: side %d Retry.Req sent as a Retry.Ack with Wr_Ptr %u, Echo_Eseq %u, discard count %u, "
+             "request span %lld, span %lld, expected outcome cause %u", side, pointer, echo, discard,
+             (long long)request_span, (long long)span, cause);
+  rewrite_bits(side, 8, 4, RT_ACK);
+  rewrite_bits(side, 16, 8, pointer);
+  rewrite_bits(side, 24, 8, echo);
+  rewrite_bits(side, 32, 8, 0);
+  rewrite_bits(side, 40, 5, 0);
+  jy_model_set("fault_cause", cause);
+  jy_model_set("fault_info", cause ? (int64_t)((echo << 16) | (pointer << 8) | pointer) : 0);
+  jy_model_set("fault_span", since_ack);
+}
+
 /* Rewrite one field; Full_Ack is split around the zero bit 3 of Acknowledge, with its bit 3 in Ak */
 static void rewrite_field(int side, const fault_t *fault) {
   const field_t *field = &fields[fault->field];
   model_note("lanes: side %d %s set to %u", side, field->name, fault->value);
-  if (strcmp(field->name, "fullack") == 0) {
+  if (field->kind == MESSAGE_FIELD) {
+    rewrite_message(side, fault);
+  } else if (strcmp(field->name, "toack") == 0) {
+    req_to_ack(side, fault->value);
+  } else if (strcmp(field->name, "fullack") == 0) {
     rewrite_bits(side, 1, 1, (fault->value >> 3) & 1);
     rewrite_bits(side, 16, 3, fault->value & 7);
     rewrite_bits(side, 20, 4, fault->value >> 4);

@@ -114,6 +114,8 @@ void host_link_down(void);
 int host_cache_allow(void);
 int host_mem_resp(int is_write, unsigned id, uint64_t addr);
 int64_t host_get(const char *name);
+void host_refused(int index, uint64_t hdr);
+void host_dropped(int index, uint64_t hdr);
 
 /* Device transaction-level model */
 void device_start(void);
@@ -130,6 +132,12 @@ void device_link_down(void);
 void device_host_down(void);
 void device_link_up(void);
 int device_final(void);
+unsigned device_message_cause(int index, uint64_t hdr, int sz);
+int device_drops_memory(int index, uint64_t hdr);
+void device_refuse_completion(int index, unsigned tag);
+void device_refuse_axi(int is_write, unsigned tag);
+void device_refuse_snoop(unsigned op, unsigned tag, uint64_t line);
+void device_refuse_line(uint64_t line);
 
 /* Flit monitors on the lanes */
 void lanes_start(void);

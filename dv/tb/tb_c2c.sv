@@ -182,6 +182,7 @@ module tb;
   logic [ApbDataWidth-1:0] expect_info_mask;
   bit     check_lanes = 1'b0;
   bit     check_reports = 1'b0;
+  bit     expect_from_model = 1'b0;
   logic [MaxPhyLanes-1:0] lane_disable = '0;
 
   // Random streams of the lane set-up and the single bit errors
@@ -946,6 +947,19 @@ module tb;
     end
     $display("tb: uncorrectable error interrupt at cycle %0d", cycle);
     jy_model_event("device_down");
+
+    // Take the cause and ERR_INFO from the model's prediction for a rewritten message
+    if (expect_from_model) begin
+      expect_err = (32'(jy_model_get("fault_cause")) << 4) | 32'h1;
+      expect_info = 32'(jy_model_get("fault_info"));
+      expect_info_mask = '1;
+      $display("tb: the model expects cause %0d with ERR_INFO %h", expect_err[7:4], expect_info);
+      if (expect_err[7:4] == 0) $error("model: the planned fault should leave the link up, but it went down");
+      if ($value$plusargs("min_span=%d", value) && jy_model_get("fault_span") < value) begin
+        $error("tb: the Retry.Ack came %0d flits after the last one, the test needs %0d", jy_model_get("fault_span"),
+               value);
+      end
+    end
     if (!check_cap) return;
 
     // Check that the link layer left the active state and that no received value changed
@@ -1145,6 +1159,7 @@ module tb;
     end
     check_lanes = $test$plusargs("check_lanes");
     check_reports = $test$plusargs("check_reports");
+    expect_from_model = $test$plusargs("expect_from_model");
     if ($value$plusargs("lane_disable=%h", value)) lane_disable = MaxPhyLanes'(value);
     tell_model_lanes();
 
@@ -1249,6 +1264,10 @@ module tb;
     // Errors and events logged at the device
     expect_register(RegErrStatus, expect_err, expect_err_mask, "ERR_STATUS");
     expect_register(RegProtoStatus, 32'h0, ~proto_allowed, "PROTO_STATUS");
+    if (expect_from_model) begin
+      register_value = 32'(jy_model_get("fault_proto"));
+      expect_register(RegProtoStatus, register_value, register_value, "PROTO_STATUS");
+    end
     expect_register(RegCorrStatus, expect_corr, expect_corr, "CORR_STATUS");
     expect_register(RegCorrStatus, 32'h0, forbid_corr, "CORR_STATUS");
     $display("tb: %0d snoops took a line whose DirtyEvict was held on REQ with the tracker full", cache_held_snoops);
