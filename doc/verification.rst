@@ -239,6 +239,16 @@ Plusargs
    * - ``+expect_info=V``, ``+expect_info_mask=MASK``
      - ERR_INFO bits that must read V once the ``error_ll_reset`` error is
        logged
+   * - ``+expect_from_model``
+     - Take the expected UE_CAUSE, all of ERR_INFO and the PROTO_STATUS bits
+       that must be set from the model's prediction for a planned message or
+       ``toack`` fault, in place of ``+expect_err`` and ``+expect_info``
+   * - ``+min_span=N``
+     - With ``toack``, at least N host flits must have been sent since the
+       host end's last Retry.Ack, or since its INIT.Param
+   * - ``+check_reports``
+     - Check both lanes-good reports in every training also with bit errors
+       on the lanes
    * - ``+outage_cycles=N``, ``+outage_ppm=N``
      - Length and bit error rate of the ``outage`` event, in both
        directions
@@ -258,6 +268,14 @@ Plusargs
        first) and ``wrapack`` (an LLCRD of at least 16 acknowledgments that
        covers the far end's sequence number W). A fault that never fires
        fails the test.
+       On the host end's flits, the kinds ``cachereq``, ``cachersp``,
+       ``cachedata``, ``memreq`` and ``memdata`` are new protocol flits that
+       carry a message of that class, and ``opcode``, ``tag``, ``id``,
+       ``poison``, ``flag`` and ``addr`` (address bits 6 to 0) set that field
+       of the first such message. ``toack=D`` turns a ``req`` into a Retry.Ack
+       with Wr_Ptr at the host end's next sequence number, Num_Free_Buf and
+       Num_Retry 0, and Echo_Eseq D flits back, so that the device's discard
+       count is D.
    * - ``+far_credits_C=N``
      - Credits that the host end advertises for class index C
    * - ``+ack_timer=V``, ``+far_ack_timer=V``
@@ -442,8 +460,9 @@ model's final check that nothing is left outstanding.
        must hold exactly its live receive lanes, and the report that the
        device sends over the sideband exactly the host end's live transmit
        lanes. The check is off in tests with bit errors on the lanes
-       (``+error_ppm`` and the ``outage`` event), because a bit error in
-       training can cost a working lane its judgment.
+       (``+error_ppm`` and the ``outage`` event) unless the test gives
+       ``+check_reports``, because the Word alignment section does not say
+       whether a bit error in a lock word ends the alignment.
    * - Lane registers
      - With ``+check_lanes`` the testbench works out, from the dead,
        disabled and reversed lanes it set, what the device must show once
@@ -456,7 +475,12 @@ model's final check that nothing is left outstanding.
        unused bits at 0. It also checks that the host end's transmit lane
        select (``phy.tx_select_P``) gives each live lane the logical lane
        that LANE_MAP maps back to it, and that CNT_REPAIR and CNT_DEGRADE
-       equal the host end's counts of the same trainings.
+       equal the host end's counts of the same trainings. The flit monitors
+       read each transmitter's lane select from the deskew markers it sends
+       before its start of data, and the testbench compares the host end's
+       with the rule and with LANE_MAP. Against the host-role RTL it also
+       compares the device's select with the far end's own receive map,
+       good receive lanes and width on its ``phy_status_o`` port.
    * - Home agent
      - The host agent never sends a snoop of a line whose GO still waits for
        its CompAck or write-back data, and never sends a GO for a line while
@@ -491,6 +515,15 @@ model's final check that nothing is left outstanding.
    * - Link errors
      - An uncorrectable event at the host end fails the test, and so does a
        fresh device link layer, except after a reset of the device.
+   * - Rewritten messages
+     - For a planned message fault the model applies the rules of
+       :ref:`values-from-far-end` to the message as rewritten. Where the
+       flit must be refused, every message of that flit, every message still
+       owed chunks, and every later message of the host end up to its next
+       INIT.Param loses its expectations, so an AR, AW, snoop or completion
+       without ``err`` that one of them causes fails the test. Where a
+       memory opcode is left to the tracker, the request ends at the host
+       without a completion and with memory unchanged.
 
 Across a link down the model drops what was in flight. Requests that the
 device had already taken may still reach AXI and the cache, and completions
@@ -798,6 +831,49 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        host's new INIT.Param to 9. The device must log ``UE_WRAP_VALUE`` and
        keep the received wrap value of the first session in LL_CAP
      - INIT.Param wrap value
+   * - ``c2c_wire_opcode_cache_req``, ``c2c_wire_opcode_cache_rsp``,
+       ``c2c_wire_opcode_cache_data``
+     - 300 cycles after link up the monitor sets the opcode of the first
+       snoop, GO or Cache Data message of the next host flit that carries
+       one to 5, 9 or 3, with the CRC kept good. The device must log
+       ``UE_MSG_FIELD`` with the rewritten message in ERR_INFO, and no
+       message of that flit or after it may reach AXI or the cache port.
+       Traffic resumes after LL_Reset
+     - Unassigned cache opcodes
+   * - ``c2c_wire_opcode_mem_req``, ``c2c_wire_opcode_mem_data``
+     - The monitor sets the opcode of the first Mem Req_Rsp or Mem Data
+       message of the 20th host flit that carries one to 9 or 6. The memory
+       tracker must drop it with no AXI transfer and set
+       MEM_UNKNOWN_OPCODE, and the link must stay up
+     - Unassigned memory opcodes
+   * - ``c2c_wire_field_mem_req_id``, ``c2c_wire_field_cache_rsp_addr``
+     - As ``c2c_wire_opcode_cache_req``, with the unused ``id`` of a
+       Mem Req_Rsp message set to 90, and address bits 6 to 0 of a GO set
+       to 5
+     - Unused fields that must be zero
+   * - ``c2c_wire_echo_span``
+     - After 3,000 cycles of traffic, with no retry in the session, a device
+       flit is corrupted and the monitor turns the host end's Retry.Req into
+       a Retry.Ack whose discard count is 100. More than 300 host flits have
+       passed since link up and the device has sent no Retry.Req, so the
+       device must log ``UE_RETRY_ACK`` with the Retry.Ack's fields and its
+       Eseq in ERR_INFO
+     - Retry.Ack after the span saturates
+   * - ``c2c_far_rtl_lanes_bringup``, ``c2c_far_rtl_lanes_repair``,
+       ``c2c_far_rtl_lanes_degrade``
+     - As ``c2c_lane_regs_reversed``, ``c2c_lane_regs_repair`` and
+       ``c2c_lane_regs_degrade`` against the host-role RTL. The device's
+       LANE_MAP must carry each logical lane from the far end's transmit lane
+       that its deskew markers name, and the far end's receive map must do
+       the same for the device's lanes
+     - Lane maps between two RTL ends
+   * - ``c2c_reports_bit_errors``, ``c2c_reports_reset_errors``,
+       ``c2c_reports_retrain_errors``
+     - ``c2c_bit_errors`` with the lane registers read, and
+       ``c2c_reset_rst_errors``, with both lanes-good reports checked
+       (``+check_reports``), and on seed 302 a retrain 1,000 cycles after
+       link up with a bit error on one cycle in ten
+     - Lane judgment through wire errors
    * - ``c2c_sb_train``
      - One sideband bit error in a frame of each training state from
        HELLO to DESKEWED on each wire during bring-up, on message bits,
