@@ -925,7 +925,9 @@ static void rewrite_bits(int side, unsigned low, unsigned width, unsigned value)
 /* Every message of a refused flit, and every one still owed chunks, is lost with the link */
 static void refuse_flit(int side) {
   refusing[side] = 1;
-  for (int i = 0; i < flit_messages.count; i++) host_refused((int)msg_cls(flit_messages.hdr[i]) - 1, flit_messages.hdr[i]);
+  for (int i = 0; i < flit_messages.count; i++) {
+    host_refused((int)msg_cls(flit_messages.hdr[i]) - 1, flit_messages.hdr[i]);
+  }
   for (int i = 0; i < sides[side].owed_count; i++) {
     host_refused((int)msg_cls(sides[side].owed[i].hdr) - 1, sides[side].owed[i].hdr);
   }
