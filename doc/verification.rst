@@ -846,10 +846,12 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        tracker must drop it with no AXI transfer and set
        MEM_UNKNOWN_OPCODE, and the link must stay up
      - Unassigned memory opcodes
-   * - ``c2c_wire_field_mem_req_id``, ``c2c_wire_field_cache_rsp_addr``
+   * - ``c2c_wire_field_mem_req_id``, ``c2c_wire_field_cache_rsp_addr``,
+       ``c2c_wire_field_mem_data_flag``
      - As ``c2c_wire_opcode_cache_req``, with the unused ``id`` of a
-       Mem Req_Rsp message set to 90, and address bits 6 to 0 of a GO set
-       to 5
+       Mem Req_Rsp message set to 90, address bits 6 to 0 of a GO set to 5,
+       and the ``flag`` of a Mem Data message set in a flit whose ``sz`` is
+       1 (no 32-byte writes in the traffic)
      - Unused fields that must be zero
    * - ``c2c_wire_echo_span``
      - After 3,000 cycles of traffic, with no retry in the session, a device
