@@ -181,6 +181,8 @@ module tb;
   logic [ApbDataWidth-1:0] expect_info;
   logic [ApbDataWidth-1:0] expect_info_mask;
   bit     check_lanes = 1'b0;
+  bit     check_reports = 1'b0;
+  bit     expect_from_model = 1'b0;
   logic [MaxPhyLanes-1:0] lane_disable = '0;
 
   // Random streams of the lane set-up and the single bit errors
@@ -704,7 +706,8 @@ module tb;
   endfunction
 
   // Tell the host end which transmit lanes are dead, so that it checks both lanes-good reports. A bit error in
-  // training can cost a working lane its judgment, so the reports are left unchecked while the lanes carry errors.
+  // training may cost a working lane its judgment, so with errors on the lanes the reports are checked only where
+  // a test asks with +check_reports.
   function automatic void tell_model_lanes();
     longint dead_to_far;
     longint dead_to_dev;
@@ -716,7 +719,7 @@ module tb;
     end
     jy_model_set("lanes_dead_to_far", dead_to_far);
     jy_model_set("lanes_dead_to_dev", dead_to_dev);
-    jy_model_set("lane_reports_known", longint'(error_ppm == 0 && event_name != "outage"));
+    jy_model_set("lane_reports_known", longint'((error_ppm == 0 && event_name != "outage") || check_reports));
   endfunction
 
   // Read the lane registers and compare them with the lanes that the testbench killed or reversed
@@ -799,7 +802,27 @@ module tb;
       end
     end
 
-`ifndef JY_FAR_RTL
+    // Compare the device's map with the lane select that the host end's deskew markers showed on its lanes
+    for (int lane = 0; lane < PhyLanes; lane++) begin
+      int select;
+      select = jy_lane_select(1, lane);
+      if (select < 0) begin
+        $error("lanes: the host end was not sending data %s", when);
+        break;
+      end
+      if (select != int'(host_select[lane])) begin
+        $error("lanes: host end deskew markers put logical lane %0d on transmit lane %0d %s, expected %0d", select,
+               lane, when, host_select[lane]);
+      end else if (select < Lanes
+                   && map[ApbDataWidth*(select/6)+LaneIdWidth*(select%6)+:LaneIdWidth] != device_rx_lane(lane)) begin
+        $error("lanes: LANE_MAP entry %0d is %0d %s, but the host end's markers put it on device receive lane %0d",
+               select, map[ApbDataWidth*(select/6)+LaneIdWidth*(select%6)+:LaneIdWidth], when, device_rx_lane(lane));
+      end
+    end
+
+`ifdef JY_FAR_RTL
+    check_far_lanes(when, host_report, width);
+`else
     // Check that the host end sends on the lanes the device's report allows, and that the device's map undoes it
     for (int lane = 0; lane < PhyLanes; lane++) begin
       longint select;
@@ -822,6 +845,54 @@ module tb;
     expect_register(RegCntDegrade, 32'(jy_hend_get("phy.degrades")), '1, "CNT_DEGRADE");
 `endif
   endtask
+
+`ifdef JY_FAR_RTL
+  // Far end receive lane that the device's transmit lane reaches
+  function automatic int unsigned far_rx_lane(int unsigned lane);
+    return to_far.reversed ? PhyLanes - 1 - lane : lane;
+  endfunction
+
+  // Compare the host-role RTL's own lane status with the device's transmit lane select, seen in its markers
+  task automatic check_far_lanes(input string when, input logic [MaxPhyLanes-1:0] far_report, input int unsigned width);
+    logic [MaxPhyLanes-1:0] expected_good;
+    int unsigned            logical;
+    expected_good = '0;
+    logical = 0;
+    for (int lane = 0; lane < PhyLanes; lane++) begin
+      int select;
+      int unsigned expected;
+      expected_good[far_rx_lane(lane)] = far_report[lane];
+      expected = 31;
+      if (far_report[lane] && logical < width) begin
+        expected = logical;
+        logical++;
+      end
+      select = jy_lane_select(0, lane);
+      if (select != int'(expected)) begin
+        $error("lanes: device deskew markers put logical lane %0d on transmit lane %0d %s, expected %0d", select, lane,
+               when, expected);
+      end else if (select < Lanes && far_phy_status.lane_map[select] != LaneIdWidth'(far_rx_lane(lane))) begin
+        $error("lanes: far end receive map entry %0d is %0d %s, but the device's markers put it on its lane %0d",
+               select, far_phy_status.lane_map[select], when, far_rx_lane(lane));
+      end
+    end
+    for (int n = int'(width); n < Lanes; n++) begin
+      if (far_phy_status.lane_map[n] != '1) begin
+        $error("lanes: far end receive map entry %0d is %0d %s, beyond the x%0d width", n, far_phy_status.lane_map[n],
+               when, width);
+      end
+    end
+    if (far_phy_status.lanes_good[PhyLanes-1:0] !== expected_good[PhyLanes-1:0]) begin
+      $error("lanes: far end good receive lanes %05x %s, expected %05x", far_phy_status.lanes_good, when,
+             expected_good);
+    end
+    if (far_phy_status.width_x8 !== (width != Lanes)) begin
+      $error("lanes: far end width x8 flag is %0b %s at x%0d", far_phy_status.width_x8, when, width);
+    end
+    $display("tb: far end lane status %s: good %05x, receive map checked against the device's markers", when,
+             far_phy_status.lanes_good);
+  endtask
+`endif
 
   // Wait for the host end's link to go down after a reset, then to come back
   task automatic wait_link_up();
@@ -876,6 +947,19 @@ module tb;
     end
     $display("tb: uncorrectable error interrupt at cycle %0d", cycle);
     jy_model_event("device_down");
+
+    // Take the cause and ERR_INFO from the model's prediction for a rewritten message
+    if (expect_from_model) begin
+      expect_err = (32'(jy_model_get("fault_cause")) << 4) | 32'h1;
+      expect_info = 32'(jy_model_get("fault_info"));
+      expect_info_mask = '1;
+      $display("tb: the model expects cause %0d with ERR_INFO %h", expect_err[7:4], expect_info);
+      if (expect_err[7:4] == 0) $error("model: the planned fault should leave the link up, but it went down");
+      if ($value$plusargs("min_span=%d", value) && jy_model_get("fault_span") < value) begin
+        $error("tb: the Retry.Ack came %0d flits after the last one, the test needs %0d", jy_model_get("fault_span"),
+               value);
+      end
+    end
     if (!check_cap) return;
 
     // Check that the link layer left the active state and that no received value changed
@@ -1074,6 +1158,8 @@ module tb;
       to_dev.error_rate_ppm = error_ppm;
     end
     check_lanes = $test$plusargs("check_lanes");
+    check_reports = $test$plusargs("check_reports");
+    expect_from_model = $test$plusargs("expect_from_model");
     if ($value$plusargs("lane_disable=%h", value)) lane_disable = MaxPhyLanes'(value);
     tell_model_lanes();
 
@@ -1178,6 +1264,10 @@ module tb;
     // Errors and events logged at the device
     expect_register(RegErrStatus, expect_err, expect_err_mask, "ERR_STATUS");
     expect_register(RegProtoStatus, 32'h0, ~proto_allowed, "PROTO_STATUS");
+    if (expect_from_model) begin
+      register_value = 32'(jy_model_get("fault_proto"));
+      expect_register(RegProtoStatus, register_value, register_value, "PROTO_STATUS");
+    end
     expect_register(RegCorrStatus, expect_corr, expect_corr, "CORR_STATUS");
     expect_register(RegCorrStatus, 32'h0, forbid_corr, "CORR_STATUS");
     $display("tb: %0d snoops took a line whose DirtyEvict was held on REQ with the tracker full", cache_held_snoops);
