@@ -114,6 +114,10 @@ event does not overwrite them and sets a flag for multiple errors instead.
    * - ``UE_WRAP_VALUE``
      - An INIT.Param announces a wrap value below 22.
      - LL_Reset or reset
+   * - ``UE_MSG_FIELD``
+     - A host message has an unassigned snoop, GO or Cache Data opcode, or a
+       field that its class does not use is not zero.
+     - LL_Reset or reset
 
 The two INIT.Param rules follow the CXL.cache/CXL.mem link layer notes, section
 Link Layer Initialization. :ref:`values-from-far-end` gives the range of every
@@ -123,9 +127,11 @@ A flit or Retry flit refused this way changes no counter.
 Protocol errors
 ---------------
 
-The trackers check the messages they receive and the requests of the cache. A
-host message that fails a check is dropped and its credit is returned, and a
-second cache request to one line is completed with an error. In both cases the
+The trackers check the messages they receive and the requests of the cache,
+against the state they hold. A host message that fails a check is dropped and
+its credit is returned, and a second cache request to one line is completed
+with an error. A fault that a message shows by itself is refused by the link
+layer first (``UE_MSG_FIELD``), so such a message never reaches a tracker. In both cases the
 link stays up and a bit in the protocol error status register is set.
 The outcome at the ports is given in :ref:`interface`.
 

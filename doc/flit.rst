@@ -134,27 +134,36 @@ zero.
 
 .. list-table:: Host to device messages
    :header-rows: 1
-   :widths: 16 34 50
+   :widths: 14 28 38 20
 
    * - Class
      - Opcodes
      - Fields
+     - Zero
    * - Cache Req
      - 0 ``SNP_DATA``, 1 ``SNP_INV``
      - ``tag`` is the host snoop tag, ``addr``.
+     - ``id``, ``poison``, ``flag``
    * - Cache Rsp
      - 0 ``GO_S``, 1 ``GO_E``, 2 ``GO_I``, 3 ``GO_WRITEPULL``, 4 ``GO_ERR``
      - ``tag`` is the device tracker index, ``id``.
+     - ``poison``, ``flag``, ``addr``
    * - Cache Data
      - 0 ``DATA``
      - ``tag`` is the device tracker index, ``poison``. 64 bytes.
+     - ``id``, ``flag``, ``addr``
    * - Mem Req_Rsp
      - 0 ``MEM_RD``, 1 ``MEM_INV``
      - ``tag``, ``addr``.
+     - ``id``, ``poison``, ``flag``
    * - Mem Data
      - 0 ``MEM_WR``, 1 ``MEM_WR_PTL``
      - ``tag``, ``addr``, ``poison``, ``flag`` as the half when 32 bytes.
        ``MEM_WR_PTL`` carries a byte-enable chunk.
+     - ``id``, and ``flag`` in a flit whose ``sz`` is 1
+
+The device checks the Zero column and the opcodes of the first three classes
+as each flit arrives, as :ref:`values-from-far-end` gives.
 
 .. list-table:: Device to host messages
    :header-rows: 1

@@ -814,6 +814,12 @@ tag, entry or register field, or states that the order is free.
    * - A host memory request or write with a tag at or above
        ``MEM_TRACKERS``, or with an unknown opcode
      - The request is dropped, its credit is returned, and it is logged.
+   * - A host message with an unassigned snoop, GO or Cache Data opcode, or
+       with a field outside its class's use that is not zero
+       (:ref:`values-from-far-end`)
+     - The flit that holds it is refused as ``UE_MSG_FIELD``. None of the
+       flit's messages reaches AXI4 or the cache ports, and the link goes
+       down.
    * - Completions of different tags
      - R and B are taken in any order, and ``RD_DATA``, ``CMP`` and
        ``CMP_INV`` go to the host in any order.

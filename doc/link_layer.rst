@@ -283,10 +283,31 @@ link goes down.
 The checks follow from the order of the channel. Retry.Acks arrive in the order
 of the Retry.Reqs they answer, and a Retry.Req carries the Eseq of its time, so
 a Retry.Ack can echo no Eseq older than the Echo_Eseq of the last Retry.Ack
-acted on. ``jy_llr`` therefore counts the flits accepted since that Echo_Eseq
-(the span, 0 after the link layer is cleared, set to the discard count by each
-Retry.Ack and saturating at 255), and the discard count of a new Retry.Ack
-must not exceed it. Every flit that this end accepted before the Retry.Ack
+acted on, and none newer than the Eseq of the last Retry.Req sent. ``jy_llr``
+therefore keeps two counts of accepted flits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Count
+     - Flits accepted since
+   * - Span
+     - The Echo_Eseq of the last Retry.Ack acted on. It is 0 after the link
+       layer is cleared and is set to the discard count by each Retry.Ack
+       acted on.
+   * - Request span
+     - The last Retry.Req was sent. It is 0 when a Retry.Req is sent and 256
+       after the link layer is cleared.
+
+Both counts are 9 bits wide and stop at 256, which is more than any W, so the
+compare with the discard count is exact at every count. The discard count of
+a new Retry.Ack must lie from the request span to the span, both included.
+A correct far end never replays more than W flits past the Eseq of a
+Retry.Req, because none of them was acknowledged when it received the
+Retry.Req. Once W + 1 flits have been accepted since the last Retry.Req, no
+Retry.Ack is legal, and neither is one before the first Retry.Req of a
+link-layer session. Every flit that this end accepted before the Retry.Ack
 arrived was sent before it, and the far end still holds every flit from the
 oldest one this end has not acknowledged up to Wr_Ptr. W - Num_Free_Buf, the
 far end's unacknowledged count, is therefore at least (Wr_Ptr - Eseq) mod
@@ -440,13 +461,30 @@ logged with its cause, passes nothing on and changes no counter.
      - 1 to 5, or 0 in an empty half
      - 6 and 7 refused, ``UE_MALFORMED``. A cache class in a build without
        it is dropped and sets ``cache_class_absent``.
-   * - Message ``opcode``, ``tag``
-     - As :ref:`messages` lists for the class
-     - Checked by the trackers, which drop the message, return its credit and
-       set a protocol error bit (:ref:`errors-and-resets`). A snoop opcode
-       and a
-       Cache Data opcode are not checked.
-   * - Message ``id``, ``poison``, ``flag``, ``addr``
+   * - Message ``opcode`` of Cache Req, Cache Rsp and Cache Data
+     - 0 to 1, 0 to 4 and 0
+     - Refused, ``UE_MSG_FIELD``
+   * - Message ``opcode`` of Mem Req_Rsp and Mem Data
+     - 0 to 1
+     - Left to the memory tracker, which drops the message, returns its
+       credit and sets ``mem_unknown_opcode`` (:ref:`errors-and-resets`)
+   * - Message fields in the Zero column of the host to device messages
+       (:ref:`messages`)
+     - Zero
+     - Refused, ``UE_MSG_FIELD``
+   * - Message ``tag`` of Cache Req
+     - Any
+     - None other
+   * - Message ``tag`` of Cache Rsp and Cache Data
+     - Below ``CACHE_TRACKERS``, naming a request that waits for the message
+     - Left to the cache tracker, which drops the message, returns its credit
+       and sets ``cache_unknown_tag``. A GO opcode that does not fit the
+       request is treated the same way.
+   * - Message ``tag`` of Mem Req_Rsp and Mem Data
+     - Below ``MEM_TRACKERS`` and not in flight
+     - Left to the memory tracker, which drops the message, returns its
+       credit and sets ``mem_tag_range`` or ``mem_tag_reuse``
+   * - Message ``id``, ``poison``, ``flag``, ``addr`` that the class uses
      - Any
      - None other
    * - Control ``ftype``, fixed zero bits, marker, slots 1 to 3
@@ -490,7 +528,8 @@ logged with its cause, passes nothing on and changes no counter.
      - Any
      - None other. Shown in LL_CAP.
    * - Retry.Ack Echo_Eseq
-     - At most W, with (Eseq - Echo_Eseq) mod (W + 1) at most the span
+     - At most W, with (Eseq - Echo_Eseq) mod (W + 1) from the request span
+       to the span
      - Refused, ``UE_RETRY_ACK``
    * - Retry.Ack Wr_Ptr
      - At most W, once INIT.Param is received
@@ -505,6 +544,32 @@ logged with its cause, passes nothing on and changes no counter.
    * - Retry.Req or Retry.Ack not after a good Retry.Frame
      - None
      - Ignored
+
+The message checks cover only what a message shows by itself. A value that
+is legal in form but wrong for the state of a tracker, or for the number of
+trackers in the build, is left to the tracker that holds that state. The
+tracker drops the message, returns its credit and sets its bit in
+PROTO_STATUS, and the link stays up. An unassigned memory opcode is left to
+the memory tracker for the same reason, because ``mem_unknown_opcode`` names
+that fault and a memory request with no meaning leaves no transaction
+waiting. The three cache opcodes are checked here instead. A dropped snoop
+would leave the host waiting for its response, the cache tracker would take
+any Cache Data opcode as ``DATA``, and it would log an unassigned GO opcode as
+an unknown tag.
+
+A flit with several refused values is logged once, with the first cause in
+this order: ``UE_EARLY_PROTO``, ``UE_SECOND_INIT``, ``UE_UNKNOWN_CTL``,
+``UE_MALFORMED``, ``UE_WRAP_VALUE``, ``UE_MSG_FIELD``, ``UE_ACK_RANGE``.
+For ``UE_MSG_FIELD``, ERR_INFO holds bits 31:0 of the refused message as
+received, the first in message order when several are refused. The flit is
+refused whole, so none of its messages reaches a receive queue, a tracker,
+AXI4 or the cache ports, and the link goes down.
+
+In a build without the cache classes, a cache-class message is only dropped
+and sets ``cache_class_absent``, whatever its fields hold. A build for the
+host role, which only the testbench uses as the far end, checks the opcodes
+of all five classes against the device to host messages and no other message
+field.
 
 The least wrap value is the least Ack Force Threshold (0x10) plus 6, the
 margin that the Ack Timer Control register of the CXL.cache/CXL.mem link layer
@@ -613,5 +678,7 @@ LLCRD reserve, no LLCRD or INIT.Param while chunks are owed, and no transmit
 credit take beyond the count. The assertions on acknowledgments stay beside
 the checks on received values: an acknowledgment passed to ``jy_llr`` never
 exceeds the room shown when its flit arrived, a wrap value taken is never
-below 22, the discard count never exceeds the span, and a refused Retry.Ack
-changes no count.
+below 22, a Retry.Ack acted on has a discard count between the request span
+and the span, the discard count never exceeds the span, a refused Retry.Ack
+changes no count, and no flit that holds a refused message
+reaches the unpacker.

@@ -420,6 +420,9 @@ cleared.
    * - 11
      - Bits 31:24 Num_Free_Buf, 23:16 Echo_Eseq and 15:8 Wr_Ptr of the
        Retry.Ack, 7:0 this end's Eseq when it arrived
+   * - 13
+     - Bits 31:0 of the refused message (``msg_t``) as received, the first in
+       message order when a flit holds several
 
 .. list-table:: CORR_STATUS (0x060), all RW1C
    :header-rows: 1
