@@ -2,9 +2,7 @@
 
 `include "jy_assert.svh"
 
-// The role only selects slot formats, which the packer and unpacker own. Only some register
-// controls reach this unit.
-/* verilator lint_off UNUSEDPARAM */
+// Only some register controls are used here
 /* verilator lint_off UNUSEDSIGNAL */
 module jy_llctl
   import jy_pkg::*;
@@ -82,7 +80,6 @@ module jy_llctl
 );
 
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_on UNUSEDPARAM */
 
   logic [SeqWidth-1:0] wrap_rcvd_q;
   logic                retrain_q;
@@ -144,6 +141,7 @@ module jy_llctl
   uncorr_event_t                     rx_uncorr;
 
   jy_llctl_rx #(
+      .Role   (Role),
       .CacheEn(CacheEn)
   ) u_rx (
       .clk_i           (clk_i),

@@ -5,7 +5,8 @@
 module jy_llctl_rx
   import jy_pkg::*;
 #(
-  parameter bit CacheEn = 1'b1
+  parameter role_e Role    = ROLE_DEVICE,
+  parameter bit    CacheEn = 1'b1
 ) (
   input  logic                                               clk_i,
   input  logic                                               rst_ni,
@@ -238,6 +239,79 @@ module jy_llctl_rx
     end
   end
 
+  // Check one received message against its class. Tags and credits are left to other units.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic msg_allowed(msg_t msg, logic sz);
+    logic allowed;
+    allowed = 1'b1;
+    if (Role == ROLE_HOST) begin
+      unique case (msg.cls)
+        MC_CACHE_REQ: allowed = (msg.opcode <= OpcodeWidth'(OP_DIRTY_EVICT));
+        MC_CACHE_RSP: allowed = (msg.opcode <= OpcodeWidth'(OP_COMP_ACK));
+        MC_CACHE_DATA: allowed = (msg.opcode <= OpcodeWidth'(OP_D2H_WB_DATA));
+        MC_MEM_REQ_RSP: allowed = (msg.opcode <= OpcodeWidth'(OP_CMP_INV));
+        MC_MEM_DATA: allowed = (msg.opcode == OpcodeWidth'(OP_RD_DATA));
+        default: ;
+      endcase
+    end else begin
+      unique case (msg.cls)
+        MC_CACHE_REQ: begin
+          allowed = (msg.opcode <= OpcodeWidth'(OP_SNP_INV)) && (msg.id == '0) && !msg.poison &&
+                    !msg.flag;
+        end
+        MC_CACHE_RSP: begin
+          allowed = (msg.opcode <= OpcodeWidth'(OP_GO_ERR)) && !msg.poison && !msg.flag &&
+                    (msg.addr == '0);
+        end
+        MC_CACHE_DATA: begin
+          allowed = (msg.opcode == OpcodeWidth'(OP_H2D_DATA)) && (msg.id == '0) && !msg.flag &&
+                    (msg.addr == '0);
+        end
+        MC_MEM_REQ_RSP: allowed = (msg.id == '0) && !msg.poison && !msg.flag;
+        MC_MEM_DATA: allowed = (msg.id == '0) && !(sz && msg.flag);
+        default: ;
+      endcase
+    end
+    // An absent class is dropped whatever it holds
+    if (!CacheEn && msg.cls inside {MC_CACHE_REQ, MC_CACHE_RSP, MC_CACHE_DATA}) allowed = 1'b1;
+    return allowed;
+  endfunction
+
+  // Check every message position of a protocol flit
+  function automatic logic [MaxMsgsPerFlit-1:0] msgs_refused(logic [PayloadWidth-1:0] flit);
+    flit_hdr_t                      header;
+    msg_t                           msg;
+    logic      [MaxMsgsPerFlit-1:0] refused;
+    header = flit_hdr_t'(flit[FlitHdrWidth-1:0]);
+    msg = msg_t'(flit[SlotWidth-1:FlitHdrWidth]);
+    refused = '0;
+    refused[0] = (header.fmt[0] == SF_MSG) && !msg_allowed(msg, header.sz);
+    for (int i = 1; i < SlotsPerFlit; i++) begin
+      for (int h = 0; h < MsgsPerSlot; h++) begin
+        msg = msg_t'(flit[i*SlotWidth+h*MsgWidth+:MsgWidth]);
+        refused[2*i-1+h] = (header.fmt[i] == SF_MSG) && !msg_allowed(msg, header.sz);
+      end
+    end
+    return refused;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Log the first refused message. Malformed slots are refused by an earlier cause, so the
+  // format code alone marks the message positions here.
+  logic [MaxMsgsPerFlit-1:0] msg_refused;
+  logic                      msg_field_bad;
+  logic [              31:0] msg_field_info;
+
+  assign msg_refused   = msgs_refused(payload);
+  assign msg_field_bad = !is_control && !is_all_data && (msg_refused != '0);
+
+  always_comb begin
+    msg_field_info = '0;
+    for (int p = MaxMsgsPerFlit - 1; p >= 0; p--) begin
+      if (msg_refused[p]) msg_field_info = payload[(p+1)*MsgWidth+:32];
+    end
+  end
+
   // Gather acknowledgments and credits
   always_comb begin
     ack_count = '0;
@@ -292,6 +366,10 @@ module jy_llctl_rx
       end else if (is_control && is_init && wrap_low) begin
         uncorr_d.valid = 1'b1;
         uncorr_d.cause = UE_WRAP_VALUE;
+      end else if (msg_field_bad) begin
+        uncorr_d.valid = 1'b1;
+        uncorr_d.cause = UE_MSG_FIELD;
+        uncorr_d.info  = msg_field_info;
       end else if (ack_over) begin
         uncorr_d.valid = 1'b1;
         uncorr_d.cause = UE_ACK_RANGE;
@@ -401,6 +479,11 @@ module jy_llctl_rx
   `JY_ASSERT(accept_after_init_a, up_valid_o |-> init_rcvd_q)
   `JY_ASSERT(ack_within_room_a, ack_valid_o |-> (SeqCountWidth'(ack_count_q) <= $past(ack_room_i)))
   `JY_ASSERT(wrap_allowed_a, wrap_valid_o |-> (wrap_q >= SeqWidth'(MinWrap)))
+  `JY_ASSERT(msg_field_refused_a, (accept_o && msg_field_bad) |-> uncorr_d.valid)
+  `JY_ASSERT(refused_passes_nothing_a,
+             (accept_o && uncorr_d.valid) |=> !(up_valid_o || ack_valid_o || credit_valid_o))
+  `JY_ASSERT(no_refused_msg_up_a, (up_valid_o && !up_all_data_o) |-> (msgs_refused(up_payload_o
+                                  ) == '0))
   `JY_ASSERT_KNOWN(up_valid_known_a, up_valid_o)
   `JY_ASSERT_KNOWN(rx_events_known_a, {retryable_good_o, crc_error_o, retry_valid_o})
 

@@ -248,15 +248,28 @@ module llctl_end
   chunk_t      tx_owed            [         $];
   chunk_t      rx_owed            [         $];
 
-  // Message and chunk contents
+  // Message and chunk contents. The message number goes only into fields that the class uses,
+  // so Cache Rsp and Cache Data carry its low 16 and 9 bits.
   function automatic msg_t make_msg(int unsigned c, int unsigned id, int unsigned origin);
     msg_t m;
     m = '0;
     m.cls = msg_class_e'(c + 1);
     m.tag = id[7:0];
-    m.id = id[15:8];
-    m.addr = {7'(origin), id};
+    unique case (c)
+      CiCacheRsp: m.id = id[15:8];
+      CiCacheData: m.poison = id[8];
+      default: m.addr = {7'(origin), id};
+    endcase
     return m;
+  endfunction
+
+  // Recover the message number from its fields, near the number expected
+  function automatic int unsigned msg_number(msg_t m, int unsigned c, int unsigned expected);
+    unique case (c)
+      CiCacheRsp: return expected + 32'(16'({m.id, m.tag} - 16'(expected)));
+      CiCacheData: return expected + 32'(9'({m.poison, m.tag} - 9'(expected)));
+      default: return m.addr[31:0];
+    endcase
   endfunction
 
   function automatic logic [SlotWidth-1:0] chunk_value(chunk_t ch, int unsigned origin);
@@ -414,7 +427,7 @@ module llctl_end
     int unsigned c;
     int unsigned id;
     c  = class_index(m.cls);
-    id = {m.addr[23:16], m.addr[15:8], m.id, m.tag};
+    id = msg_number(m, c, received[c]);
 
     // Messages in flight at a link reset are lost, so take up again from the next one seen
     if (resync[c] && id >= received[c]) received[c] = id;

@@ -14,5 +14,8 @@ ${JY_ROOT}/dv/unit/llctl/llctl_end.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_small.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_llrb64.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl_fields.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl_fields_nocache.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl_fields_host.sv
 ${JY_ROOT}/formal/jy_credit_props.sv
 ${JY_ROOT}/formal/jy_llr_props.sv
