@@ -150,7 +150,8 @@ module jy_llr_formal
   );
 
   // Keep the receive counts of a cycle with a refused Retry.Ack
-  localparam int unsigned SnapWidth = 5 * SeqWidth + 2 * RetryCountWidth;
+  localparam int unsigned SnapWidth = 4 * SeqWidth + SeqCountWidth + 2 * RetryCountWidth;
+  localparam logic [SeqCountWidth-1:0] SpanLimit = SeqCountWidth'(1 << SeqWidth);
   logic                 refused_q;
   logic [SnapWidth-1:0] snapshot_q;
   logic [SnapWidth-1:0] snapshot;
@@ -177,7 +178,14 @@ module jy_llr_formal
 
 `ifdef FORMAL
   always @(posedge clk_i) if (rst_ni) assert (!refused_q || snapshot == snapshot_q);
-  always @(posedge clk_i) if (rst_ni) assert (u_dut.discard_q <= u_dut.span_q);
+  always @(posedge clk_i) if (rst_ni) assert (SeqCountWidth'(u_dut.discard_q) <= u_dut.span_q);
+  always @(posedge clk_i)
+    if (rst_ni && u_dut.ack_taken)
+      assert (SeqCountWidth'(u_dut.ack_discard) >= u_dut.req_span_q &&
+              SeqCountWidth'(u_dut.ack_discard) <= u_dut.span_q);
+  always @(posedge clk_i)
+    if (rst_ni)
+      assert (u_dut.span_q <= SpanLimit && u_dut.req_span_q <= SpanLimit);
 `endif
 
 endmodule

@@ -46,6 +46,8 @@ module jy_llr
   localparam int unsigned AddrWidth = (LlrbDepth > 1) ? $clog2(LlrbDepth) : 1;
   localparam logic [SeqWidth-1:0] LastSeq = SeqWidth'(LlrbDepth - 1);
   localparam logic [SeqCountWidth-1:0] Entries = SeqCountWidth'(LlrbDepth);
+  // Spans stop one above the largest wrap value, so a compare with a discard count stays exact
+  localparam logic [SeqCountWidth-1:0] SpanLimit = SeqCountWidth'(1 << SeqWidth);
   localparam int unsigned FrameCountWidth = $clog2(RetryFrames + 1);
   localparam logic [FrameCountWidth-1:0] LastFrame = FrameCountWidth'(RetryFrames);
   localparam int unsigned TimerWidth = $clog2(RetryTimeout);
@@ -113,8 +115,10 @@ module jy_llr
   logic            [       SeqWidth-1:0] rx_wrap_q;
   logic                                  wrap_known_d;
   logic                                  wrap_known_q;
-  logic            [       SeqWidth-1:0] span_d;
-  logic            [       SeqWidth-1:0] span_q;
+  logic            [  SeqCountWidth-1:0] span_d;
+  logic            [  SeqCountWidth-1:0] span_q;
+  logic            [  SeqCountWidth-1:0] req_span_d;
+  logic            [  SeqCountWidth-1:0] req_span_q;
   logic            [       SeqWidth-1:0] discard_d;
   logic            [       SeqWidth-1:0] discard_q;
   logic            [     TimerWidth-1:0] timer_d;
@@ -235,16 +239,15 @@ module jy_llr
     rx_req.eseq, oldest, LastSeq
   )} <= unacked_q) && (SeqCountWidth'(rx_req.eseq) < Entries);
 
-  // Check a Retry.Ack against what this end has accepted and still owes. The far end can only
-  // replay flits accepted since the last Echo_Eseq acted on, and it holds every flit from the
-  // oldest one not yet acknowledged here up to its Wr_Ptr.
+  // Check a Retry.Ack
   assign ack_discard = seq_dist(eseq_q, rx_ack.echo_eseq, rx_wrap_q);
   assign ack_ahead = seq_dist(rx_ack.wr_ptr, eseq_q, rx_wrap_q);
   always_comb begin
     logic [SeqCountWidth:0] held;
     held = (SeqCountWidth + 1)'(rx_ack.num_free_buf) + (SeqCountWidth + 1)'(ack_ahead) +
            (SeqCountWidth + 1)'(ack_owed_i);
-    ack_bad = (rx_ack.echo_eseq > rx_wrap_q) || (ack_discard > span_q);
+    ack_bad = (rx_ack.echo_eseq > rx_wrap_q) || (SeqCountWidth'(ack_discard) > span_q) ||
+              (SeqCountWidth'(ack_discard) < req_span_q);
     if (wrap_known_q) begin
       ack_bad = ack_bad || (rx_ack.wr_ptr > rx_wrap_q) || (held > (SeqCountWidth + 1)'(rx_wrap_q));
     end
@@ -272,6 +275,7 @@ module jy_llr
     rx_wrap_d = rx_wrap_q;
     wrap_known_d = wrap_known_q;
     span_d = span_q;
+    req_span_d = req_span_q;
     discard_d = discard_q;
     timer_d = timer_q;
     num_retry_d = num_retry_q;
@@ -337,7 +341,10 @@ module jy_llr
 
     // Accept or discard retryable flits
     if (rx_retryable_good_i && !rx_discard_o) eseq_d = seq_next(eseq_q, rx_wrap_q);
-    if (rx_retryable_good_i && !rx_discard_o && span_q != '1) span_d = span_q + 1'b1;
+    if (rx_retryable_good_i && !rx_discard_o) begin
+      if (span_q != SpanLimit) span_d = span_q + 1'b1;
+      if (req_span_q != SpanLimit) req_span_d = req_span_q + 1'b1;
+    end
     if (rx_retryable_good_i && local_q == LOCAL_NORMAL && discard_q != '0) begin
       discard_d = discard_q - 1'b1;
     end
@@ -358,6 +365,7 @@ module jy_llr
     if (req_sent) begin
       local_d = LOCAL_WAIT;
       timer_d = '0;
+      req_span_d = '0;
       corr_d.retry_req_sent = 1'b1;
     end
     if (local_q == LOCAL_WAIT && phy_up_i) timer_d = timer_q + 1'b1;
@@ -397,7 +405,7 @@ module jy_llr
       echo_rcvd_d = rx_ack.echo_eseq;
       free_buf_rcvd_d = rx_ack.num_free_buf;
       discard_d = ack_discard;
-      span_d = ack_discard;
+      span_d = SeqCountWidth'(ack_discard);
       if (local_q != LOCAL_NORMAL) begin
         local_d = LOCAL_NORMAL;
         num_retry_d = '0;
@@ -438,6 +446,7 @@ module jy_llr
       rx_wrap_q <= SeqWidth'(DefaultWrap);
       wrap_known_q <= 1'b0;
       span_q <= '0;
+      req_span_q <= SpanLimit;
       discard_q <= '0;
       timer_q <= '0;
       num_retry_q <= '0;
@@ -469,6 +478,7 @@ module jy_llr
       rx_wrap_q <= SeqWidth'(DefaultWrap);
       wrap_known_q <= 1'b0;
       span_q <= '0;
+      req_span_q <= SpanLimit;
       discard_q <= '0;
       timer_q <= '0;
       num_retry_q <= '0;
@@ -495,6 +505,7 @@ module jy_llr
       rx_wrap_q <= rx_wrap_d;
       wrap_known_q <= wrap_known_d;
       span_q <= span_d;
+      req_span_q <= req_span_d;
       discard_q <= discard_d;
       timer_q <= timer_d;
       num_retry_q <= num_retry_d;
@@ -548,7 +559,11 @@ module jy_llr
   `JY_ASSERT(rx_one_event_a, $onehot0({rx_retryable_good_i, rx_crc_error_i, rx_retry_valid_i}))
   `JY_ASSERT(local_state_legal_a, local_q inside {LOCAL_NORMAL, LOCAL_REQ, LOCAL_WAIT})
   `JY_ASSERT(discard_in_range_a, discard_q <= rx_wrap_q)
-  `JY_ASSERT(discard_within_span_a, discard_q <= span_q)
+  `JY_ASSERT(discard_within_span_a, SeqCountWidth'(discard_q) <= span_q)
+  `JY_ASSERT(
+    ack_between_spans_a,
+    ack_taken |-> (SeqCountWidth'(ack_discard) >= req_span_q) && (SeqCountWidth'(ack_discard) <= span_q))
+  `JY_ASSERT(span_bound_a, (span_q <= SpanLimit) && (req_span_q <= SpanLimit))
   `JY_ASSERT(bad_ack_changes_nothing_a, (ack_valid && ack_bad && !ll_clear_i) |=> $stable
                                         ({discard_q, eseq_q, span_q, num_retry_q, num_reinit_q,
                                           wr_ptr_rcvd_q, echo_rcvd_q, free_buf_rcvd_q}))

@@ -137,6 +137,9 @@ module tb_llctl
         corrupted_payload = payload;
         w.flit = corrupt(w.flit);
       end
+      if (e == 1 && scenario == "retry_ack_stale" && retryable_count[e] == 30) begin
+        w.flit = corrupt(w.flit);
+      end
       if (e == 0 && scenario == "wrap_ack" && retryable_count[e] == LlrbDepth + 1) begin
         w.flit = corrupt(w.flit);
       end
@@ -389,7 +392,8 @@ module tb_llctl
     failures = 0;
     check_results(failures);
     if (scenario == "crc_on_ack") check_req_range(failures);
-    if (scenario inside {"ack_range", "ak_range", "retry_ack_echo", "retry_ack_free"}) begin
+    if (scenario inside {"ack_range", "ak_range", "retry_ack_echo", "retry_ack_free",
+                         "retry_ack_stale"}) begin
       check_wire_error(failures);
     end
     if (failures == 0) $display("TEST PASSED");
@@ -473,7 +477,8 @@ module tb_llctl
     end
     if (!(scenario inside {"basic", "late_drain", "ll_reset", "data_owed_reserve", "ack_range",
                            "ak_range", "retry_ack_echo", "retry_ack_free"}) &&
-        (end_b.retry_reqs == 0 || corrupted == 0)) begin
+        ((scenario == "retry_ack_stale" ? end_a.retry_reqs : end_b.retry_reqs) == 0 ||
+         corrupted == 0)) begin
       failures++;
       $error("tb_llctl: no retry seen");
     end
@@ -631,6 +636,14 @@ module tb_llctl
         if (scenario == "retry_ack_echo") begin
           ack.echo_eseq = SeqWidth'(LlrbDepth + 8);
           mask = 32'h00FF_0000;
+        end else if (scenario == "retry_ack_stale") begin
+          // Repeat the last Retry.Ack acted on, long after the last Retry.Req
+          ack.echo_eseq = end_a.u_llr.echo_rcvd_q;
+          ack.wr_ptr = end_a.u_llr.eseq_q;
+          ack.num_free_buf = '0;
+          mask = 32'hFFFF_FF00;
+          $display("tb_llctl: Echo_Eseq %0d, span %0d, request span %0d", ack.echo_eseq,
+                   end_a.u_llr.span_q, end_a.u_llr.req_span_q);
         end else begin
           ack.num_free_buf = SeqWidth'(LlrbDepth - 1);
         end
