@@ -132,7 +132,7 @@ module jy_credit
     `JY_ASSERT(pending_bound_a, pending_q[c] <= granted_q[c])
     `JY_ASSERT(absent_idle_a, class_present[c] || (tx_count_q[c] == '0 && pending_q[c] == '0))
   end
-  // The count picked by the take is the count less the take
+  // Check the pick against the take
   for (genvar c = 0; c < NumClasses; c++) begin : gen_take_check
     `JY_ASSERT(take_pick_a, ll_clear_i || !class_present[c] || (tx_count_d[c] ==
                CreditWidth'(((SumWidth'(tx_count_q[c]) - SumWidth'(tx_take_i[c]) +

@@ -187,9 +187,9 @@ module jy_llctl
 
   assign wrap_rcvd_o = wrap_rcvd_q;
 
-  // Retrain the PHY after LL_Reset and restart only once it went down.
-  // The far end learns of the fresh link layer from the training hello, so no flit of the new
-  // session may reach it over the old PHY session.
+  // Retrain the PHY after LL_Reset
+  // Restart only once the PHY went down, because the far end learns of the fresh link layer
+  // from the training hello and must see no flit of the new session before it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retrain_q   <= 1'b0;
@@ -331,7 +331,7 @@ module jy_llctl
   assign credit_ret_hdr_take_o = load && (source == SRC_PROTOCOL) && !prot_all_data_i;
   assign credit_ret_llcrd_take_o = llcrd_send;
 
-  // Allow the packer to build only where its flit will go out next cycle
+  // Let the packer build for the next take
   assign pack_go_o = tx_take_i[2] && phy_up_i && (state_q == LL_ACTIVE) && !retry_send_i &&
                      !replay_valid_i;
 
@@ -446,7 +446,7 @@ module jy_llctl
     end
   end
 
-  // Transmit flit register, loaded only when the PHY takes it next cycle
+  // Load the transmit flit register
   always_ff @(posedge clk_i) begin
     if (load) tx_flit_q <= tx_flit;
   end
@@ -478,7 +478,7 @@ module jy_llctl
     corr_events_o.crc_error = rx_crc_event;
   end
 
-  // Transmit contract with the packer and the PHY
+  // Check the transmit contract
   `JY_ASSERT(prot_only_when_go_a, prot_valid_i |-> pack_go_q)
   `JY_ASSERT(prot_taken_a, (prot_valid_i && !ll_clear_o) |-> load && (source == SRC_PROTOCOL))
   `JY_ASSERT(go_then_take_a, pack_go_o |=> tx_take_i[1])
@@ -491,7 +491,7 @@ module jy_llctl
   `JY_ASSERT(one_init_a, init_send |-> !init_sent_q)
   `JY_ASSERT(ack_bound_a, ack_count_q <= SeqCountWidth'({AckWidth{1'b1}}))
 
-  // Receive side follows the retry state
+  // Check the receive side
   `JY_ASSERT(accept_in_normal_a, rx_accept |-> llr_normal_i)
   `JY_ASSERT(no_traffic_when_cleared_a, ll_clear_o |-> !(llr_wr_valid_o || up_valid_o))
   `JY_ASSERT(down_accepts_init_only_a, (rx_accept && state_q == LL_DOWN) |=> !up_valid_o)

@@ -239,7 +239,8 @@ module jy_llctl_rx
     end
   end
 
-  // Check one received message against its class. Tags and credits are left to other units.
+  // Check one message against its class. Tags and the rest of the flit header are checked
+  // elsewhere.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic msg_allowed(msg_t msg, logic sz);
     logic allowed;
@@ -296,8 +297,8 @@ module jy_llctl_rx
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Log the first refused message. Malformed slots are refused by an earlier cause, so the
-  // format code alone marks the message positions here.
+  // Log the first refused message. A malformed flit is logged with an earlier cause, so the
+  // format codes alone mark the positions.
   logic [MaxMsgsPerFlit-1:0] msg_refused;
   logic                      msg_field_bad;
   logic [              31:0] msg_field_info;
@@ -327,7 +328,7 @@ module jy_llctl_rx
 
   // Classify the flit for the retry logic
   assign good_o = enable_i && flit_valid_i && (crc_good || (retry_crc_good && retry_fixed_ok));
-  // Before initialization starts, take INIT.Param and drop other retryable flits unseen
+  // Take only INIT.Param while down
   logic init_flit;
   assign init_flit = is_control && is_init && !malformed && !ctl_unknown;
   assign retryable_good_o = enable_i && flit_valid_i && crc_good && (!init_only_i || init_flit);

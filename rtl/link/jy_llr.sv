@@ -46,7 +46,7 @@ module jy_llr
   localparam int unsigned AddrWidth = (LlrbDepth > 1) ? $clog2(LlrbDepth) : 1;
   localparam logic [SeqWidth-1:0] LastSeq = SeqWidth'(LlrbDepth - 1);
   localparam logic [SeqCountWidth-1:0] Entries = SeqCountWidth'(LlrbDepth);
-  // Spans stop one above the largest wrap value, so a compare with a discard count stays exact
+  // Spans stop at 256, above any wrap value, which keeps their compares exact
   localparam logic [SeqCountWidth-1:0] SpanLimit = SeqCountWidth'(1 << SeqWidth);
   localparam int unsigned FrameCountWidth = $clog2(RetryFrames + 1);
   localparam logic [FrameCountWidth-1:0] LastFrame = FrameCountWidth'(RetryFrames);

@@ -86,9 +86,9 @@ module jy_pack
     end
   end
 
-  // What the heads hold: which class heads are older than each head, and the sizes of the
-  // data entries in head order. They load from the next state at the next heads, so the
-  // slot assignment reads registers here and not a pick by the head pointers.
+  // Register head ages and data sizes
+  // They load from the next state at the next heads, so the slot assignment reads registers
+  // and not a pick by the head pointers.
   logic [NumClasses-1:0][NumClasses-1:0] older_q;
   logic [1:0][TxDepth-1:0] head_full_q;
   logic [1:0][TxDepth-1:0] head_be_en_q;
@@ -165,8 +165,8 @@ module jy_pack
       .owed_sent_next_o (owed_sent_next)
   );
 
-  // Take credits with the build. The takes come late, so the state they move is formed
-  // for every take value and picked by the one-hot take.
+  // Take credits with the build. The take arrives late, so each result is formed for every
+  // take value and the one-hot take picks one.
   logic [NumClasses-1:0][TakeWidth-1:0] sent;
   logic [NumClasses-1:0][MaxHdrPerClass:0] sent_hot;
   logic [NumClasses-1:0][TakeWidth-1:0] freed;
@@ -182,8 +182,8 @@ module jy_pack
     freed[CiMemData]   = build ? release_count[1] : '0;
   end
 
-  // Move the heads and the unsent counts. The push comes late from the port, so it only
-  // picks between the counts with and without it.
+  // Move heads and unsent counts. The push arrives late from the port, so it only picks
+  // between the counts with and without it.
   logic [NumClasses-1:0][PtrWidth-1:0] head_d;
   logic [NumClasses-1:0][CountWidth-1:0] avail_d;
   logic [NumClasses-1:0][CountWidth-1:0] used_d;
@@ -214,8 +214,8 @@ module jy_pack
   assign credit_take_o = sent;
 
   // Advance queue pointers and counts
-  // Freed entries return to the count a cycle late, which keeps the release
-  // decode off the path into used_q and only delays reuse of an entry.
+  // Freed entries return to the count a cycle late, to keep the release decode off the path
+  // into used_q. This only delays the reuse of an entry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q <= '0;
@@ -240,10 +240,9 @@ module jy_pack
     end
   end
 
-  // Count the older heads each entry waits behind. The counts in ahead_q lag by the messages
-  // sent in the last cycle (sent_q), which they take off a cycle later; so the late take of
-  // this cycle reaches only the copies at the heads, and the true count of an entry is
-  // ahead_q less sent_q, at least zero.
+  // Count older heads per entry. The counts in ahead_q take off the last cycle's sends
+  // (sent_q) a cycle late, to keep the late take off them, so the true count is ahead_q less
+  // sent_q.
   function automatic logic [AgeWidth-1:0] age_less(logic [AgeWidth-1:0] age,
                                                    logic [TakeWidth-1:0] gone);
     return (age > AgeWidth'(gone)) ? age - AgeWidth'(gone) : '0;
@@ -260,7 +259,7 @@ module jy_pack
       for (int e = 0; e < TxDepth; e++) begin
         for (int j = 0; j < NumClasses; j++) begin
           if (room[c] && wr_ptr_q[c] == PtrWidth'(e)) begin
-            // Same-cycle arrivals rank by class index; this cycle's take comes off next cycle
+            // Rank same-cycle arrivals by class index
             ahead_d[c][e][j] = (j == c) ? '0 :
                 avail_q[j] + AgeWidth'(push[j] && (j < c));
           end else begin
@@ -268,11 +267,8 @@ module jy_pack
           end
         end
       end
-      // Class j is older than the next head of class c while that head still counts more
-      // class j messages ahead than class j sends now. The compare is formed for every take of
-      // both classes and picked by the take of class c, then by that of class j. For an entry
-      // written now, a push of class j in the same cycle counts too, and it only enables the
-      // last gate.
+      // Compare ages at the next heads. The compare is formed for every take of both classes
+      // and picked by the takes, because they arrive late.
       for (int j = 0; j < NumClasses; j++) begin
         logic [MaxHdrPerClass:0][MaxHdrPerClass:0] kept_by;
         logic [MaxHdrPerClass:0][MaxHdrPerClass:0] pushed_by;
@@ -340,7 +336,7 @@ module jy_pack
     end
   end
 
-  // Data entry sizes in the order of the next heads, without reset like the entries
+  // Register sizes at the next heads
   always_ff @(posedge clk_i) begin
     for (int d = 0; d < 2; d++) begin
       int unsigned cls;
@@ -362,7 +358,7 @@ module jy_pack
     end
   end
 
-  // Count flits that pass over an eligible class, and flag the starving ones a cycle ahead
+  // Count passes and flag starving classes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_q   <= '0;
@@ -383,9 +379,8 @@ module jy_pack
     end
   end
 
-  // Store messages, without reset. The free entry at the write pointer takes the offered
-  // message in every cycle with room, pushed or not, so the late valid of a message only
-  // moves the pointers; an entry that no push took is written again before it is read.
+  // Store messages without reset. The free entry takes the offered message in every cycle
+  // with room, pushed or not, so the late valid only moves the pointers.
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumClasses; c++) begin
       if (room[c]) hdr_q[c][wr_ptr_q[c]] <= tx_msg_i[c].hdr;
@@ -490,7 +485,7 @@ module jy_pack
   assign flit_all_data_o = asg_valid_q && asg_all_data_q;
   assign owed_zero_o = (owed_q == '0);
 
-  // Bound the opcodes this role sends
+  // Bound the opcodes sent
   function automatic logic [OpcodeWidth-1:0] max_opcode(int unsigned cls);
     if (Role == ROLE_DEVICE) begin
       case (cls)
@@ -526,7 +521,7 @@ module jy_pack
     `JY_ASSERT(sent_hot_a, sent_hot[c] == ((MaxHdrPerClass + 1)'(1) << sent[c]))
   end
 
-  // The state picked by the one-hot takes is the state the takes stand for
+  // Check the picks against the takes
   for (genvar c = 0; c < NumClasses; c++) begin : g_pick_checks
     `JY_ASSERT(head_pick_a, head_d[c] == head_q[c] + PtrWidth'(sent[c]))
     `JY_ASSERT(avail_pick_a, avail_d[c] == avail_q[c] + CountWidth'(push[c]) - CountWidth'(sent[c]))
@@ -537,7 +532,7 @@ module jy_pack
     end
   end
 
-  // The head copies match the entries at the heads
+  // Check head copies against entries
   for (genvar c = 0; c < NumClasses; c++) begin : g_head_checks
     for (genvar j = 0; j < NumClasses; j++) begin : g_ahead
       `JY_ASSERT(older_copy_a, older_q[j][c] ==
@@ -552,7 +547,7 @@ module jy_pack
                  (head_be_en_q[d][o] == be_en_q[d][head_q[Cls]+PtrWidth'(o)]))
     end
   end
-  // A push lands in the free entry that the write pointer shows
+  // Check pushes land in free entries
   for (genvar c = 0; c < NumClasses; c++) begin : g_room_checks
     `JY_ASSERT(push_room_a, push[c] |-> room[c])
   end

@@ -63,16 +63,15 @@ module jy_pack_assign
   localparam int unsigned NewDataMax = 3;
   localparam int unsigned FinishFree = 3;
   localparam int unsigned HeaderFree = 5;
-  // Worst-case chunks owed after a flit with new data headers is 10, so 5 + ceil(10 / 4)
+  // Five plus ceil(10 / 4), for the most chunks a flit can leave owed
   localparam int unsigned DataFree = 8;
 
   if (TxDepth < MaxHdrPerClass) begin : g_depth_check
     $error("jy_pack_assign: TxDepth must hold the most messages a class places in one flit");
   end
 
-  // Compare replay space with the reserve a cycle early
-  // At most one flit is written per cycle, so last cycle's count less one is a
-  // safe bound for this cycle, and the compare leaves the assignment path.
+  // Compare replay space a cycle early, off the assignment path. At most one flit is written
+  // per cycle, so the last count less one is a safe bound.
   logic finish_ok;
   logic header_ok;
   logic data_ok;
@@ -99,8 +98,7 @@ module jy_pack_assign
     return {gt[3], gt[1] && !gt[3], (gt[0] && !gt[1]) || (gt[2] && !gt[3])};
   endfunction
 
-  // Add two thermometer codes, bit k set when the value exceeds k. Only the positions of one
-  // flit are kept, which is exact for every bit kept.
+  // Add thermometer codes within one flit
   function automatic logic [MaxMsgsPerFlit-1:0] thermo_add(logic [MaxMsgsPerFlit-1:0] a,
                                                           logic [MaxMsgsPerFlit-1:0] b);
     logic [MaxMsgsPerFlit:0] a_ge;
@@ -115,9 +113,8 @@ module jy_pack_assign
     return sum;
   endfunction
 
-  // Find eligible classes and their caps. Bit k of cap_gt is set when the class may place
-  // more than k messages. The message reserve (header_ok) holds back every class at once, so
-  // it gates the takes at the end and stays off the sums.
+  // Find eligible classes and their caps. The message reserve gates only the final takes,
+  // to keep it off the sums.
   logic [NumClasses-1:0] eligible;
   logic [NumClasses-1:0][MaxHdrPerClass-1:0] cap_gt;
 
@@ -132,8 +129,7 @@ module jy_pack_assign
     end
   end
 
-  // Order classes, starving first, then by head age. A class that is not eligible places
-  // nothing, so the sums below need the order alone.
+  // Order classes, starving first, then by age
   logic [NumClasses-1:0][NumClasses-1:0] order;
   logic [NumClasses-1:0][NumClasses-1:0] precedes;
 
@@ -147,8 +143,7 @@ module jy_pack_assign
     end
   end
 
-  // Take sz and be from the first data class. The lead is picked from the caps alone, since
-  // nothing is placed while the message reserve is short.
+  // Take sz and be from the lead data class
   logic any_data;
   logic lead_mem;
   logic group_full;
@@ -164,7 +159,7 @@ module jy_pack_assign
   assign group_short = !group_full && !group_be;
   assign group_chunks = chunk_count(group_full, group_be);
 
-  // Measure the runs of each data queue that match its own oldest entry and the other's
+  // Measure matching data runs
   logic [1:0][MaxHdrPerClass-1:0] run_own;
   logic [1:0][MaxHdrPerClass-1:0] run_other;
 
@@ -187,7 +182,7 @@ module jy_pack_assign
     end
   end
 
-  // Limit the messages each class places, for either data class in the lead
+  // Limit messages for either lead
   logic [1:0][NumClasses-1:0][MaxHdrPerClass-1:0] limit_gt_by_lead;
   logic [1:0][NumClasses-1:0][TakeWidth-1:0] limit_by_lead;
 
@@ -209,9 +204,7 @@ module jy_pack_assign
     end
   end
 
-  // Find where each class starts in the sequence, for either data class in the lead. The
-  // takes compare the starts in thermometer form, summed in pairs, and the slot layout reads
-  // the binary sums.
+  // Find class starts for either lead
   logic [1:0][NumClasses-1:0][PosWidth-1:0] start_by_lead;
   logic [1:0][NumClasses-1:0][MaxMsgsPerFlit-1:0] start_le_by_lead;
 
@@ -236,7 +229,7 @@ module jy_pack_assign
     end
   end
 
-  // Pick the limits and starts of the lead
+  // Pick the lead's limits and starts
   logic [NumClasses-1:0][MaxHdrPerClass-1:0] limit_gt;
   logic [NumClasses-1:0][TakeWidth-1:0] limit;
   logic [NumClasses-1:0][PosWidth-1:0] start;
@@ -247,8 +240,7 @@ module jy_pack_assign
   assign start = start_by_lead[lead_mem];
   assign start_le = start_le_by_lead[lead_mem];
 
-  // Find where the first data message falls. Only header classes can come before the first
-  // data class, and their limits do not wait for the group, so this sum is early.
+  // Find the first data position
   logic [1:0][PosWidth-1:0] data_start;
   logic [1:0][MaxMsgsPerFlit-1:0] data_start_gt;
   logic [PosWidth-1:0] data_pos;
@@ -283,9 +275,7 @@ module jy_pack_assign
   assign data_by_2 = any_data && !data_pos_gt[2];
   assign data_by_4 = any_data && !data_pos_gt[4];
 
-  // Count the generic slots that carry messages. Chunks owed at flit start fill the first
-  // generic slots, and a data message sends its chunks in the slots after its own, so the
-  // count depends only on the owed count, the first data position and a two-chunk group.
+  // Count generic message slots
   logic all_data;
   logic [1:0] owed_low;
   logic [SlotCountWidth-1:0] msg_slots;
@@ -317,12 +307,11 @@ module jy_pack_assign
     end
   end
 
-  // The sequence positions the flit opens end at 2 * msg_slots
+  // Find the last open position
   assign open_end = PosWidth'({msg_slots, 1'b0});
   assign data_placed = header_ok && !all_data && any_data && !data_pos_gt[2*msg_slots];
 
-  // Count the messages each class places, the part of its run below the open positions.
-  // Bit t of take_gt is set when the class places more than t messages.
+  // Count messages placed per class
   logic [NumClasses-1:0][MaxHdrPerClass-1:0] take_gt;
 
   always_comb begin
@@ -344,7 +333,7 @@ module jy_pack_assign
     end
   end
 
-  // Count the data messages placed and the chunks the first one sends in this flit
+  // Count data messages and first chunks
   logic [TakeWidth-1:0] lead_taken;
   logic [TakeWidth-1:0] other_taken;
   logic [2:0] new_count;
@@ -358,7 +347,7 @@ module jy_pack_assign
       ChunkNumWidth'(GenericSlots) - ChunkNumWidth'(msg_slots) - ChunkNumWidth'(owed_low) : '0;
   assign first_done = data_placed && (new_chunks == group_chunks);
 
-  // Map sequence positions to classes and entries
+  // Map positions to entries
   logic [MaxMsgsPerFlit-1:0] seq_valid;
   logic [MaxMsgsPerFlit-1:0][2:0] seq_class;
   logic [MaxMsgsPerFlit-1:0][PtrWidth-1:0] seq_entry;
@@ -404,8 +393,7 @@ module jy_pack_assign
     end
   end
 
-  // Lay out the slots. The generic slots that carry messages follow the owed chunks, or the
-  // chunks of a data message in the header slot, and hold sequence positions in order.
+  // Lay out the slots
   logic [SlotCountWidth-1:0] msg_after;
   logic [SlotCountWidth-1:0] new_after;
   logic [MaxMsgsPerFlit-1:0] place_valid;
@@ -434,7 +422,7 @@ module jy_pack_assign
     chunk_num = '0;
 
     if (all_data) begin
-      // Take four chunks from the owed stream
+      // Take four owed chunks
       for (int s = 0; s < SlotsPerFlit; s++) begin
         fmt[s] = SF_DATA;
         chunk_mem[s] = old_mem[s];
@@ -506,8 +494,7 @@ module jy_pack_assign
     end
   end
 
-  // Count the chunks owed after the flit, formed for every count of data messages and picked
-  // by the late takes
+  // Count chunks owed after the flit
   logic [NewDataMax:1] new_ge;
   logic [NewDataMax:0][OwedWidth-1:0] owed_by_count;
 
@@ -572,15 +559,14 @@ module jy_pack_assign
         end
       end
     end else begin
-      // Every chunk owed at flit start is sent in a protocol flit
+      // Release chunks owed at start
       for (int i = 0; i < OwedItems; i++) begin
         if (ItemCountWidth'(i) < owed_items_i) begin
           release_o[owed_mem_i[i]] = release_o[owed_mem_i[i]] + 1'b1;
         end
       end
 
-      // The data messages of the flit are the lead class's run, then the other class's. The
-      // first one is released when its last chunk goes in this flit, and the rest stay owed.
+      // Queue the new data messages
       owed_sent_next_o = first_done ? '0 : new_chunks;
       if (first_done) begin
         release_o[lead_mem] = release_o[lead_mem] + 1'b1;
@@ -634,7 +620,7 @@ module jy_pack_assign
       protocol_owed_paid_a,
       build_o && !all_data |-> (owed_i == '0) || (fmt_o[owed_i[1:0]] inside {SF_DATA, SF_BE}))
 
-  // The closed forms match the sequence they stand for
+  // Check closed forms against the sequence
   for (genvar c = 0; c < NumClasses; c++) begin : g_class_checks
     for (genvar k = 1; k < MaxHdrPerClass; k++) begin : g_thermo
       `JY_ASSERT(credit_thermo_a, credit_ge_i[c][k] |-> credit_ge_i[c][k-1])

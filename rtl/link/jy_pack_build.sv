@@ -29,7 +29,7 @@ module jy_pack_build
     output logic      [  PayloadWidth-1:0]                                   payload_o
 );
 
-  // Select messages by position; a class number past the classes selects nothing
+  // Select messages by position
   msg_t [MaxMsgsPerFlit-1:0] msg;
 
   always_comb begin

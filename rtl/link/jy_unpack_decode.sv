@@ -189,8 +189,7 @@ module jy_unpack_decode
     return level[0];
   endfunction
 
-  // Gather header messages per class in flit order. Each position finds its place in its
-  // class from the count of earlier positions of that class, all positions side by side.
+  // Gather header messages per class in flit order
   logic [NumClasses-1:0][MaxMsgsPerFlit-1:0] hdr_at;
 
   always_comb begin
@@ -216,7 +215,7 @@ module jy_unpack_decode
     end
   end
 
-  // The gather as a walk over the positions, for the check
+  // Walk the positions for the gather check
   function automatic logic [NumClasses-1:0][HdrCountWidth-1:0] walk_counts(
       logic [MaxMsgsPerFlit-1:0] valid, msg_t [MaxMsgsPerFlit-1:0] msg);
     logic [NumClasses-1:0][HdrCountWidth-1:0] counts;
