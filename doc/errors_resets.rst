@@ -115,8 +115,9 @@ event does not overwrite them and sets a flag for multiple errors instead.
      - An INIT.Param announces a wrap value below 22.
      - LL_Reset or reset
    * - ``UE_MSG_FIELD``
-     - A host message has an unassigned snoop, GO or Cache Data opcode, or a
-       field that its class does not use is not zero.
+     - A host message has an unassigned snoop, GO or Cache Data opcode, a
+       field that its class does not use is not zero, or a Cache Data message
+       carries 32 bytes.
      - LL_Reset or reset
 
 The two INIT.Param rules follow the CXL.cache/CXL.mem link layer notes, section

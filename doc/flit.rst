@@ -150,7 +150,8 @@ zero.
      - ``poison``, ``flag``, ``addr``
    * - Cache Data
      - 0 ``DATA``
-     - ``tag`` is the device tracker index, ``poison``. 64 bytes.
+     - ``tag`` is the device tracker index, ``poison``. 64 bytes, so the
+       flit's ``sz`` is 1.
      - ``id``, ``flag``, ``addr``
    * - Mem Req_Rsp
      - 0 ``MEM_RD``, 1 ``MEM_INV``
@@ -162,8 +163,9 @@ zero.
        ``MEM_WR_PTL`` carries a byte-enable chunk.
      - ``id``, and ``flag`` in a flit whose ``sz`` is 1
 
-The device checks the Zero column and the opcodes of the first three classes
-as each flit arrives, as :ref:`values-from-far-end` gives.
+The device checks the Zero column, the size of Cache Data and the opcodes of
+the first three classes as each flit arrives, as :ref:`values-from-far-end`
+gives.
 
 .. list-table:: Device to host messages
    :header-rows: 1

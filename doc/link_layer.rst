@@ -443,8 +443,10 @@ logged with its cause, passes nothing on and changes no counter.
      - 1 only when the room for acknowledgments is at least 8
      - Refused, ``UE_ACK_RANGE``
    * - Flit header ``be``, ``sz``
-     - Any
-     - None other. They apply only to data headers.
+     - Any, but ``sz`` 1 in a flit that holds a Cache Data message
+     - A Cache Data message in a flit whose ``sz`` is 0 is refused,
+       ``UE_MSG_FIELD``. Otherwise none other, and they apply only to data
+       headers.
    * - Slot format codes
      - 0 to 3, as the owed rules of :ref:`flits-and-messages`
        allow
@@ -552,10 +554,11 @@ tracker drops the message, returns its credit and sets its bit in
 PROTO_STATUS, and the link stays up. An unassigned memory opcode is left to
 the memory tracker for the same reason, because ``mem_unknown_opcode`` names
 that fault and a memory request with no meaning leaves no transaction
-waiting. The three cache opcodes are checked here instead. A dropped snoop
-would leave the host waiting for its response, the cache tracker would take
-any Cache Data opcode as ``DATA``, and it would log an unassigned GO opcode as
-an unknown tag.
+waiting. The three cache opcodes and the size of Cache Data are checked here
+instead. A dropped snoop would leave the host waiting for its response, the
+cache tracker would take any Cache Data opcode as ``DATA`` and any Cache Data
+message as a whole line, and it would log an unassigned GO opcode as an
+unknown tag.
 
 A flit with several refused values is logged once, with the first cause in
 this order: ``UE_EARLY_PROTO``, ``UE_SECOND_INIT``, ``UE_UNKNOWN_CTL``,

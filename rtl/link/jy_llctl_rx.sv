@@ -266,7 +266,7 @@ module jy_llctl_rx
         end
         MC_CACHE_DATA: begin
           allowed = (msg.opcode == OpcodeWidth'(OP_H2D_DATA)) && (msg.id == '0) && !msg.flag &&
-                    (msg.addr == '0);
+                    (msg.addr == '0) && sz;
         end
         MC_MEM_REQ_RSP: allowed = (msg.id == '0) && !msg.poison && !msg.flag;
         MC_MEM_DATA: allowed = (msg.id == '0) && !(sz && msg.flag);

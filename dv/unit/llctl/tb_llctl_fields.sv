@@ -142,6 +142,11 @@ module tb_llctl_fields
     endcase
   endfunction
 
+  // Cache Data always carries 64 bytes to the device
+  function automatic bit size_refused(msg_class_e cls, logic sz);
+    return (Role == ROLE_DEVICE) && CacheEn && (cls == MC_CACHE_DATA) && !sz;
+  endfunction
+
   // A legal message with random values in the fields it uses
   function automatic msg_t legal_msg(msg_class_e cls, logic sz);
     msg_t msg;
@@ -311,7 +316,7 @@ module tb_llctl_fields
         msg_t msg;
         bit   refused;
         logic sz;
-        sz = 1'($urandom);
+        sz = (cls == MC_CACHE_DATA) ? 1'b1 : 1'($urandom);
         msg = legal_msg(cls, sz);
         msg.opcode = OpcodeWidth'(op);
         refused = opcode_checked(cls) && (op > int'(last_opcode(cls)));
@@ -335,10 +340,23 @@ module tb_llctl_fields
             field_e field;
             field = field_e'(f);
             msg   = set_field(legal_msg(cls, 1'(sz)), field, variant);
-            check_one(msg, position, 1'(sz), field_zero(cls, field, 1'(sz)), $sformatf(
-                      "field %s sz %0d value %0d", field.name(), sz, variant));
+            check_one(msg, position, 1'(sz), field_zero(cls, field, 1'(sz)) || size_refused(
+                      cls, 1'(sz)), $sformatf("field %s sz %0d value %0d", field.name(), sz, variant
+                      ));
             position = (position + 1) % MsgPositions;
           end
+        end
+      end
+    end
+  endtask
+
+  // Both sizes of every class
+  task automatic check_sizes();
+    for (int c = 1; c <= NumClasses; c++) begin
+      for (int sz = 0; sz < 2; sz++) begin
+        for (int position = 0; position < MsgPositions; position++) begin
+          check_one(legal_msg(msg_class_e'(c), 1'(sz)), position, 1'(sz), size_refused(
+                    msg_class_e'(c), 1'(sz)), $sformatf("sz %0d", sz));
         end
       end
     end
@@ -426,6 +444,8 @@ module tb_llctl_fields
     check_fields();
     $display("tb_llctl_fields: unused fields done, %0d refused, %0d passed", refused_count,
              passed_count);
+    check_sizes();
+    $display("tb_llctl_fields: sizes done, %0d refused, %0d passed", refused_count, passed_count);
     check_first_logged();
     check_malformed_first();
     $display("tb_llctl_fields: %0d flits refused, %0d passed", refused_count, passed_count);
