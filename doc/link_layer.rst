@@ -669,6 +669,35 @@ other end sent.
    * - ``llctl_wrap_range``
      - The far end's INIT.Param announces wrap value 21. The end must raise
        ``UE_WRAP_VALUE``, keep the default wrap value and stay inactive.
+   * - ``llctl_retry_ack_stale``
+     - With 32 entries, one flit to the end is corrupted, and once the traffic
+       has drained the far end repeats the last Retry.Ack acted on. The
+       request span is then above W, so the end must raise ``UE_RETRY_ACK``.
+
+``tb_llctl_fields`` drives ``jy_llctl_rx`` alone with one protocol flit after
+another and checks the outcome of each. Every opcode of every class, every
+field in the Zero column with three values that are not zero (lowest bit,
+highest bit, random) and both sizes of every class go at each message
+position in turn. A refused flit must raise ``UE_MSG_FIELD`` with the low 32
+bits of the message and pass on no payload, acknowledgment or credit, and
+every other flit must pass on without an event. It also checks that a flit
+with several refused messages logs the first in message order, and that a
+malformed flit keeps ``UE_MALFORMED``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Build
+   * - ``llctl_fields``
+     - Device role with the cache classes, 171 flits refused and 139 passed
+   * - ``llctl_fields_nocache``
+     - Device role without the cache classes, where every cache-class message
+       passes and sets ``cache_class_absent``
+   * - ``llctl_fields_host``
+     - Host role, which checks only the opcodes of the device to host
+       messages
 
 In ``llctl_corrupt_proto`` the replayed copy reaches the receiver 103 cycles
 after the corrupted flit, with 88 cycles of wire in the loop and no PHY
