@@ -131,10 +131,10 @@ Protocol errors
 The trackers check the messages they receive and the requests of the cache,
 against the state they hold. A host message that fails a check is dropped and
 its credit is returned, and a second cache request to one line is completed
-with an error. A fault that a message shows by itself is refused by the link
-layer first (``UE_MSG_FIELD``), so such a message never reaches a tracker. In both cases the
-link stays up and a bit in the protocol error status register is set.
-The outcome at the ports is given in :ref:`interface`.
+with an error. In both cases the link stays up and a bit in the protocol error
+status register is set. The outcome at the ports is given in :ref:`interface`.
+A fault that a message shows by itself is refused by the link layer first
+(``UE_MSG_FIELD``), so such a message never reaches a tracker.
 
 .. list-table::
    :header-rows: 1

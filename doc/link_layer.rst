@@ -692,6 +692,7 @@ malformed flit keeps ``UE_MALFORMED``.
      - Build
    * - ``llctl_fields``
      - Device role with the cache classes, 171 flits refused and 139 passed
+       in ``make test``
    * - ``llctl_fields_nocache``
      - Device role without the cache classes, where every cache-class message
        passes and sets ``cache_class_absent``
@@ -712,5 +713,5 @@ the checks on received values: an acknowledgment passed to ``jy_llr`` never
 exceeds the room shown when its flit arrived, a wrap value taken is never
 below 22, a Retry.Ack acted on has a discard count between the request span
 and the span, the discard count never exceeds the span, a refused Retry.Ack
-changes no count, and no flit that holds a refused message
-reaches the unpacker.
+changes no count, and no flit that holds a refused message reaches the
+unpacker.
