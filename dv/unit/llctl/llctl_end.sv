@@ -279,13 +279,16 @@ module llctl_end
     return {word, ~word, word ^ 32'hFFFF_0000, {ch.cls, ch.k, 27'(ch.id)}};
   endfunction
 
+  // Pick a class with a message to send. Cache Data goes only in flits of 64-byte data.
   function automatic bit pick_class(ref int unsigned taken[NumClasses],
-                                    input int unsigned avail[NumClasses], output int unsigned cls);
+                                    input int unsigned avail[NumClasses], input logic sz,
+                                    output int unsigned cls);
     int unsigned options[$];
     for (int i = 0; i < NumTbClasses; i++) begin
       int unsigned c;
       c = TbClass[i];
-      if (sent[c] + taken[c] < send_limit[c] && taken[c] < avail[c] && taken[c] < MaxHdrPerClass) begin
+      if (sent[c] + taken[c] < send_limit[c] && taken[c] < avail[c] && taken[c] < MaxHdrPerClass &&
+          (sz || c != CiCacheData)) begin
         options.push_back(c);
       end
     end
@@ -363,7 +366,7 @@ module llctl_end
       payload = '0;
       carried = 1'b0;
       new_hdr = 1'b0;
-      if (attempt == 1 && pick_class(taken, avail, c)) begin
+      if (attempt == 1 && pick_class(taken, avail, sz, c)) begin
         hdr.fmt[0] = SF_MSG;
         payload[SlotWidth-1:FlitHdrWidth] = make_msg(c, sent[c] + taken[c], EndId);
         add_header(c, sent[c] + taken[c], sz, be, q);
@@ -379,7 +382,7 @@ module llctl_end
           carried = 1'b1;
         end else if (attempt == 1) begin
           for (int h = 0; h < MsgsPerSlot; h++) begin
-            if ($urandom_range(3) != 0 && pick_class(taken, avail, c)) begin
+            if ($urandom_range(3) != 0 && pick_class(taken, avail, sz, c)) begin
               hdr.fmt[s] = SF_MSG;
               payload[s*SlotWidth+h*MsgWidth+:MsgWidth] = make_msg(c, sent[c] + taken[c], EndId);
               add_header(c, sent[c] + taken[c], sz, be, q);
