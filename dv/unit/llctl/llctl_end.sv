@@ -248,15 +248,28 @@ module llctl_end
   chunk_t      tx_owed            [         $];
   chunk_t      rx_owed            [         $];
 
-  // Message and chunk contents
+  // Message and chunk contents. The message number goes only into fields that the class uses,
+  // so Cache Rsp and Cache Data carry its low 16 and 9 bits.
   function automatic msg_t make_msg(int unsigned c, int unsigned id, int unsigned origin);
     msg_t m;
     m = '0;
     m.cls = msg_class_e'(c + 1);
     m.tag = id[7:0];
-    m.id = id[15:8];
-    m.addr = {7'(origin), id};
+    unique case (c)
+      CiCacheRsp: m.id = id[15:8];
+      CiCacheData: m.poison = id[8];
+      default: m.addr = {7'(origin), id};
+    endcase
     return m;
+  endfunction
+
+  // Recover the message number from its fields, near the number expected
+  function automatic int unsigned msg_number(msg_t m, int unsigned c, int unsigned expected);
+    unique case (c)
+      CiCacheRsp: return expected + 32'(16'({m.id, m.tag} - 16'(expected)));
+      CiCacheData: return expected + 32'(9'({m.poison, m.tag} - 9'(expected)));
+      default: return m.addr[31:0];
+    endcase
   endfunction
 
   function automatic logic [SlotWidth-1:0] chunk_value(chunk_t ch, int unsigned origin);
@@ -266,13 +279,16 @@ module llctl_end
     return {word, ~word, word ^ 32'hFFFF_0000, {ch.cls, ch.k, 27'(ch.id)}};
   endfunction
 
+  // Pick a class with a message to send. Cache Data goes only in flits of 64-byte data.
   function automatic bit pick_class(ref int unsigned taken[NumClasses],
-                                    input int unsigned avail[NumClasses], output int unsigned cls);
+                                    input int unsigned avail[NumClasses], input logic sz,
+                                    output int unsigned cls);
     int unsigned options[$];
     for (int i = 0; i < NumTbClasses; i++) begin
       int unsigned c;
       c = TbClass[i];
-      if (sent[c] + taken[c] < send_limit[c] && taken[c] < avail[c] && taken[c] < MaxHdrPerClass) begin
+      if (sent[c] + taken[c] < send_limit[c] && taken[c] < avail[c] && taken[c] < MaxHdrPerClass &&
+          (sz || c != CiCacheData)) begin
         options.push_back(c);
       end
     end
@@ -350,7 +366,7 @@ module llctl_end
       payload = '0;
       carried = 1'b0;
       new_hdr = 1'b0;
-      if (attempt == 1 && pick_class(taken, avail, c)) begin
+      if (attempt == 1 && pick_class(taken, avail, sz, c)) begin
         hdr.fmt[0] = SF_MSG;
         payload[SlotWidth-1:FlitHdrWidth] = make_msg(c, sent[c] + taken[c], EndId);
         add_header(c, sent[c] + taken[c], sz, be, q);
@@ -366,7 +382,7 @@ module llctl_end
           carried = 1'b1;
         end else if (attempt == 1) begin
           for (int h = 0; h < MsgsPerSlot; h++) begin
-            if ($urandom_range(3) != 0 && pick_class(taken, avail, c)) begin
+            if ($urandom_range(3) != 0 && pick_class(taken, avail, sz, c)) begin
               hdr.fmt[s] = SF_MSG;
               payload[s*SlotWidth+h*MsgWidth+:MsgWidth] = make_msg(c, sent[c] + taken[c], EndId);
               add_header(c, sent[c] + taken[c], sz, be, q);
@@ -414,7 +430,7 @@ module llctl_end
     int unsigned c;
     int unsigned id;
     c  = class_index(m.cls);
-    id = {m.addr[23:16], m.addr[15:8], m.id, m.tag};
+    id = msg_number(m, c, received[c]);
 
     // Messages in flight at a link reset are lost, so take up again from the next one seen
     if (resync[c] && id >= received[c]) received[c] = id;
