@@ -15,7 +15,11 @@ module jy_rst_ctrl (
   logic por_meta_q;
   logic por_sync_q;
   logic warm_first_q;
+
+  // Waive SYNCASYNCNET, because registers also read the functional reset as data
+  /* verilator lint_off SYNCASYNCNET */
   logic warm_second_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Release power-on reset synchronously
   always_ff @(posedge clk_i or negedge por_rst_ni) begin
@@ -29,33 +33,34 @@ module jy_rst_ctrl (
   end
 
   // Sample the warm reset in both directions.
-  // The functional logic sees rst_ni only through these flops, so its reset edge is
-  // clock-aligned and sticky fields never capture data launched by a reset edge.
+  // The logic sees rst_ni only through these flops, so sticky fields never capture data launched
+  // by a reset edge.
   always_ff @(posedge clk_i or negedge por_rst_ni) begin
     if (!por_rst_ni) begin
-      warm_first_q <= 1'b0;
+      warm_first_q  <= 1'b0;
       warm_second_q <= 1'b0;
     end else begin
-      warm_first_q <= rst_ni;
+      warm_first_q  <= rst_ni;
       warm_second_q <= warm_first_q;
     end
   end
 
-  assign por_rst_no = por_sync_q;
-  assign func_rst_no = por_sync_q && warm_second_q;
-
-  // Sticky writes stop one edge before the functional reset asserts
-  assign sticky_we_o = por_sync_q && warm_first_q && warm_second_q;
+  // Drive the functional reset and sticky writes from the warm flops.
+  // warm_second_q never rises before por_sync_q, so both leave out por_sync_q, whose net also
+  // drives the sticky reset pins.
+  assign por_rst_no  = por_sync_q;
+  assign func_rst_no = warm_second_q;
+  assign sticky_we_o = warm_first_q && warm_second_q;
 
   // Close the ports as soon as rst_ni falls.
-  // Neighbours reset by rst_ni drop their valids at once, and nothing may be taken from them
-  // while the block runs on for two more edges. Only the enables use the raw input.
-  // warm_second_q is set only once por_sync_q is, so the enable leaves por_sync_q out and
-  // stays off the reset net that it drives.
-  assign port_en_o = rst_ni && warm_first_q && warm_second_q;
+  // Neighbours reset by rst_ni drop their valids at once.
+  assign port_en_o   = rst_ni && warm_first_q && warm_second_q;
 
-  // Waive SYNCASYNCNET, because the check reads the released power-on reset as a plain signal
+  // Waive SYNCASYNCNET, because the checks read the released power-on reset as a plain signal
   /* verilator lint_off SYNCASYNCNET */
   `JY_ASSERT_CLK(warm_after_por_a, warm_second_q |-> por_sync_q, clk_i, por_rst_ni)
+  `JY_ASSERT_CLK(func_rst_match_a, func_rst_no == (por_sync_q && warm_second_q), clk_i, por_rst_ni)
+  `JY_ASSERT_CLK(sticky_we_match_a, sticky_we_o == (por_sync_q && warm_first_q && warm_second_q),
+                 clk_i, por_rst_ni)
 
 endmodule
