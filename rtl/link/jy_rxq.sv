@@ -3,22 +3,22 @@
 `include "jy_assert.svh"
 
 module jy_rxq #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 64,
-    parameter int unsigned Ports = 4,
-    localparam int unsigned InCountWidth = $clog2(Ports + 1)
+  parameter int unsigned Depth = 64,
+  parameter int unsigned Width = 64,
+  parameter int unsigned Ports = 4,
+  localparam int unsigned InCountWidth = $clog2(Ports + 1)
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               clear_i,
-    input  logic                               in_hint_i,
-    input  logic [InCountWidth-1:0]            in_count_i,
-    input  logic [       Ports-1:0][Width-1:0] in_data_i,
-    output logic                               out_valid_o,
-    input  logic                               out_ready_i,
-    output logic [       Width-1:0]            out_data_o,
-    output logic                               free_o,
-    output logic                               overflow_o
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+  input  logic                               clear_i,
+  input  logic                               in_hint_i,
+  input  logic [InCountWidth-1:0]            in_count_i,
+  input  logic [       Ports-1:0][Width-1:0] in_data_i,
+  output logic                               out_valid_o,
+  input  logic                               out_ready_i,
+  output logic [       Width-1:0]            out_data_o,
+  output logic                               free_o,
+  output logic                               overflow_o
 );
 
   localparam int unsigned OutDepth = 2;
@@ -28,9 +28,7 @@ module jy_rxq #(
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
 
-  // Queue state. Entry i of the RAM part lies in bank i % Ports at address i / Ports. Each bank
-  // keeps its own write and read address in a register that drives the macro pins directly,
-  // so no sum lies between a pointer and the many macro pins that it drives.
+  // Entry i of the RAM part is in bank i % Ports at address i / Ports
   logic [BankWidth-1:0] wr_bank_q;
   logic [BankWidth-1:0] rd_bank_q;
   logic [Ports-1:0][AddrWidth-1:0] wr_addr_q;
@@ -42,13 +40,13 @@ module jy_rxq #(
   logic [OutDepth-1:0][Width-1:0] out_q;
   logic [OutCountWidth-1:0] out_count_q;
 
-  // Step a bank number on by n, modulo the bank count, which is a power of two
+  // Step a bank number on by n
   function automatic logic [BankWidth-1:0] bank_add(logic [BankWidth-1:0] bank,
                                                     logic [InCountWidth-1:0] n);
     return (Ports > 1) ? BankWidth'(32'(bank) + 32'(n)) : '0;
   endfunction
 
-  // Whether a bank lies below the next bank, for the checks
+  // Test a bank against the next bank
   function automatic logic bank_below(int unsigned b, logic [BankWidth-1:0] bank);
     return (Ports > 1) && (32'(bank) > b);
   endfunction
@@ -81,7 +79,7 @@ module jy_rxq #(
   assign read_issue = (ram_count_q != '0) &&
                       ((32'(out_count_q) + 32'(inflight_q) - 32'(pop)) < OutDepth);
 
-  // Next states for every count code and pop, picked by the late count and ready
+  // Next state by count and pop
   localparam int unsigned SourceHold = 0;
   localparam int unsigned SourceShift = 1;
   localparam int unsigned SourceRam = 2;
@@ -90,83 +88,89 @@ module jy_rxq #(
   localparam int unsigned Counts = 2 ** InCountWidth;
 
   typedef struct packed {
-    logic [BankWidth-1:0]             wr_bank;
-    logic [BankWidth-1:0]             rd_bank;
-    logic [Ports-1:0][AddrWidth-1:0]  wr_addr;
-    logic [Ports-1:0][AddrWidth-1:0]  rd_addr;
-    logic [CountWidth-1:0]            ram_count;
-    logic [CountWidth-1:0]            total;
-    logic                             inflight;
-    logic [OutCountWidth-1:0]         out_count;
-    logic [Ports-1:0][Ports-1:0]      write_source;
-    logic [OutDepth-1:0][Sources-1:0] out_source;
+    logic [BankWidth-1:0]            wr_bank;
+    logic [BankWidth-1:0]            rd_bank;
+    logic [Ports-1:0][AddrWidth-1:0] wr_addr;
+    logic [Ports-1:0][AddrWidth-1:0] rd_addr;
+    logic [CountWidth-1:0]           ram_count;
+    logic [CountWidth-1:0]           total;
+    logic                            inflight;
+    logic [OutCountWidth-1:0]        out_count;
   } step_t;
 
   step_t [1:0][Counts-1:0] step;
   step_t                   step_next;
 
-  // Write consecutive entries into separate banks
-  logic [Ports-1:0][Width-1:0] bank_rdata;
+  // Data selects by pop
+  typedef struct packed {
+    logic [Ports-1:0][Ports-1:0]      write_source;
+    logic [OutDepth-1:0][Sources-1:0] out_source;
+  } route_t;
 
-  logic [Ports-1:0] bank_we;
-  logic [Ports-1:0] bank_re;
-  logic [Ports-1:0] ram_we;
-  logic [Ports-1:0][Width-1:0] bank_wdata;
+  route_t [      1:0]            route;
+  route_t                        route_next;
+
+  // Spread consecutive entries over the banks
+  logic   [Ports-1:0][Width-1:0] bank_rdata;
+  logic   [Ports-1:0]            bank_we;
+  logic   [Ports-1:0]            bank_take;
+  logic   [Ports-1:0]            bank_re;
+  logic   [Ports-1:0]            ram_we;
+  logic   [Ports-1:0][Width-1:0] bank_wdata;
 
   for (genvar b = 0; b < Ports; b++) begin : g_bank
     logic [BankWidth-1:0] offset;
-    logic we;
-    logic re;
+    logic head;
     logic [Width-1:0] wdata;
 
     assign offset = (Ports > 1) ? BankWidth'(BankWidth'(b) - wr_bank_q) : '0;
-    assign we = (Ports > 1) ? (32'(offset) < 32'(to_ram)) : (to_ram != '0);
-    assign re = read_issue && ((Ports == 1) || (rd_bank_q == BankWidth'(b)));
-    assign bank_we[b] = we;
-    assign bank_re[b] = re;
+    assign head = (Ports == 1) || (rd_bank_q == BankWidth'(b));
+    assign bank_we[b] = (Ports > 1) ? (32'(offset) < 32'(to_ram)) : (to_ram != '0);
+    assign bank_take[b] = read_issue && head;
     assign bank_wdata[b] = wdata;
 
-    // Select the message picked for this bank
+    // Pick this bank's message
     always_comb begin
       wdata = '0;
       for (int k = 0; k < Ports; k++) begin
-        wdata = wdata | ({Width{step_next.write_source[b][k]}} & in_data_i[k]);
+        wdata = wdata | ({Width{route_next.write_source[b][k]}} & in_data_i[k]);
       end
     end
 
-    // The RAM takes a write into this bank's next slot in every cycle that may bring messages
-    // while that slot is free, so the late message count never drives the write enables of
-    // the macros. A slot that no message took is written again before it is read.
-    assign ram_we[b] = in_hint_i && ((32'(ram_count_q) + 32'(offset)) < Depth);
+    // Write the next free slot in every cycle that may bring messages, and read the head
+    // whenever this bank holds it. This keeps the late count and ready off the RAM pins. An
+    // unused write is overwritten before it is read, and an unused read changes nothing.
+    assign ram_we[b]  = in_hint_i && ((32'(ram_count_q) + 32'(offset)) < Depth);
+    assign bank_re[b] = (ram_count_q != '0) && head;
 
     jy_ram_1r1w #(
-        .Depth(BankDepth),
-        .Width(Width)
+      .Depth(BankDepth),
+      .Width(Width)
     ) u_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (ram_we[b]),
-        .waddr_i(wr_addr_q[b]),
-        .wdata_i(wdata),
-        .re_i   (re),
-        .raddr_i(rd_addr_q[b]),
-        .rdata_o(bank_rdata[b])
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (ram_we[b]),
+      .waddr_i(wr_addr_q[b]),
+      .wdata_i(wdata),
+      .re_i   (bank_re[b]),
+      .raddr_i(rd_addr_q[b]),
+      .rdata_o(bank_rdata[b])
     );
   end
 
-  // Fill the output buffer from the picked sources
+  // Fill the output stage from the picked sources
   logic [OutDepth-1:0][Width-1:0] out_next;
 
   always_comb begin
     for (int j = 0; j < OutDepth; j++) begin
       logic [Sources-1:0][Width-1:0] source;
-      source[SourceHold] = out_q[j];
-      source[SourceShift] = out_q[(j+1 < OutDepth) ? j + 1 : j];
-      source[SourceRam] = bank_rdata[inflight_bank_q];
+      source[SourceHold]  = out_q[j];
+      source[SourceShift] = out_q[(j+1<OutDepth)?j+1 : j];
+      source[SourceRam]   = bank_rdata[inflight_bank_q];
       for (int k = 0; k < Ports; k++) source[SourceIn+k] = in_data_i[k];
       out_next[j] = '0;
       for (int s = 0; s < Sources; s++) begin
-        out_next[j] = out_next[j] | ({Width{step_next.out_source[j][s]}} & source[s]);
+        out_next[j] = out_next[j] | ({Width{route_next.out_source[j][s]}} & source[s]);
       end
     end
   end
@@ -206,7 +210,7 @@ module jy_rxq #(
     end
   end
 
-  // Form the next state for every count and pop
+  // Form every next state
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       for (int n = 0; n < Counts; n++) begin
@@ -216,7 +220,6 @@ module jy_rxq #(
         logic [InCountWidth-1:0] out_n;
         logic [InCountWidth-1:0] ram_n;
         logic rd;
-        int unsigned fill;
         popv = (out_count_q != '0) && (p == 1);
         count_n = ((32'(total_q) + 32'(n)) <= Depth) ? InCountWidth'(n) : '0;
         space = (OutCountWidth + 1)'(OutDepth) - (OutCountWidth + 1)'(out_count_q) +
@@ -235,52 +238,71 @@ module jy_rxq #(
           step[p][n].wr_addr[b] = wr_addr_q[b] + AddrWidth'(wr_b);
           step[p][n].rd_addr[b] = rd_addr_q[b] +
                                   AddrWidth'(rd && ((Ports == 1) || (rd_bank_q == BankWidth'(b))));
-          step[p][n].write_source[b] = '0;
-          if ((32'(out_n) + 32'(off)) < Ports) begin
-            step[p][n].write_source[b][32'(out_n)+32'(off)] = 1'b1;
-          end
         end
         step[p][n].ram_count = ram_count_q + CountWidth'(ram_n) - CountWidth'(rd);
         step[p][n].total = total_q + CountWidth'(count_n) - CountWidth'(popv);
         step[p][n].inflight = rd;
         step[p][n].out_count = out_count_q - OutCountWidth'(popv) + OutCountWidth'(inflight_q) +
                                OutCountWidth'(out_n);
-
-        // Fill the output buffer, oldest first
-        fill = 32'(out_count_q);
-        for (int j = 0; j < OutDepth; j++) begin
-          step[p][n].out_source[j] = '0;
-          step[p][n].out_source[j][SourceHold] = 1'b1;
-        end
-        if (popv) begin
-          for (int j = 0; j < OutDepth - 1; j++) begin
-            step[p][n].out_source[j] = '0;
-            step[p][n].out_source[j][SourceShift] = 1'b1;
-          end
-          fill = fill - 1;
-        end
-        if (inflight_q && fill < OutDepth) begin
-          step[p][n].out_source[fill] = '0;
-          step[p][n].out_source[fill][SourceRam] = 1'b1;
-          fill = fill + 1;
-        end
-        for (int i = 0; i < Ports; i++) begin
-          if (i < 32'(out_n) && fill < OutDepth) begin
-            step[p][n].out_source[fill] = '0;
-            step[p][n].out_source[fill][SourceIn+i] = 1'b1;
-            fill = fill + 1;
-          end
-        end
       end
     end
     step_next = step[out_ready_i][in_count_i];
+  end
+
+  // Form the data selects without the message count.
+  // The RAM part only takes what the output stage has no room for, so the room alone sets each
+  // bank's message. Inputs past the count land in entries that stay invalid.
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      logic popv;
+      logic [OutCountWidth:0] space;
+      int unsigned first;
+      int unsigned fill;
+      popv = (out_count_q != '0) && (p == 1);
+      space = (OutCountWidth + 1)'(OutDepth) - (OutCountWidth + 1)'(out_count_q) +
+              (OutCountWidth + 1)'(popv);
+      first = bypass_ok ? 32'(space) : 0;
+      for (int b = 0; b < Ports; b++) begin
+        int unsigned index;
+        index = first + ((Ports > 1) ? 32'(BankWidth'(BankWidth'(b) - wr_bank_q)) : 0);
+        route[p].write_source[b] = '0;
+        if (index < Ports) route[p].write_source[b][index] = 1'b1;
+      end
+
+      // Fill the output stage, oldest first
+      fill = 32'(out_count_q);
+      for (int j = 0; j < OutDepth; j++) begin
+        route[p].out_source[j] = '0;
+        route[p].out_source[j][SourceHold] = 1'b1;
+      end
+      if (popv) begin
+        for (int j = 0; j < OutDepth - 1; j++) begin
+          route[p].out_source[j] = '0;
+          route[p].out_source[j][SourceShift] = 1'b1;
+        end
+        fill = fill - 1;
+      end
+      if (inflight_q && fill < OutDepth) begin
+        route[p].out_source[fill] = '0;
+        route[p].out_source[fill][SourceRam] = 1'b1;
+        fill = fill + 1;
+      end
+      for (int i = 0; i < Ports; i++) begin
+        if (bypass_ok && fill < OutDepth) begin
+          route[p].out_source[fill] = '0;
+          route[p].out_source[fill][SourceIn+i] = 1'b1;
+          fill = fill + 1;
+        end
+      end
+    end
+    route_next = route[out_ready_i];
   end
 
   always_ff @(posedge clk_i) begin
     out_q <= out_next;
   end
 
-  // Form the output stage and bank data from the late count, for the checks
+  // Reference data for the checks
   logic [OutDepth-1:0][Width-1:0] out_reference;
   logic [Ports-1:0][Width-1:0] wdata_reference;
 
@@ -318,22 +340,27 @@ module jy_rxq #(
   assign overflow_o = (in_count_i != '0) && !accept;
 
   `JY_ASSERT(in_count_bound_a, 32'(in_count_i) <= Ports)
-  // The picked step is the step of this cycle's pop
-  `JY_ASSERT(step_match_a, (step_next.ram_count ==
-                           ram_count_q + CountWidth'(to_ram) - CountWidth'(read_issue)) &&
-                           (step_next.total == total_q + CountWidth'(count_in) - CountWidth'(pop)) &&
-                           (step_next.inflight == read_issue) &&
-                           (step_next.wr_bank == bank_add(wr_bank_q, to_ram)))
+  // Check the picked step
+  `JY_ASSERT(
+    step_match_a,
+    (step_next.ram_count == ram_count_q + CountWidth'(to_ram) - CountWidth'(read_issue)) && (step_next.total == total_q + CountWidth'(count_in) - CountWidth'(pop)) && (step_next.inflight == read_issue) && (step_next.wr_bank == bank_add(
+    wr_bank_q, to_ram)))
   for (genvar b = 0; b < Ports; b++) begin : g_step_checks
-    `JY_ASSERT(step_addr_a, (step_next.wr_addr[b] == wr_addr_q[b] + AddrWidth'(bank_we[b])) &&
-                            (step_next.rd_addr[b] == rd_addr_q[b] + AddrWidth'(bank_re[b])))
+    `JY_ASSERT(step_addr_a,
+               (step_next.wr_addr[b] == wr_addr_q[b] + AddrWidth'(bank_we[b])) &&
+                            (step_next.rd_addr[b] == rd_addr_q[b] + AddrWidth'(bank_take[b])))
+    // Check the data selects and read enable
+    `JY_ASSERT(wdata_pick_a, bank_we[b] |-> (bank_wdata[b] === wdata_reference[b]))
+    `JY_ASSERT(read_cover_a, bank_take[b] |-> bank_re[b])
   end
-  // Each picked value equals the value that the late count gives
-  `JY_ASSERT(step_out_a, (step_next.out_count == out_count_q - OutCountWidth'(pop) +
-                         OutCountWidth'(inflight_q) + OutCountWidth'(to_out)) &&
-                         (step_next.rd_bank == bank_add(rd_bank_q, InCountWidth'(read_issue))))
-  `JY_ASSERT(out_pick_a, out_next === out_reference)
-  `JY_ASSERT(wdata_pick_a, bank_wdata === wdata_reference)
+  `JY_ASSERT(
+    step_out_a,
+    (step_next.out_count == out_count_q - OutCountWidth'(pop) + OutCountWidth'(inflight_q) + OutCountWidth'(to_out)) && (step_next.rd_bank == bank_add(
+    rd_bank_q, InCountWidth'(read_issue))))
+  for (genvar j = 0; j < OutDepth; j++) begin : g_out_checks
+    `JY_ASSERT(out_pick_a,
+               (32'(j) < 32'(step_next.out_count)) |-> (out_next[j] === out_reference[j]))
+  end
   `JY_ASSERT(in_hint_a, (in_count_i != '0) |-> in_hint_i)
   `JY_ASSERT(ram_we_cover_a, (bank_we & ~ram_we) == '0)
   `JY_ASSERT(out_bound_a, 32'(out_count_q) <= OutDepth)
@@ -342,15 +369,15 @@ module jy_rxq #(
   `JY_ASSERT(out_hold_a, out_valid_o && !out_ready_i && !clear_i |=> out_valid_o)
   `JY_ASSERT(out_stable_a, out_valid_o && !out_ready_i && !clear_i |=> $stable(out_data_o))
   `JY_ASSERT_KNOWN(out_valid_known_a, out_valid_o)
-  // The banks below the next bank are one row ahead of the others, for writes and for reads
+  // Keep lower banks one row ahead
   for (genvar b = 0; b < Ports; b++) begin : g_addr_checks
-    `JY_ASSERT(wr_addr_step_a, wr_addr_q[b] ==
-               wr_addr_q[Ports-1] + AddrWidth'(bank_below(b, wr_bank_q)))
-    `JY_ASSERT(rd_addr_step_a, rd_addr_q[b] ==
-               rd_addr_q[Ports-1] + AddrWidth'(bank_below(b, rd_bank_q)))
+    `JY_ASSERT(wr_addr_step_a, wr_addr_q[b] == wr_addr_q[Ports-1] + AddrWidth'(bank_below(
+               b, wr_bank_q)))
+    `JY_ASSERT(rd_addr_step_a, rd_addr_q[b] == rd_addr_q[Ports-1] + AddrWidth'(bank_below(
+               b, rd_bank_q)))
   end
 
-  // Banks must be a power of two and divide the depth
+  // Check the bank count
   if ((Ports & (Ports - 1)) != 0 || (Depth % Ports) != 0) begin : g_bad_ports
     $error("jy_rxq: Ports must be a power of two that divides Depth");
   end
