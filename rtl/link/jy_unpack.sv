@@ -5,21 +5,21 @@
 module jy_unpack
   import jy_pkg::*;
 #(
-    parameter role_e Role = ROLE_DEVICE,
-    parameter bit    CacheEn = 1'b1
+  parameter role_e Role = ROLE_DEVICE,
+  parameter bit    CacheEn = 1'b1
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         ll_clear_i,
-    input  logic                         flit_valid_i,
-    input  logic      [PayloadWidth-1:0] flit_payload_i,
-    input  logic                         flit_all_data_i,
-    input  logic      [   OwedWidth-1:0] flit_owed_i,
-    output logic      [  NumClasses-1:0] rx_valid_o,
-    input  logic      [  NumClasses-1:0] rx_ready_i,
-    output link_msg_t [  NumClasses-1:0] rx_msg_o,
-    output logic      [  NumClasses-1:0] free_o,
-    output logic                         overflow_o
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  logic                         ll_clear_i,
+  input  logic                         flit_valid_i,
+  input  logic      [PayloadWidth-1:0] flit_payload_i,
+  input  logic                         flit_all_data_i,
+  input  logic      [   OwedWidth-1:0] flit_owed_i,
+  output logic      [  NumClasses-1:0] rx_valid_o,
+  input  logic      [  NumClasses-1:0] rx_ready_i,
+  output link_msg_t [  NumClasses-1:0] rx_msg_o,
+  output logic      [  NumClasses-1:0] free_o,
+  output logic                         overflow_o
 );
 
   localparam int unsigned Pending = 2;
@@ -28,7 +28,7 @@ module jy_unpack
   localparam int unsigned DataCountWidth = $clog2(Pending + 1);
   localparam int unsigned DataWidth = $bits(link_msg_t);
 
-  // Receive queue depths, equal to the default credits
+  // Queue depths at the default credits
   localparam int unsigned QueueDepth[NumClasses] = '{32, 64, 64, 128, 128};
 
   // Lines waiting for chunks
@@ -52,31 +52,47 @@ module jy_unpack
   logic [1:0][DataCountWidth-1:0] data_count;
   link_msg_t [1:0][Pending-1:0] data_msg;
 
+  // Open the queues a cycle after the link layer leaves its cleared states.
+  // A flit arrives a cycle after the link layer took it in INIT or ACTIVE, so this register
+  // covers every flit and keeps the link layer state off the RAM enables.
+  logic decode_valid;
+  logic open_q;
+
+  assign decode_valid = flit_valid_i && !ll_clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= !ll_clear_i;
+    end
+  end
+
   jy_unpack_decode u_decode (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flit_valid_i   (flit_valid_i && !ll_clear_i),
-      .flit_payload_i (flit_payload_i),
-      .flit_all_data_i(flit_all_data_i),
-      .flit_owed_i    (flit_owed_i),
-      .pend_valid_i   (pend_valid_q),
-      .pend_hdr_i     (pend_hdr_q),
-      .pend_sz_i      (pend_sz_q),
-      .pend_be_en_i   (pend_be_en_q),
-      .pend_got_i     (pend_got_q),
-      .pend_line_i    (pend_line_q),
-      .pend_be_i      (pend_be_q),
-      .pend_valid_o   (pend_valid_d),
-      .pend_hdr_o     (pend_hdr_d),
-      .pend_sz_o      (pend_sz_d),
-      .pend_be_en_o   (pend_be_en_d),
-      .pend_got_o     (pend_got_d),
-      .pend_line_o    (pend_line_d),
-      .pend_be_o      (pend_be_d),
-      .hdr_count_o    (hdr_count),
-      .hdr_msg_o      (hdr_msg),
-      .data_count_o   (data_count),
-      .data_msg_o     (data_msg)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .flit_valid_i   (decode_valid),
+    .flit_payload_i (flit_payload_i),
+    .flit_all_data_i(flit_all_data_i),
+    .flit_owed_i    (flit_owed_i),
+    .pend_valid_i   (pend_valid_q),
+    .pend_hdr_i     (pend_hdr_q),
+    .pend_sz_i      (pend_sz_q),
+    .pend_be_en_i   (pend_be_en_q),
+    .pend_got_i     (pend_got_q),
+    .pend_line_i    (pend_line_q),
+    .pend_be_i      (pend_be_q),
+    .pend_valid_o   (pend_valid_d),
+    .pend_hdr_o     (pend_hdr_d),
+    .pend_sz_o      (pend_sz_d),
+    .pend_be_en_o   (pend_be_en_d),
+    .pend_got_o     (pend_got_d),
+    .pend_line_o    (pend_line_d),
+    .pend_be_o      (pend_be_d),
+    .hdr_count_o    (hdr_count),
+    .hdr_msg_o      (hdr_msg),
+    .data_count_o   (data_count),
+    .data_msg_o     (data_msg)
   );
 
   // Register pending line control
@@ -99,13 +115,13 @@ module jy_unpack
     end
   end
 
-  // Register pending line contents
+  // Load pending line contents in every cycle.
+  // Without a flit the decode passes waiting lines through unchanged, so these wide registers
+  // need no enable from the late flit valid.
   always_ff @(posedge clk_i) begin
-    if (flit_valid_i) begin
-      pend_hdr_q  <= pend_hdr_d;
-      pend_line_q <= pend_line_d;
-      pend_be_q   <= pend_be_d;
-    end
+    pend_hdr_q  <= pend_hdr_d;
+    pend_line_q <= pend_line_d;
+    pend_be_q   <= pend_be_d;
   end
 
   // Queue each class
@@ -113,7 +129,7 @@ module jy_unpack
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_queue
     if (!CacheEn && index_is_cache(c)) begin : g_absent
-      // Cache messages are dropped when the cache channels are left out
+      // Drop cache messages
       assign rx_valid_o[c] = 1'b0;
       assign rx_msg_o[c] = '0;
       assign free_o[c] = 1'b0;
@@ -126,25 +142,25 @@ module jy_unpack
       logic [DataWidth-1:0] out_data;
       logic unused_headers;
 
-      // Data headers reach the queue through line assembly
+      // Take data headers from line assembly
       assign unused_headers = ^{hdr_count[c], hdr_msg[c]};
 
       jy_rxq #(
-          .Depth(QueueDepth[c]),
-          .Width(DataWidth),
-          .Ports(Pending)
+        .Depth(QueueDepth[c]),
+        .Width(DataWidth),
+        .Ports(Pending)
       ) u_rxq (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .clear_i    (ll_clear_i),
-          .in_hint_i  (flit_valid_i && !ll_clear_i),
-          .in_count_i (data_count[D]),
-          .in_data_i  (data_msg[D]),
-          .out_valid_o(rx_valid_o[c]),
-          .out_ready_i(rx_ready_i[c]),
-          .out_data_o (out_data),
-          .free_o     (free_o[c]),
-          .overflow_o (overflow[c])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (ll_clear_i),
+        .in_hint_i  (open_q),
+        .in_count_i (data_count[D]),
+        .in_data_i  (data_msg[D]),
+        .out_valid_o(rx_valid_o[c]),
+        .out_ready_i(rx_ready_i[c]),
+        .out_data_o (out_data),
+        .free_o     (free_o[c]),
+        .overflow_o (overflow[c])
       );
 
       assign rx_msg_o[c] = link_msg_t'(out_data);
@@ -152,21 +168,21 @@ module jy_unpack
       logic [MsgWidth-1:0] out_data;
 
       jy_rxq #(
-          .Depth(QueueDepth[c]),
-          .Width(MsgWidth),
-          .Ports(MaxHdrPerClass)
+        .Depth(QueueDepth[c]),
+        .Width(MsgWidth),
+        .Ports(MaxHdrPerClass)
       ) u_rxq (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .clear_i    (ll_clear_i),
-          .in_hint_i  (flit_valid_i && !ll_clear_i),
-          .in_count_i (hdr_count[c]),
-          .in_data_i  (hdr_msg[c]),
-          .out_valid_o(rx_valid_o[c]),
-          .out_ready_i(rx_ready_i[c]),
-          .out_data_o (out_data),
-          .free_o     (free_o[c]),
-          .overflow_o (overflow[c])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (ll_clear_i),
+        .in_hint_i  (open_q),
+        .in_count_i (hdr_count[c]),
+        .in_data_i  (hdr_msg[c]),
+        .out_valid_o(rx_valid_o[c]),
+        .out_ready_i(rx_ready_i[c]),
+        .out_data_o (out_data),
+        .free_o     (free_o[c]),
+        .overflow_o (overflow[c])
       );
 
       always_comb begin
@@ -212,6 +228,14 @@ module jy_unpack
     `JY_ASSERT(free_one_a, free_o[c] |-> rx_valid_o[c] && rx_ready_i[c])
   end
 
+  // Check the open register and waiting lines
+  `JY_ASSERT(open_covers_a, decode_valid |-> open_q)
+  for (genvar i = 0; i < Pending; i++) begin : g_pend_checks
+    `JY_ASSERT(pend_hold_a,
+               !decode_valid && pend_valid_q[i] |->
+                            (pend_hdr_d[i] == pend_hdr_q[i]) && (pend_line_d[i] == pend_line_q[i]) &&
+                            (pend_be_d[i] == pend_be_q[i]))
+  end
   `JY_ASSERT(data_two_a, (data_count[0] <= 2'(Pending)) && (data_count[1] <= 2'(Pending)))
   `JY_ASSERT_KNOWN(rx_valid_known_a, rx_valid_o)
   `JY_ASSERT_KNOWN(overflow_known_a, overflow_o)
