@@ -89,7 +89,7 @@ module jy_ram_1p
         end
       end
 
-      // Pick the row read; a row number past the last macro reads as zero
+      // Pick the row read, zero past the last macro
       always_comb begin
         column_rdata = '0;
         for (int index = 0; index < Rows; index++) begin

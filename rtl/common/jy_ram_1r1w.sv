@@ -1,4 +1,4 @@
-// Two-port RAM wrapper, one read and one write port
+// One-read one-write RAM wrapper
 
 `include "jy_assert.svh"
 
@@ -20,15 +20,14 @@ module jy_ram_1r1w
 );
 
   if (Depth * Width <= FlopMaxBits) begin : g_flops
-    logic [Width-1:0] mem_q   [Depth];
-    logic [Width-1:0] rdata_q;
+    logic [    Width-1:0] mem_q   [Depth];
+    logic [    Width-1:0] rdata_q;
     logic                 wr_q;
     logic [AddrWidth-1:0] waddr_q;
     logic [    Width-1:0] wdata_q;
 
-    // A write lands in the array a cycle late, so that write data that comes late in the
-    // cycle loads one register and not every row; a read of that address meanwhile takes
-    // the data from the register, which keeps the timing of the ports as it was
+    // Land each write a cycle late, so late write data loads one register, not every row.
+    // A read of that address meanwhile takes the register.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wr_q <= 1'b0;
@@ -110,7 +109,7 @@ module jy_ram_1r1w
         end
       end
 
-      // Pick the row read; a row number past the last macro reads as zero
+      // Pick the row read, zero past the last macro
       always_comb begin
         column_rdata = '0;
         for (int index = 0; index < Rows; index++) begin
@@ -129,7 +128,7 @@ module jy_ram_1r1w
 
   `JY_ASSERT(waddr_in_range_a, we_i |-> (32'(waddr_i) < Depth))
   `JY_ASSERT(raddr_in_range_a, re_i |-> (32'(raddr_i) < Depth))
-  // A read of the address being written returns old data; callers bypass it
+  // Callers bypass a read of the address being written
   `JY_ASSERT(no_read_during_write_a, (we_i && re_i) |-> (waddr_i != raddr_i))
 
 endmodule
