@@ -16,7 +16,7 @@ module jy_ram_1r1w_macro
   output logic [DataWidth-1:0] rdata_o
 );
 
-  // Write every bit; the wrappers have no mask
+  // Write every bit, since the wrappers have no mask
   logic [DataWidth-1:0] wmask;
 
   assign wmask = '1;
