@@ -216,8 +216,8 @@ module jy_unpack
         CiCacheReq: return OpcodeWidth'(OP_SNP_INV);
         CiCacheRsp: return OpcodeWidth'(OP_GO_ERR);
         CiCacheData: return OpcodeWidth'(OP_H2D_DATA);
-        CiMemReqRsp: return OpcodeWidth'(OP_MEM_INV);
-        default: return OpcodeWidth'(OP_MEM_WR_PTL);
+        // Memory opcodes pass on to the memory tracker, which drops unknown ones
+        default: return '1;
       endcase
     end
   endfunction
