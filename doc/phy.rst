@@ -233,22 +233,50 @@ Sideband
 
 Each end sends on ``sb_tx_o`` and receives on ``sb_rx_i``, which passes through a
 two-flop synchronizer. The line idles high. One bit lasts 8 ``clk_i`` cycles
-(50 Mb/s at 400 MHz).
+(50 Mb/s at 400 MHz), and a frame is 61 bits (488 cycles), sent in this order:
 
-A frame is 48 bits, sent in this order:
-
-#. A start bit (0).
+#. Two start bits (0).
 #. The four bytes of the message, byte 0 first. Each byte is sent bit 0 first
-   and is followed by a separator bit (0).
-#. A stop bit (1) and ten idle bits (1).
+   and is followed by a mark bit (1) and a separator bit (0).
+#. A stop bit (1) and 18 idle bits (1).
 
-The separators keep every run of ones inside a frame to at most 8 bits, so a
-run of 10 bits proves the line is between frames. The receiver accepts a start
-bit only after it has seen the line high for 10 bit times, checks it again in
-the middle of the bit, and samples every further bit in its middle. A frame
-with a separator of 1, a stop bit of 0 or a wrong CRC is dropped. The receiver
-resynchronizes on every frame, so the two ends may run on clocks that differ
-by a few hundred ppm.
+.. list-table:: Frame bits, in the order sent (``k`` = 0 to 3)
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Frame bits
+     - Content
+   * - 0 and 1
+     - Start bits, 0
+   * - ``2+10k`` to ``9+10k``
+     - Message bits ``8k`` to ``8k+7``
+   * - ``10+10k``
+     - Mark of byte ``k``, 1
+   * - ``11+10k``
+     - Separator of byte ``k``, 0
+   * - 42
+     - Stop bit, 1
+   * - 43 to 60
+     - Idle bits, 1
+
+The receiver counts the cycles in which the line is high and clears the count
+on every low cycle. It is armed when the count has reached 136 (17 bit times).
+An armed receiver takes the first low cycle as the start of a frame. It checks
+that the line is still low 4 cycles later, in the middle of the first start
+bit, and then samples frame bits 1 to 42 every 8 cycles, bit ``n`` at ``4+8n``
+cycles after the first low cycle. The frame is valid when the second start
+bit and every separator are 0, every mark and the stop bit are 1, and the CRC
+matches. ``rx_valid_o`` or ``rx_error_o`` then pulses for one cycle, 2 cycles
+after the stop bit sample. A failed start check, like the end of a frame,
+leaves the receiver with a count of 0, so it must see 136 more high cycles
+before it takes a start bit again.
+
+Between two frames the line is high for 147 cycles after the stop bit sample,
+so the receiver is armed 11 cycles before each start bit. Inside a frame the
+longest run of ones is 9 bits (a byte of ones and its mark), so a receiver
+that has missed a start bit only arms again in the idle bits at the end of
+that frame. The receiver resynchronizes on every frame, so the two ends may
+run on clocks that differ by a few hundred ppm.
 
 Each end sends frames back to back, all the time. A frame carries the state of
 the sender when the frame started.
@@ -333,39 +361,72 @@ the sender when the frame started.
 Corrupted frames
 ~~~~~~~~~~~~~~~~
 
-A bit error on the sideband inverts the line for up to one bit time. The
-receiver never takes a frame that such an error hits as valid:
+A bit error on the sideband inverts the line for up to one bit time (8
+cycles), starting at any cycle. The receiver never takes a frame as valid
+when one or two such errors hit it, or the idle bits before it. Note that the
+argument below holds for every message value and does not count on the CRC
+for a frame that the receiver reads out of step.
 
-- An error in a message byte fails the CRC, which detects every error of up
-  to three bits in a message.
-- An error in a separator or in the stop bit fails the framing check.
-- An error in the start bit, where the receiver checks it, sends the
-  receiver back to wait for 10 bit times of idle, so it misses the frame.
-- An error in the idle bits resets the receiver's count of idle bit times.
-  When the error leaves fewer than 10 bit times of idle before the next start
-  bit, the receiver misses that frame.
-- An error in the last idle bits can make the receiver start early, by at
-  most 8 cycles. It then samples every bit either in that bit or in the bit
-  before. In the second case it reads the last separator as the stop bit, and
-  the frame fails the stop check.
+While the receiver samples in step with the sender, an error changes at most
+one sample, because the samples are 8 cycles apart. An error in the message
+then fails the CRC, which detects every error of up to three bits in the 32
+message bits, and an error in a start, mark, separator or stop bit fails the
+framing check. An error in the first start bit that covers its middle fails
+the start check.
 
-A receiver that has missed a start bit does not arm inside the frame, since
-the separators limit every run of ones there to 8 bits. It arms in the idle
-bits at the end of the frame. If an error in a separator joins two runs of
-ones and the receiver arms inside the frame, the bits it then reads place one
-of their separators among the 11 stop and idle bits, because the separators
-are 9 bits apart, and that frame is dropped too.
+An error can also move the start of the receiver, which then samples every
+bit out of step. A framing fault is a sampled start, mark, separator or stop
+bit with the wrong value. The table lists every way to read a frame out of
+step and the framing faults that such a read always has, whatever the
+message.
 
-One bit error therefore costs at most two frames: the frame that it falls in,
-and the next frame when the error falls in the idle bits before it. Two errors
-in one frame, one that starts the receiver early and one on the last
-separator, can pass the stop check, and the frame then rests on the CRC and
-on the separators.
+.. list-table:: Reads out of step
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Read
+     - Errors
+     - Framing faults
+   * - One bit early
+     - 1
+     - 5. An error in the last 11 cycles of the idle bits starts an armed
+       receiver early. It reads each mark where it expects the separator, and
+       the last separator as the stop bit.
+   * - One bit late
+     - 1
+     - 4. An error that hides the start of the first start bit for 4 cycles
+       or more makes the receiver start on the second one. It reads each
+       separator where it expects the mark.
+   * - Two bits early
+     - 2
+     - 1. The receiver is armed that early only when an error has already
+       moved its read of the previous frame or made it miss that frame. It
+       reads an idle bit as the second start bit.
+   * - Two or more bits late
+     - 2
+     - 1. Both start bits are hidden, and the receiver starts on the first 0
+       of byte 0, at most 11 bits late. It reads an idle bit as the separator
+       of byte 3.
+   * - From inside the frame
+     - 2
+     - 1. One error makes the receiver miss the start bits. It then arms
+       inside the frame only when a second error turns a separator into a 1,
+       which joins two runs of ones into 19 bits. Its separators are 10 bits
+       apart, so one of them falls on the 19 stop and idle bits.
+
+A single error therefore always fails the CRC or the framing check. Of two
+errors, either both leave the read in step, or one moves the read and leaves
+at least four faults for the other to clear, or both are needed to move it
+and none is left for the last fault.
 
 A frame that fails a check is counted by the frame error cover point of
 ``jy_train``, and a missed frame is not seen at all. Neither has any other
 effect. The far end's state, fresh flag, width and lanes good keep the values
 of the last valid frame.
+
+One error costs at most two frames: the frame that it falls in, or the next
+frame when the error falls in the idle bits after the stop bit and leaves the
+receiver unarmed at the next start bit. Two errors cost at most three frames.
 
 Training
 --------
