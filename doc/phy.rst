@@ -264,15 +264,20 @@ on every low cycle. It is armed when the count has reached 136 (17 bit times).
 An armed receiver takes the first low cycle as the start of a frame. It checks
 that the line is still low 4 cycles later, in the middle of the first start
 bit, and then samples frame bits 1 to 42 every 8 cycles, bit ``n`` at ``4+8n``
-cycles after the first low cycle. The frame is valid when the second start
-bit and every separator are 0, every mark and the stop bit are 1, and the CRC
-matches. ``rx_valid_o`` or ``rx_error_o`` then pulses for one cycle, 2 cycles
-after the stop bit sample. A failed start check, like the end of a frame,
-leaves the receiver with a count of 0, so it must see 136 more high cycles
-before it takes a start bit again.
+cycles after the first low cycle. The line must also keep its value from 2
+cycles before to 2 cycles after every sample, from the start bit to the stop
+bit. A frame that breaks this rule is unsteady.
 
-Between two frames the line is high for 147 cycles after the stop bit sample,
-so the receiver is armed 11 cycles before each start bit. Inside a frame the
+The frame is valid when it is steady, the second start bit and every
+separator are 0, every mark and the stop bit are 1, and the CRC matches.
+``rx_valid_o`` or ``rx_error_o`` then pulses for one cycle, 4 cycles after the
+stop bit sample. The receiver stops reading 2 cycles after the stop bit
+sample, with a count of 0, and a failed start check also clears the count. In
+both cases the receiver must see 136 more high cycles before it takes a start
+bit again.
+
+Between two frames the line is high for 145 cycles after the receiver stops
+reading, so the receiver is armed 9 cycles before each start bit. Inside a frame the
 longest run of ones is 9 bits (a byte of ones and its mark), so a receiver
 that has missed a start bit only arms again in the idle bits at the end of
 that frame. The receiver resynchronizes on every frame, so the two ends may
@@ -374,10 +379,16 @@ message bits, and an error in a start, mark, separator or stop bit fails the
 framing check. An error in the first start bit that covers its middle fails
 the start check.
 
-An error can also move the start of the receiver, which then samples every
-bit out of step. A framing fault is a sampled start, mark, separator or stop
-bit with the wrong value. The table lists every way to read a frame out of
-step and the framing faults that such a read always has, whatever the
+An error can also move the start of the receiver. When it moves by 2 to 5
+cycles, the edge from each mark to its separator falls within 2 cycles of a
+sample, so the frame is unsteady at four places and one more error cannot
+make it steady. The steadiness rule exists for this case. Without it, the
+samples would lie on the bit edges, and because the synchronizer places each
+edge to within a cycle, each sample could read either of two bits. A move of
+6 cycles or more makes the receiver sample every bit a whole bit out of step.
+A framing fault is a sampled start, mark, separator or stop bit with the
+wrong value. The table lists every way to read a frame a whole bit or more
+out of step and the framing faults that such a read always has, whatever the
 message.
 
 .. list-table:: Reads out of step
@@ -389,12 +400,12 @@ message.
      - Framing faults
    * - One bit early
      - 1
-     - 5. An error in the last 11 cycles of the idle bits starts an armed
+     - 5. An error in the last 9 cycles of the idle bits starts an armed
        receiver early. It reads each mark where it expects the separator, and
        the last separator as the stop bit.
    * - One bit late
      - 1
-     - 4. An error that hides the start of the first start bit for 4 cycles
+     - 4. An error that hides the start of the first start bit for 6 cycles
        or more makes the receiver start on the second one. It reads each
        separator where it expects the mark.
    * - Two bits early
