@@ -437,7 +437,21 @@ of the last valid frame.
 
 One error costs at most two frames: the frame that it falls in, or the next
 frame when the error falls in the idle bits after the stop bit and leaves the
-receiver unarmed at the next start bit. Two errors cost at most three frames.
+receiver unarmed at the next start bit. A read one bit late can leave the
+receiver armed only 1 cycle before the next start bit, so synchronizer jitter
+can cost that frame as well. Two errors cost at most three frames. Three
+errors can pass the framing checks, two that move the read two bits and one
+that clears its last fault, and such a frame rests on the CRC alone.
+
+The unit test ``sideband_errors`` (``make test``) checks the receiver against
+an encoder of its own. It places one error at every bit position from the stop
+bit before a frame to the end of that frame, 2, 4, 5 and 8 cycles long at every
+cycle offset, over 17 message values. It then places two 8-cycle errors at
+every pair of those positions, at four pairs of cycle offsets, over 4 of the
+values. No wrong frame was taken, one error cost at most one frame and two
+errors at most two. The test line is exact to the cycle. Edges that the
+synchronizer places a cycle late are tried only on frames without errors, so
+the steadiness rule rests on the argument above.
 
 Training
 --------
