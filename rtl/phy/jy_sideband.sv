@@ -21,6 +21,8 @@ module jy_sideband
   localparam int unsigned Bytes = SbMsgWidth / 8;
   localparam int unsigned StartBits = 2;
   localparam int unsigned ByteBits = 10;
+  localparam int unsigned MarkOffset = 8;
+  localparam int unsigned SeparatorOffset = 9;
   localparam int unsigned StopBit = StartBits + Bytes * ByteBits;
   localparam int unsigned FrameIdleBits = 18;
   localparam int unsigned FrameBits = StopBit + 1 + FrameIdleBits;
@@ -82,7 +84,7 @@ module jy_sideband
     tx_frame[StartBits-1:0] = '0;
     for (int index = 0; index < Bytes; index++) begin
       tx_frame[StartBits+ByteBits*index+:8] = msg[8*index+:8];
-      tx_frame[StartBits+ByteBits*index+9]  = 1'b0;
+      tx_frame[StartBits+ByteBits*index+SeparatorOffset] = 1'b0;
     end
   end
 
@@ -186,12 +188,14 @@ module jy_sideband
     end
   end
 
-  // Check framing and extract the message
+  // Check framing and extract the message, with frame bit n held in rx_shift_q[n-1]
   always_comb begin
     rx_framing = !rx_shift_q[0] && rx_shift_q[SampleBits-1];
     for (int index = 0; index < Bytes; index++) begin
-      rx_msg[8*index+:8] = rx_shift_q[1+ByteBits*index+:8];
-      if (!rx_shift_q[9+ByteBits*index] || rx_shift_q[10+ByteBits*index]) rx_framing = 1'b0;
+      int unsigned base;
+      base = StartBits - 1 + ByteBits * index;
+      rx_msg[8*index+:8] = rx_shift_q[base+:8];
+      if (!rx_shift_q[base+MarkOffset] || rx_shift_q[base+SeparatorOffset]) rx_framing = 1'b0;
     end
   end
 
