@@ -277,10 +277,10 @@ both cases the receiver must see 136 more high cycles before it takes a start
 bit again.
 
 Between two frames the line is high for 145 cycles after the receiver stops
-reading, so the receiver is armed 9 cycles before each start bit. Inside a frame the
-longest run of ones is 9 bits (a byte of ones and its mark), so a receiver
-that has missed a start bit only arms again in the idle bits at the end of
-that frame. The receiver resynchronizes on every frame, so the two ends may
+reading, so the receiver is armed 9 cycles before each start bit. Inside a
+frame the longest run of ones is 9 bits (a byte of ones and its mark), so a
+receiver that has missed a start bit only arms again in the idle bits at the
+end of that frame. The receiver resynchronizes on every frame, so the two ends may
 run on clocks that differ by a few hundred ppm.
 
 Each end sends frames back to back, all the time. A frame carries the state of
