@@ -21,9 +21,12 @@
 
 /* Sideband */
 #define SB_BIT_CYCLES 8
-#define SB_FRAME_BITS 48
-#define SB_STOP_BIT 37
-#define SB_QUIET_BITS 10
+#define SB_FRAME_BITS 61
+#define SB_BYTE_BITS 10
+#define SB_MARK_BIT 8
+#define SB_SEPARATOR_BIT 9
+#define SB_STOP_BIT 41
+#define SB_ARM_BITS 10
 #define SB_CRC_POLY 0x07u
 #define SB_CRC_INIT 0xFFu
 
@@ -292,16 +295,29 @@ static uint32_t sideband_message(void) {
   return message | (sideband_crc(message) << 24);
 }
 
-/* Frame bits in send order: start, four bytes each with a separator, stop, quiet bits */
+/* Frame bits in send order: start, four bytes each with a mark and a separator, stop, idle bits */
 static uint64_t sideband_frame(uint32_t message) {
   uint64_t frame = 0;
   for (int byte = 0; byte < 4; byte++) {
-    for (int bit = 0; bit < 8; bit++) {
-      frame |= (uint64_t)((message >> (8 * byte + bit)) & 1u) << (1 + 9 * byte + bit);
-    }
+    int first = 1 + SB_BYTE_BITS * byte;
+    for (int bit = 0; bit < 8; bit++) frame |= (uint64_t)((message >> (8 * byte + bit)) & 1u) << (first + bit);
+    frame |= 1ull << (first + SB_MARK_BIT);
   }
   for (int bit = SB_STOP_BIT; bit < SB_FRAME_BITS; bit++) frame |= 1ull << bit;
   return frame;
+}
+
+/* Message of a received frame, or -1 when a mark, separator, stop bit or the CRC is wrong */
+static int64_t sideband_unframe(uint64_t bits) {
+  uint32_t message = 0;
+  if (!((bits >> SB_STOP_BIT) & 1u)) return -1;
+  for (int byte = 0; byte < 4; byte++) {
+    int first = 1 + SB_BYTE_BITS * byte;
+    if (!((bits >> (first + SB_MARK_BIT)) & 1u) || ((bits >> (first + SB_SEPARATOR_BIT)) & 1u)) return -1;
+    message |= (uint32_t)((bits >> first) & 0xffu) << (8 * byte);
+  }
+  if ((message >> 24) != sideband_crc(message & 0xffffffu)) return -1;
+  return message;
 }
 
 static void enter_state(int state) {
@@ -527,14 +543,14 @@ static int sideband_tx(void) {
   return level;
 }
 
-/* Sideband receiver: a start bit after 10 quiet bit times, every bit sampled in its middle */
+/* Sideband receiver: a start bit after the line was high for the arming time, every bit sampled in its middle */
 static void sideband_rx(int wire) {
   int line = phy.sb_sync[1];
   phy.sb_sync[1] = phy.sb_sync[0];
   phy.sb_sync[0] = wire;
 
   if (!phy.sb_receiving) {
-    if (!line && phy.sb_high_run >= SB_QUIET_BITS * SB_BIT_CYCLES) {
+    if (!line && phy.sb_high_run >= SB_ARM_BITS * SB_BIT_CYCLES) {
       phy.sb_receiving = 1;
       phy.sb_count = 0;
       phy.sb_bits = 0;
@@ -547,20 +563,14 @@ static void sideband_rx(int wire) {
       int bit = (phy.sb_count - SB_BIT_CYCLES / 2) / SB_BIT_CYCLES;
       phy.sb_bits |= (uint64_t)line << bit;
       if (bit == SB_STOP_BIT) {
-        uint32_t message = 0;
-        int good = (phy.sb_bits >> SB_STOP_BIT) & 1u;
-        for (int byte = 0; byte < 4; byte++) {
-          message |= (uint32_t)((phy.sb_bits >> (1 + 9 * byte)) & 0xffu) << (8 * byte);
-          if ((phy.sb_bits >> (9 + 9 * byte)) & 1u) good = 0;
-        }
-        if (good && (message >> 24) != sideband_crc(message & 0xffffffu)) good = 0;
+        int64_t message = sideband_unframe(phy.sb_bits);
         phy.sb_receiving = 0;
-        if (good) {
-          far_frame(message);
+        if (message >= 0) {
+          far_frame((uint32_t)message);
         } else {
           phy.frames_dropped++;
           phy.sb_dropped_pending = 1;
-          model_note("hphy: sideband frame dropped at cycle %lld (bits %012llx)", (long long)phy.cycle,
+          model_note("hphy: sideband frame dropped at cycle %lld (bits %011llx)", (long long)phy.cycle,
                      (unsigned long long)phy.sb_bits);
         }
       }

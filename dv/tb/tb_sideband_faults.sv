@@ -11,8 +11,11 @@ module tb_sideband_faults
   output logic   flip_o
 );
 
-  localparam int unsigned FrameBits = 48;
+  localparam int unsigned FrameBits = 61;
   localparam int unsigned FrameCycles = FrameBits * SbBitCycles;
+
+  // A run of ones inside a frame is at most 9 bits, and the stop and idle bits make 20
+  localparam int unsigned FrameGapBits = 10;
 
   // One planned burst: one bit time in the Nth frame sent in a state and in each of the frames after it
   typedef struct {
@@ -112,7 +115,7 @@ module tb_sideband_faults
       high_run <= high_run + 1;
     end else begin
       high_run <= 0;
-      if (high_run >= SbArmBits * SbBitCycles) frame_start <= cycle_i;
+      if (high_run >= FrameGapBits * SbBitCycles) frame_start <= cycle_i;
     end
     for (int k = 0; k < 4; k++) begin
       if (frame_start >= 0 && cycle_i == frame_start + (k + 1) * SbBitCycles + SbBitCycles / 2) begin
