@@ -30,13 +30,17 @@
 #define SB_CRC_POLY 0x07u
 #define SB_CRC_INIT 0xFFu
 
-/* Training */
+/* Training, with the time limits in frame times */
 #define LOCK_CYCLES 64
 #define MAP_CYCLES 18
-#define STATE_TIMEOUT 16384
-#define SOD_TIMEOUT 4096
+#define FRAME_CYCLES (SB_FRAME_BITS * SB_BIT_CYCLES)
+#define HELLO_LIMIT (32 * FRAME_CYCLES)
+#define STATE_LIMIT (32 * FRAME_CYCLES)
+#define SOD_LIMIT (11 * FRAME_CYCLES)
+#define FAILED_LIMIT (16 * FRAME_CYCLES)
 #define MAX_ATTEMPTS 4
 #define ALIGN_WORDS 4
+#define ALIGN_MISSES 16
 #define MIN_LANES 8
 #define UNUSED_LANE 31
 
@@ -62,7 +66,9 @@ typedef struct {
   unsigned shift;
   unsigned id;
   unsigned count;
+  unsigned misses;
   int aligned;
+  int locked;
   unsigned aligned_shift;
   unsigned aligned_id;
   int past_sod;
@@ -92,6 +98,7 @@ static struct {
   uint32_t far_report;
   int far_fresh;
   int attempts;
+  int timeout_state;
   int width;
   int last_width;
   uint32_t own_report;
@@ -152,6 +159,8 @@ static struct {
   int64_t retrains;
   int64_t restarts;
   int64_t failed_attempts;
+  int64_t train_restarts;
+  int64_t alignment_losses;
   int64_t repairs;
   int64_t degrades;
   int64_t frames_sent;
@@ -358,22 +367,35 @@ static void restart(const char *why) {
   phy.far_sod = 0;
   for (int p = 0; p < phy.lanes; p++) {
     phy.rx[p].count = 0;
+    phy.rx[p].misses = 0;
     phy.rx[p].aligned = 0;
     phy.rx[p].marker_valid = 0;
     phy.rx[p].marker_suspects = 0;
   }
 }
 
-static void fail_attempt(const char *why) {
+/* A time limit expired: note the state, and count the restart when training goes back to HELLO */
+static void expire(int back_to_hello) {
+  phy.timeout_state = phy.state;
+  if (back_to_hello) phy.train_restarts++;
+}
+
+static void enter_failed(const char *why) {
+  restart(why);
+  enter_state(HT_FAILED);
+  phy.attempts = 0;
+  phy.train_failures++;
+}
+
+static void fail_attempt(const char *why, int expired) {
   phy.failed_attempts++;
   phy.attempts++;
   model_note("hphy: training attempt %d failed in %s at cycle %lld: %s", phy.attempts, state_names[phy.state],
              (long long)phy.cycle, why);
+  if (expired) expire(phy.attempts < MAX_ATTEMPTS);
   if (phy.attempts >= MAX_ATTEMPTS) {
-    restart(why);
-    enter_state(HT_FAILED);
-    phy.train_failures++;
-    if (!model_setting("hend_train_fail_ok", 0)) model_error("hphy: training failed after %d attempts", phy.attempts);
+    enter_failed(why);
+    if (!model_setting("hend_train_fail_ok", 0)) model_error("hphy: training failed after %d attempts", MAX_ATTEMPTS);
     return;
   }
   restart(why);
@@ -418,7 +440,7 @@ static void judge_lanes(void) {
   for (int p = 0; p < phy.lanes; p++) {
     rx_lane_t *lane = &phy.rx[p];
     unsigned id = lane->aligned_id;
-    if (!lane->aligned || ((phy.disabled >> p) & 1u)) continue;
+    if (!lane->aligned || !lane->locked || ((phy.disabled >> p) & 1u)) continue;
     if (id >= (unsigned)phy.lanes) {
       violation("Training words", "receive lane %d carries lock words with lane number %u, but the far end has %d "
                 "lanes", p, id, phy.lanes);
@@ -443,10 +465,8 @@ static void decide_width(void) {
   int far = count_bits(phy.far_report);
   check_report("far end's", phy.far_report, "lanes_dead_to_dev");
   if (own < MIN_LANES || far < MIN_LANES) {
-    phy.train_failures++;
     model_note("hphy: reports of %d and %d lanes, training fails", own, far);
-    restart("fewer than 8 good lanes");
-    enter_state(HT_FAILED);
+    enter_failed("fewer than 8 good lanes");
     if (!model_setting("hend_train_fail_ok", 0)) {
       model_error("hphy: training failed with %d good receive lanes and %d reported by the far end", own, far);
     }
@@ -493,6 +513,9 @@ static void far_frame(uint32_t message) {
 
   if (phy.state == HT_RESET || phy.state == HT_FAILED) return;
 
+  /* HELLO ends on any valid frame, whatever state it shows */
+  if (phy.state == HT_HELLO) phy.heard = 1;
+
   /* A state sent before the far end heard of a restart here */
   if (prerequisite[raw] > phy.state) return;
 
@@ -507,7 +530,6 @@ static void far_frame(uint32_t message) {
   }
 
   phy.far_state = far;
-  if (phy.state == HT_HELLO) phy.heard = 1;
   if (far >= HT_REPORT) {
     phy.far_report = report;
     phy.far_report_valid = 1;
@@ -515,7 +537,7 @@ static void far_frame(uint32_t message) {
   if (far >= HT_MAP && phy.state >= HT_MAP && x8 != (phy.width == 8)) {
     violation("Training, Sequence", "far end chose x%d and this end x%d from the same two reports (%05x, %05x)",
               x8 ? 8 : 16, phy.width, phy.own_report, phy.far_report);
-    fail_attempt("the far end's width differs");
+    fail_attempt("the far end's width differs", 0);
   }
 }
 
@@ -585,16 +607,25 @@ static uint32_t window_word(const rx_lane_t *lane, unsigned shift) {
   return (uint32_t)(pair >> shift);
 }
 
-static void align_lane(rx_lane_t *lane, int locked) {
-  uint32_t word;
-  if (!locked) {
-    lane->count = 0;
-    lane->aligned = 0;
+static void align_lane(rx_lane_t *lane) {
+  uint32_t word = window_word(lane, lane->shift);
+
+  /* Aligned: only the own offset counts, and 16 misses in a row end the alignment */
+  if (lane->aligned) {
+    if (word == lock_word(lane->id)) {
+      lane->misses = 0;
+    } else if (++lane->misses == ALIGN_MISSES) {
+      lane->aligned = 0;
+      lane->count = 0;
+      lane->misses = 0;
+      phy.alignment_losses++;
+    }
     return;
   }
-  word = window_word(lane, lane->shift);
+
+  /* Search: four lock words in a row at one offset with one lane number */
   if (lane->count && is_lock(word) && (word & 31u) == lane->id) {
-    if (lane->count < ALIGN_WORDS) lane->count++;
+    lane->count++;
   } else {
     lane->count = 0;
     for (unsigned shift = 1; shift <= 32; shift++) {
@@ -609,6 +640,7 @@ static void align_lane(rx_lane_t *lane, int locked) {
   }
   if (lane->count >= ALIGN_WORDS) {
     lane->aligned = 1;
+    lane->misses = 0;
     lane->aligned_shift = lane->shift;
     lane->aligned_id = lane->id;
   }
@@ -781,11 +813,10 @@ static void receive(const uint32_t *rx_words, uint32_t rx_lock) {
   /* Aligned word of every lane */
   for (int p = 0; p < phy.lanes; p++) {
     rx_lane_t *lane = &phy.rx[p];
-    int locked = (int)((rx_lock >> p) & 1u);
+    lane->locked = (int)((rx_lock >> p) & 1u);
     lane->previous = lane->current;
     lane->current = rx_words[p];
-    if (align) align_lane(lane, locked);
-    else if (!locked) lane->aligned = 0;
+    if (align) align_lane(lane);
     phy.aligned_word[p] = window_word(lane, lane->aligned_shift);
   }
   if (align || phy.state < HT_REPORT || phy.state == HT_FAILED) return;
@@ -950,19 +981,24 @@ static void train(uint32_t rx_lock) {
   int64_t in_state = phy.cycle - phy.entered;
   switch (phy.state) {
     case HT_HELLO:
-      if (phy.heard && phy.sent_in_state) enter_state(HT_LOCK);
+      if (phy.heard && phy.sent_in_state) {
+        enter_state(HT_LOCK);
+      } else if (in_state >= HELLO_LIMIT) {
+        expire(1);
+        restart("HELLO reached its time limit");
+      }
       break;
     case HT_LOCK:
       if (phy.far_state >= HT_LOCK && in_state >= LOCK_CYCLES && phy.sent_in_state) {
         judge_lanes();
         enter_state(HT_REPORT);
-      } else if (in_state >= STATE_TIMEOUT) {
-        fail_attempt("LOCK timed out");
+      } else if (in_state >= STATE_LIMIT) {
+        fail_attempt("LOCK reached its time limit", 1);
       }
       break;
     case HT_REPORT:
       if (phy.far_report_valid && phy.sent_in_state) decide_width();
-      else if (in_state >= STATE_TIMEOUT) fail_attempt("REPORT timed out");
+      else if (in_state >= STATE_LIMIT) fail_attempt("REPORT reached its time limit", 1);
       break;
     case HT_MAP:
       if (in_state >= MAP_CYCLES && phy.sent_in_state) enter_state(HT_DESKEW);
@@ -976,20 +1012,21 @@ static void train(uint32_t rx_lock) {
       }
       if (phy.deskew_state == DS_FAILED) {
         phy.deskew_failures++;
-        fail_attempt("deskew failed");
+        fail_attempt("deskew failed", 0);
       } else if (phy.deskew_state == DS_DONE && phy.sent_in_state) {
         enter_state(HT_DESKEWED);
-      } else if (in_state >= STATE_TIMEOUT) {
-        fail_attempt("DESKEW timed out");
+      } else if (in_state >= STATE_LIMIT) {
+        fail_attempt("DESKEW reached its time limit", 1);
       }
       break;
     case HT_DESKEWED:
       if (phy.far_state >= HT_DESKEWED && phy.sent_in_state) {
         enter_state(HT_ACTIVE);
+        phy.attempts = 0;
         phy.sod_pending = 1;
         phy.sod_wait_start = phy.cycle;
-      } else if (in_state >= STATE_TIMEOUT) {
-        fail_attempt("DESKEWED timed out");
+      } else if (in_state >= STATE_LIMIT) {
+        fail_attempt("DESKEWED reached its time limit", 1);
       }
       break;
     case HT_ACTIVE:
@@ -1005,8 +1042,14 @@ static void train(uint32_t rx_lock) {
         phy.up = 1;
         training_done();
         hlink_phy_up();
-      } else if (!phy.far_sod && phy.cycle - phy.sod_wait_start >= SOD_TIMEOUT) {
-        fail_attempt("no start of data from the far end");
+      } else if (!phy.far_sod && phy.cycle - phy.sod_wait_start >= SOD_LIMIT) {
+        fail_attempt("no start of data from the far end within the time limit", 1);
+      }
+      break;
+    case HT_FAILED:
+      if (in_state >= FAILED_LIMIT) {
+        expire(1);
+        restart("FAILED reached its time limit");
       }
       break;
     default:
@@ -1102,6 +1145,8 @@ int64_t hphy_get(const char *name) {
                   {"retrains", &phy.retrains},
                   {"restarts", &phy.restarts},
                   {"failed_attempts", &phy.failed_attempts},
+                  {"train_restarts", &phy.train_restarts},
+                  {"alignment_losses", &phy.alignment_losses},
                   {"train_failures", &phy.train_failures},
                   {"repairs", &phy.repairs},
                   {"degrades", &phy.degrades},
@@ -1120,6 +1165,7 @@ int64_t hphy_get(const char *name) {
     if (strcmp(name, counters[i].name) == 0) return *counters[i].value;
   }
   if (strcmp(name, "up") == 0) return phy.up;
+  if (strcmp(name, "timeout_state") == 0) return phy.timeout_state;
   if (strcmp(name, "state") == 0) return phy.state;
   if (strcmp(name, "width") == 0) return phy.width;
   if (strcmp(name, "own_report") == 0) return phy.own_report;

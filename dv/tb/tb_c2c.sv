@@ -1244,10 +1244,10 @@ module tb;
   // Training with sideband errors: the device reaches ACTIVE within the specification's training bound plus
   // two frame times for each bit error. A restart after the start-of-data timeout adds the timeout, the far
   // end's notice of the restart and another training.
-  localparam longint TrainBound = 4900;
-  localparam longint SbErrorDelay = 768;
-  localparam longint SbNotice = 810;
-  localparam longint SodTimeout = 4096;
+  localparam longint TrainBound = 6144;
+  localparam longint SbErrorDelay = 976;
+  localparam longint SbNotice = 1018;
+  localparam longint SodTimeout = 5368;
   localparam logic [3:0] StateHello = 4'(jy_phy_pkg::TS_HELLO);
   localparam logic [3:0] StateActive = 4'(jy_phy_pkg::TS_ACTIVE);
   logic [3:0] train_state_seen = '0;
