@@ -143,6 +143,17 @@ static struct {
   int sb_bit_cycle;
   int64_t sb_frame_start;
   int sb_busy;
+  int sb_stale;
+
+  /* Stale frames: old-state frames sent on purpose after a far restart, and the check that the far end
+     ignores every old-state frame */
+  int stale_left;
+  uint32_t stale_message;
+  int stale_used;
+  int stale_watch;
+  int64_t genuine_start;
+  int64_t lock_frame_start;
+  int64_t stale_frames_sent;
 
   /* Sideband receiver */
   int sb_sync[2];
@@ -153,6 +164,7 @@ static struct {
   int sb_dropped_pending;
   int sb_prev_raw;
   int64_t sb_prev_cycle;
+  int64_t sb_start_cycle;
 
   /* Counters */
   int64_t trainings;
@@ -477,6 +489,42 @@ static void decide_width(void) {
   build_maps();
 }
 
+/* The far end restarted while this end sent states whose prerequisite is REPORT or later. Those frames are
+   stale to the far end, so it may leave HELLO on them but must not leave LOCK before the first LOCK frame that
+   this end sends after its own restart. A LOCK or REPORT frame sent here within three frame times may have
+   reached the far end after its restart and let it on, so the check waits for a clearer case. Optionally
+   repeat the old state for a few frames to stretch the wait. */
+static void watch_stale(void) {
+  int frames = (int)model_setting("hend_stale_frames", 0);
+  if (prerequisite[phy.state] < HT_REPORT || phy.cycle - phy.lock_frame_start <= 3 * FRAME_CYCLES) return;
+  phy.stale_watch = 1;
+  phy.genuine_start = -1;
+  if (frames > 0 && !phy.stale_used) {
+    phy.stale_used = 1;
+    phy.stale_left = frames;
+    phy.stale_message = sideband_message();
+    model_note("hphy: %d %s frames follow the restart at cycle %lld", frames, state_names[phy.state],
+               (long long)phy.cycle);
+  }
+}
+
+/* The far end's LOCK needs a LOCK frame sent here after the restart, which reaches its receiver a wire delay
+   after its stop bit. The far frame's start is seen here a wire delay late. */
+static void check_stale_taken(int far) {
+  int64_t wire = model_setting("wire_cycles", 40) + 3;
+  int64_t earliest;
+  if (!phy.stale_watch || far < HT_REPORT) return;
+  phy.stale_watch = 0;
+  earliest = phy.genuine_start + SB_STOP_BIT * SB_BIT_CYCLES + SB_BIT_CYCLES / 2 + 2 * wire - 2 * SB_BIT_CYCLES;
+  if (phy.genuine_start < 0 || phy.sb_start_cycle < earliest) {
+    violation("Training, Sequence", "far end left LOCK in a frame that started at cycle %lld, before it could have "
+              "received a LOCK frame sent here after the restart (first one started at cycle %lld), so it took a "
+              "stale frame", (long long)(phy.sb_start_cycle - wire), (long long)phy.genuine_start);
+  } else {
+    model_note("hphy: far end ignored the stale frames and left LOCK after this end's LOCK frames");
+  }
+}
+
 /* Sideband frame from the far end */
 static void far_frame(uint32_t message) {
   int raw = (int)(message & 15u);
@@ -511,6 +559,8 @@ static void far_frame(uint32_t message) {
   }
   phy.far_fresh = fresh;
 
+  check_stale_taken(far);
+
   if (phy.state == HT_RESET || phy.state == HT_FAILED) return;
 
   /* HELLO ends on any valid frame, whatever state it shows */
@@ -521,6 +571,7 @@ static void far_frame(uint32_t message) {
 
   /* The far end restarted */
   if (far < prerequisite[phy.state]) {
+    watch_stale();
     phy.restarts++;
     if (phy.state == HT_ACTIVE) phy.retrains++;
     restart("the far end restarted");
@@ -546,7 +597,18 @@ static int sideband_tx(void) {
   int level;
   if (phy.state == HT_RESET) return 1;
   if (!phy.sb_busy) {
-    phy.sb_frame = sideband_frame(sideband_message());
+    phy.sb_stale = phy.stale_left > 0;
+    if (phy.sb_stale) {
+      phy.stale_left--;
+      phy.stale_frames_sent++;
+      phy.sb_frame = sideband_frame(phy.stale_message);
+    } else {
+      phy.sb_frame = sideband_frame(sideband_message());
+      if (phy.state == HT_LOCK || phy.state == HT_REPORT) phy.lock_frame_start = phy.cycle;
+      if (phy.stale_watch && phy.genuine_start < 0 && phy.state >= HT_LOCK && phy.state <= HT_ACTIVE) {
+        phy.genuine_start = phy.cycle;
+      }
+    }
     phy.sb_frame_start = phy.cycle;
     phy.sb_bit = 0;
     phy.sb_bit_cycle = 0;
@@ -559,7 +621,7 @@ static int sideband_tx(void) {
       phy.sb_busy = 0;
       phy.frames_sent++;
       /* A frame that started in the entry cycle still carries the old state */
-      if (phy.sb_frame_start > phy.entered) phy.sent_in_state = 1;
+      if (phy.sb_frame_start > phy.entered && !phy.sb_stale) phy.sent_in_state = 1;
     }
   }
   return level;
@@ -574,6 +636,7 @@ static void sideband_rx(int wire) {
   if (!phy.sb_receiving) {
     if (!line && phy.sb_high_run >= SB_ARM_BITS * SB_BIT_CYCLES) {
       phy.sb_receiving = 1;
+      phy.sb_start_cycle = phy.cycle;
       phy.sb_count = 0;
       phy.sb_bits = 0;
     }
@@ -1160,6 +1223,7 @@ int64_t hphy_get(const char *name) {
                   {"deskew_failures", &phy.deskew_failures},
                   {"training_bit_errors", &phy.training_bit_errors},
                   {"far_fresh_rises", &phy.far_fresh_rises},
+                  {"stale_frames_sent", &phy.stale_frames_sent},
                   {"last_up_cycle", &phy.last_up_cycle}};
   for (unsigned i = 0; i < sizeof counters / sizeof counters[0]; i++) {
     if (strcmp(name, counters[i].name) == 0) return *counters[i].value;
