@@ -437,7 +437,16 @@ static void build_maps(void) {
 /* Compare a report with the transmit lanes that the testbench left alive */
 static void check_report(const char *whose, uint32_t report, const char *dead_setting) {
   uint32_t alive;
-  if (!model_setting("lane_reports_known", 0)) return;
+  int64_t cut_end = model_setting("lanes_cut_end", -1);
+  if (!model_setting("lane_reports_known", 0) && !model_setting("hend_check_reports", 0)) return;
+
+  /* A judgment within the lane cut, or the far end's up to two frames after it, sees no lanes */
+  if (cut_end >= 0 && phy.cycle >= model_setting("lanes_cut_start", 0)
+      && phy.cycle < cut_end + 2 * FRAME_CYCLES + LOCK_CYCLES) {
+    model_note("hphy: %s report %05x at cycle %lld not checked, the lanes were cut", whose, report,
+               (long long)phy.cycle);
+    return;
+  }
   alive = ~(uint32_t)model_setting(dead_setting, 0) & ((1u << phy.lanes) - 1);
   if (report != alive) {
     violation("Lane judgment and lane maps", "%s report %05x at cycle %lld, but the live transmit lanes are %05x",

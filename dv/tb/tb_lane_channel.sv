@@ -30,6 +30,29 @@ module tb_lane_channel
   logic [LaneWidth-1:0] history[PhyLanes][Depth] = '{default: '{default: '0}};
   tb_random             random = new($sformatf("%m"));
 
+  // Cut of every lane, both ways alike, from cycle cut_at for cut_cycles
+  longint               cut_at = -1;
+  longint               cut_cycles = 0;
+  bit                   cut;
+
+  assign cut = cut_at >= 0 && cycle_i >= cut_at && cycle_i < cut_at + cut_cycles;
+
+  initial begin
+    if ($value$plusargs("cut_at=%d", cut_at) && $value$plusargs("cut_cycles=%d", cut_cycles)) begin
+      jy_model_set("lanes_cut_start", cut_at);
+      jy_model_set("lanes_cut_end", cut_at + cut_cycles);
+    end else begin
+      cut_at = -1;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (side_i == 0 && cut_at >= 0 && cycle_i == cut_at) $display("lanes: every lane cut at cycle %0d", cycle_i);
+    if (side_i == 0 && cut_at >= 0 && cycle_i == cut_at + cut_cycles) begin
+      $display("lanes: every lane restored at cycle %0d", cycle_i);
+    end
+  end
+
   // Flip one bit of the word that has just entered the wire
   task automatic flip_bit(input int unsigned lane, input int unsigned bit_index);
     history[lane][0][bit_index] = ~history[lane][0][bit_index];
@@ -71,14 +94,14 @@ module tb_lane_channel
       stage = WireCycles - 1 + skew[source];
       newer = history[source][stage];
       older = history[source][stage+1];
-      if (dead[source]) begin
+      if (dead[source] || cut) begin
         rx_data_o[lane] = '0;
       end else if (bit_offset[source] == 0) begin
         rx_data_o[lane] = newer;
       end else begin
         rx_data_o[lane] = (newer << bit_offset[source]) | (older >> (LaneWidth - bit_offset[source]));
       end
-      rx_lock_o[lane] = !dead[source] && !lock_lost[source];
+      rx_lock_o[lane] = !dead[source] && !lock_lost[source] && !cut;
     end
   end
 
