@@ -22,11 +22,12 @@
 /* Sideband */
 #define SB_BIT_CYCLES 8
 #define SB_FRAME_BITS 61
+#define SB_FIRST_BYTE 2
 #define SB_BYTE_BITS 10
 #define SB_MARK_BIT 8
 #define SB_SEPARATOR_BIT 9
-#define SB_STOP_BIT 41
-#define SB_ARM_BITS 10
+#define SB_STOP_BIT 42
+#define SB_ARM_CYCLES 136
 #define SB_CRC_POLY 0x07u
 #define SB_CRC_INIT 0xFFu
 
@@ -316,11 +317,11 @@ static uint32_t sideband_message(void) {
   return message | (sideband_crc(message) << 24);
 }
 
-/* Frame bits in send order: start, four bytes each with a mark and a separator, stop, idle bits */
+/* Frame bits in send order: two start bits, four bytes each with a mark and a separator, stop, idle bits */
 static uint64_t sideband_frame(uint32_t message) {
   uint64_t frame = 0;
   for (int byte = 0; byte < 4; byte++) {
-    int first = 1 + SB_BYTE_BITS * byte;
+    int first = SB_FIRST_BYTE + SB_BYTE_BITS * byte;
     for (int bit = 0; bit < 8; bit++) frame |= (uint64_t)((message >> (8 * byte + bit)) & 1u) << (first + bit);
     frame |= 1ull << (first + SB_MARK_BIT);
   }
@@ -328,12 +329,13 @@ static uint64_t sideband_frame(uint32_t message) {
   return frame;
 }
 
-/* Message of a received frame, or -1 when a mark, separator, stop bit or the CRC is wrong */
+/* Message of a received frame, or -1 when the second start bit, a mark, a separator, the stop bit or the CRC
+   is wrong */
 static int64_t sideband_unframe(uint64_t bits) {
   uint32_t message = 0;
-  if (!((bits >> SB_STOP_BIT) & 1u)) return -1;
+  if (((bits >> 1) & 1u) || !((bits >> SB_STOP_BIT) & 1u)) return -1;
   for (int byte = 0; byte < 4; byte++) {
-    int first = 1 + SB_BYTE_BITS * byte;
+    int first = SB_FIRST_BYTE + SB_BYTE_BITS * byte;
     if (!((bits >> (first + SB_MARK_BIT)) & 1u) || ((bits >> (first + SB_SEPARATOR_BIT)) & 1u)) return -1;
     message |= (uint32_t)((bits >> first) & 0xffu) << (8 * byte);
   }
@@ -636,41 +638,47 @@ static int sideband_tx(void) {
   return level;
 }
 
-/* Sideband receiver: a start bit after the line was high for the arming time, every bit sampled in its middle */
+/* Sideband receiver: armed after 136 high cycles, it takes the first low cycle as the start, checks it 4 cycles
+   later and samples bit n at 4 + 8n cycles. The high count restarts from 0 after a frame or a failed start. */
 static void sideband_rx(int wire) {
   int line = phy.sb_sync[1];
   phy.sb_sync[1] = phy.sb_sync[0];
   phy.sb_sync[0] = wire;
 
   if (!phy.sb_receiving) {
-    if (!line && phy.sb_high_run >= SB_ARM_BITS * SB_BIT_CYCLES) {
-      phy.sb_receiving = 1;
-      phy.sb_start_cycle = phy.cycle;
-      phy.sb_count = 0;
-      phy.sb_bits = 0;
+    if (line) {
+      phy.sb_high_run++;
+    } else {
+      if (phy.sb_high_run >= SB_ARM_CYCLES) {
+        phy.sb_receiving = 1;
+        phy.sb_start_cycle = phy.cycle;
+        phy.sb_count = 0;
+        phy.sb_bits = 0;
+      }
+      phy.sb_high_run = 0;
     }
-  } else {
-    phy.sb_count++;
-    if (phy.sb_count == SB_BIT_CYCLES / 2) {
-      if (line) phy.sb_receiving = 0;
-    } else if (phy.sb_count > SB_BIT_CYCLES / 2 && (phy.sb_count - SB_BIT_CYCLES / 2) % SB_BIT_CYCLES == 0) {
-      int bit = (phy.sb_count - SB_BIT_CYCLES / 2) / SB_BIT_CYCLES;
-      phy.sb_bits |= (uint64_t)line << bit;
-      if (bit == SB_STOP_BIT) {
-        int64_t message = sideband_unframe(phy.sb_bits);
-        phy.sb_receiving = 0;
-        if (message >= 0) {
-          far_frame((uint32_t)message);
-        } else {
-          phy.frames_dropped++;
-          phy.sb_dropped_pending = 1;
-          model_note("hphy: sideband frame dropped at cycle %lld (bits %011llx)", (long long)phy.cycle,
-                     (unsigned long long)phy.sb_bits);
-        }
+    return;
+  }
+
+  phy.sb_count++;
+  if (phy.sb_count == SB_BIT_CYCLES / 2) {
+    if (line) phy.sb_receiving = 0;
+  } else if (phy.sb_count > SB_BIT_CYCLES / 2 && (phy.sb_count - SB_BIT_CYCLES / 2) % SB_BIT_CYCLES == 0) {
+    int bit = (phy.sb_count - SB_BIT_CYCLES / 2) / SB_BIT_CYCLES;
+    phy.sb_bits |= (uint64_t)line << bit;
+    if (bit == SB_STOP_BIT) {
+      int64_t message = sideband_unframe(phy.sb_bits);
+      phy.sb_receiving = 0;
+      if (message >= 0) {
+        far_frame((uint32_t)message);
+      } else {
+        phy.frames_dropped++;
+        phy.sb_dropped_pending = 1;
+        model_note("hphy: sideband frame dropped at cycle %lld (bits %011llx)", (long long)phy.cycle,
+                   (unsigned long long)phy.sb_bits);
       }
     }
   }
-  phy.sb_high_run = line ? phy.sb_high_run + 1 : 0;
 }
 
 /* Word alignment: the word that ends in the current input word, shifted by 1 to 32 bits */

@@ -14,8 +14,10 @@ module tb_sideband_faults
   localparam int unsigned FrameBits = 61;
   localparam int unsigned FrameCycles = FrameBits * SbBitCycles;
 
-  // A run of ones inside a frame is at most 9 bits, and the stop and idle bits make 20
+  // A run of ones inside a frame is at most 9 bits, and the stop and idle bits make 19. The message starts
+  // after two start bits.
   localparam int unsigned FrameGapBits = 10;
+  localparam int unsigned FirstMessageBit = 2;
 
   // One planned burst: one bit time in the Nth frame sent in a state and in each of the frames after it
   typedef struct {
@@ -70,7 +72,7 @@ module tb_sideband_faults
   endfunction
 
   // Read the entries "side.state.frame.bit[.frames[.step]]" for this wire's sender. The state of a frame is
-  // known from its bit 4 on, so the first error falls on bit 5 or later.
+  // known from its bit 5 on, so the first error falls on bit 6 or later.
   initial begin
     string plan;
     string entries[$];
@@ -85,7 +87,8 @@ module tb_sideband_faults
       for (int value = 0; value <= int'(TS_FAILED); value++) begin
         if (fields.size() >= 2 && state_name(value) == fields[1]) state = value;
       end
-      if (fields.size() < 4 || fields.size() > 6 || state < 0 || fields[2].atoi() < 1 || fields[3].atoi() < 5
+      if (fields.size() < 4 || fields.size() > 6 || state < 0 || fields[2].atoi() < 1
+          || fields[3].atoi() < int'(FirstMessageBit + 4)
           || fields[3].atoi() >= FrameBits) begin
         $fatal(1, "sideband: cannot read fault '%s'", entries[e]);
       end
@@ -118,7 +121,9 @@ module tb_sideband_faults
       if (high_run >= FrameGapBits * SbBitCycles) frame_start <= cycle_i;
     end
     for (int k = 0; k < 4; k++) begin
-      if (frame_start >= 0 && cycle_i == frame_start + (k + 1) * SbBitCycles + SbBitCycles / 2) begin
+      longint sample;
+      sample = frame_start + (FirstMessageBit + k) * SbBitCycles + SbBitCycles / 2;
+      if (frame_start >= 0 && cycle_i == sample) begin
         state_bits[k] <= line_i;
         if (k == 3) count_frame(train_state_e'({line_i, state_bits[2:0]}));
       end
