@@ -1182,6 +1182,20 @@ void hphy_start(void) {
     model_error("hphy: sideband CRC of LOCK with the fresh flag is %02x, expected fc", sideband_crc(0x000012u));
   }
 
+  /* Check that frames decode, and that no run of ones inside a frame reaches the arming count */
+  for (uint32_t body = 0; body < (1u << 24); body += 0x10101u) {
+    uint32_t message = body | (sideband_crc(body) << 24);
+    uint64_t frame = sideband_frame(message);
+    int run = 0;
+    if (sideband_unframe(frame) != (int64_t)message) {
+      model_error("hphy: sideband frame of %08x does not decode", message);
+    }
+    for (int bit = 0; bit <= SB_STOP_BIT; bit++) {
+      run = ((frame >> bit) & 1u) ? run + 1 : 0;
+      if (run * SB_BIT_CYCLES >= SB_ARM_CYCLES) model_error("hphy: sideband frame of %08x arms a receiver", message);
+    }
+  }
+
   /* Retry.Idle filler with the retry CRC mark */
   memset(&idle_flit, 0, sizeof idle_flit);
   idle_flit.w[0] = 1u | (1u << 4);
