@@ -49,12 +49,16 @@ Testbench
        lane words, lane locks and sideband level to ``jy_hend_tick`` and
        registers the lane words and sideband level that come back. While
        its reset is low it holds the host end in reset and shows the link
-       down.
+       down. With ``+far_hold`` it keeps the host end in reset for longer
+       after the first release, and with ``+far_hold_checks`` it reads the
+       device's training registers over the testbench's APB tasks meanwhile.
    * - ``tb_lane_channel``
      - One direction of the lanes: a 40-cycle wire, a skew of 0 to 6 cycles
        per lane, a bit offset per lane, lane reversal, dead lanes, lost lock
        and bit errors (one at a time, or at a random rate). A bit of any
        word still on the wire can be flipped, which the planned faults use.
+       With ``+cut_at`` every lane of both directions loses its lock and
+       carries zeros for a while.
    * - ``tb_axi_mem``
      - AXI4 subordinate with a backing store. It has a settable latency,
        completes reads and writes out of order, stalls every channel at
@@ -299,16 +303,31 @@ Plusargs
      - Sideband bit errors. From the Nth frame that side S sends in STATE
        (``hello``, ``lock``, ``report``, ``deskew``, ``deskewed`` or
        ``active``), the line is inverted for one bit time on frame bit BIT
-       (5 to 47, where 0 is the start bit and 37 the stop bit) of that frame
-       and of the FRAMES - 1 frames after it. The bit moves on by STEP in
-       each frame. A planned error that is never made fails the test
+       (6 to 60, where 0 and 1 are the start bits and 42 the stop bit) of
+       that frame and of the FRAMES - 1 frames after it. The bit moves on by
+       STEP in each frame. A planned error that is never made fails the
+       test
+   * - ``+far_hold=N``, ``+far_hold_checks=K``
+     - The host end stays in reset for N cycles after its first release.
+       With K checks, the device's CNT_TRAIN_RESTART, LINK_STATUS (HELLO in
+       TRAIN_STATE and TIMEOUT_STATE, LINK_UP and TRAIN_FAILED clear) and
+       CORR_STATUS are read half a HELLO time limit after each of the first
+       K restarts. With K above 1 the checks also raise ``irq_o`` through
+       IRQ_ENABLE.CORR, clear CORR_STATUS and see ``irq_o`` fall each time
+   * - ``+hend_stale_frames=N``
+     - The first time the host end restarts after the device, it sends N
+       more frames in its old state before its HELLO frames
+   * - ``+cut_at=C``, ``+cut_cycles=N``
+     - Every lane of both directions loses lock and carries zeros from
+       cycle C for N cycles. The host end does not check lanes-good reports
+       judged during the cut or just after it
    * - ``+expect_restarts=N``
      - Training must restart exactly N times before the link is first up.
        Each time the device enters ACTIVE before that, the time since reset
-       must be within the training bound of the PHY specification (4,900
-       cycles), plus 768 cycles for each sideband bit error made so far,
-       plus the start-of-data timeout, 810 cycles and another 4,900 for each
-       restart
+       must be within the training bound of the PHY specification (6,144
+       cycles), plus 976 cycles for each sideband bit error made so far,
+       plus the start-of-data time limit (5,368 cycles), 1,018 cycles and
+       another 6,144 for each restart
 
 Link layer of the host end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -432,7 +451,11 @@ model's final check that nothing is left outstanding.
    * - Training
      - The C host end checks the device's sideband frames (framing, CRC, and
        every state passed in order with a whole frame sent in it) and the
-       training words on its lanes.
+       training words on its lanes. When the device restarts and the host
+       end restarts after it, the frames that the host end sent before its
+       own restart are stale to the device. The device may leave HELLO on
+       them, but it must not leave LOCK before a LOCK frame that the host end
+       sent after its restart can have reached it.
    * - Lanes-good reports
      - The testbench gives the C host end the transmit lanes that are dead
        in each direction (model settings ``lanes_dead_to_far`` and
@@ -817,10 +840,53 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
      - Training retry after lost frames
    * - ``c2c_sb_traffic``
      - During mixed traffic, one bit error on every frame bit in turn on
-       each wire (48 frames each), then eight frames in a row on each wire.
+       each wire (61 frames each), then eight frames in a row on each wire.
        The link must stay up with no retrain, and every message arrives
        once
      - Sideband errors while active
+   * - ``c2c_sb_frame_bits``
+     - During mixed traffic, eight frames in a row on each wire with one bit
+       error each, stepping over the separators, the marks, the second start
+       bit, the stop bit and idle bits, then four stop bits in a row on each
+       wire. The link must stay up with no retrain
+     - Sideband framing checks
+   * - ``c2c_align_errors``, ``c2c_align_errors_s303`` to
+       ``c2c_align_errors_s306``
+     - Mixed traffic at ``+error_ppm=100000`` with a retrain 1,000 cycles
+       after link up, on seed 302 and four more. Both lanes-good reports must
+       hold every lane at each training, and the lane registers must show
+       x16 with every lane good, CNT_REPAIR and CNT_DEGRADE at 0 and neither
+       REPAIR nor DEGRADE in CORR_STATUS
+     - Lane alignment through wire errors
+   * - ``c2c_outage_reports``
+     - The outage of ``c2c_host_reinit`` (7,000 cycles of a bit error in
+       every cycle), with both lanes-good reports and the lane registers
+       checked at every training
+     - Lane judgment through an outage
+   * - ``c2c_train_stale``
+     - A retrain requested at the device, after which the host end sends
+       two more frames in ACTIVE before its HELLO frames. The device must not
+       leave LOCK on them
+     - Stale frames (second rule of the training sequence)
+   * - ``c2c_train_far_late``
+     - The host end is held in reset for 25,000 cycles, past the HELLO time
+       limit. Half a limit after the device's first restart, CNT_TRAIN_RESTART
+       must read 1, LINK_STATUS must show HELLO in TRAIN_STATE and
+       TIMEOUT_STATE and CORR_STATUS must show TRAIN_RESTART. The link must
+       then come up with no register write
+     - HELLO time limit, late far end
+   * - ``c2c_train_far_absent``
+     - The host end is held in reset for 56,000 cycles. After each of the
+       device's first three restarts CNT_TRAIN_RESTART must have counted it,
+       TRAIN_FAILED must stay clear, and IRQ_ENABLE.CORR must raise
+       ``irq_o``, which falls when CORR_STATUS is cleared. The link comes up
+       after the release
+     - Far end not running, no hang, interrupt and APB access
+   * - ``c2c_train_cut``
+     - Every lane of both directions is cut for 500 cycles during the first
+       training. The link must come up at x16 with both lanes-good reports
+       and the lane registers right
+     - Training through a lane outage
 
 Latencies are measured in cycles between the rising edges that sample the two
 events. The receive latency of each read is checked against 6 cycles plus the
