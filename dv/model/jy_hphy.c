@@ -28,6 +28,8 @@
 #define SB_SEPARATOR_BIT 9
 #define SB_STOP_BIT 42
 #define SB_ARM_CYCLES 136
+#define SB_STEADY_CYCLES 2
+#define SB_READ_CYCLES (SB_STOP_BIT * SB_BIT_CYCLES + SB_BIT_CYCLES / 2 + SB_STEADY_CYCLES)
 #define SB_CRC_POLY 0x07u
 #define SB_CRC_INIT 0xFFu
 
@@ -162,6 +164,7 @@ static struct {
   int sb_receiving;
   int sb_count;
   uint64_t sb_bits;
+  uint8_t sb_trace[SB_READ_CYCLES + 1];
   int sb_dropped_pending;
   int sb_prev_raw;
   int64_t sb_prev_cycle;
@@ -638,8 +641,19 @@ static int sideband_tx(void) {
   return level;
 }
 
+/* The line must hold its value from 2 cycles before to 2 cycles after every sample of a frame */
+static int sideband_steady(void) {
+  for (int sample = SB_BIT_CYCLES / 2; sample <= SB_READ_CYCLES - SB_STEADY_CYCLES; sample += SB_BIT_CYCLES) {
+    for (int t = sample - SB_STEADY_CYCLES; t <= sample + SB_STEADY_CYCLES; t++) {
+      if (phy.sb_trace[t] != phy.sb_trace[sample]) return 0;
+    }
+  }
+  return 1;
+}
+
 /* Sideband receiver: armed after 136 high cycles, it takes the first low cycle as the start, checks it 4 cycles
-   later and samples bit n at 4 + 8n cycles. The high count restarts from 0 after a frame or a failed start. */
+   later and samples bit n at 4 + 8n cycles. It stops reading 2 cycles after the stop bit sample, and the high
+   count restarts from 0 then or after a failed start check. */
 static void sideband_rx(int wire) {
   int line = phy.sb_sync[1];
   phy.sb_sync[1] = phy.sb_sync[0];
@@ -654,6 +668,7 @@ static void sideband_rx(int wire) {
         phy.sb_start_cycle = phy.cycle;
         phy.sb_count = 0;
         phy.sb_bits = 0;
+        phy.sb_trace[0] = 0;
       }
       phy.sb_high_run = 0;
     }
@@ -661,22 +676,21 @@ static void sideband_rx(int wire) {
   }
 
   phy.sb_count++;
+  phy.sb_trace[phy.sb_count] = (uint8_t)line;
   if (phy.sb_count == SB_BIT_CYCLES / 2) {
     if (line) phy.sb_receiving = 0;
-  } else if (phy.sb_count > SB_BIT_CYCLES / 2 && (phy.sb_count - SB_BIT_CYCLES / 2) % SB_BIT_CYCLES == 0) {
-    int bit = (phy.sb_count - SB_BIT_CYCLES / 2) / SB_BIT_CYCLES;
-    phy.sb_bits |= (uint64_t)line << bit;
-    if (bit == SB_STOP_BIT) {
-      int64_t message = sideband_unframe(phy.sb_bits);
-      phy.sb_receiving = 0;
-      if (message >= 0) {
-        far_frame((uint32_t)message);
-      } else {
-        phy.frames_dropped++;
-        phy.sb_dropped_pending = 1;
-        model_note("hphy: sideband frame dropped at cycle %lld (bits %011llx)", (long long)phy.cycle,
-                   (unsigned long long)phy.sb_bits);
-      }
+  } else if ((phy.sb_count - SB_BIT_CYCLES / 2) % SB_BIT_CYCLES == 0) {
+    phy.sb_bits |= (uint64_t)line << ((phy.sb_count - SB_BIT_CYCLES / 2) / SB_BIT_CYCLES);
+  } else if (phy.sb_count == SB_READ_CYCLES) {
+    int64_t message = sideband_steady() ? sideband_unframe(phy.sb_bits) : -1;
+    phy.sb_receiving = 0;
+    if (message >= 0) {
+      far_frame((uint32_t)message);
+    } else {
+      phy.frames_dropped++;
+      phy.sb_dropped_pending = 1;
+      model_note("hphy: sideband frame dropped at cycle %lld (bits %011llx%s)", (long long)phy.cycle,
+                 (unsigned long long)phy.sb_bits, sideband_steady() ? "" : ", unsteady");
     }
   }
 }
