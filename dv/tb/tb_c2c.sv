@@ -734,9 +734,10 @@ module tb;
     int unsigned               logical;
 
 `ifndef JY_FAR_RTL
-    // Wait for the host end's PHY, which counts its training once it sees the device's start of data
+    // Wait for the host end's PHY, which counts its training once it sees the device's start of data. A bit
+    // error in that word costs the host end its attempt, so allow the start-of-data limit and two trainings.
     for (int waited = 0; jy_hend_get("phy_up") == 0; waited++) begin
-      if (waited == 5000) $fatal(1, "tb: host end PHY not up 5000 cycles after the device's link %s", when);
+      if (waited == 20000) $fatal(1, "tb: host end PHY not up 20000 cycles after the device's link %s", when);
       @(posedge clk);
     end
 `endif
