@@ -21,19 +21,29 @@
 
 /* Sideband */
 #define SB_BIT_CYCLES 8
-#define SB_FRAME_BITS 48
-#define SB_STOP_BIT 37
-#define SB_QUIET_BITS 10
+#define SB_FRAME_BITS 61
+#define SB_FIRST_BYTE 2
+#define SB_BYTE_BITS 10
+#define SB_MARK_BIT 8
+#define SB_SEPARATOR_BIT 9
+#define SB_STOP_BIT 42
+#define SB_ARM_CYCLES 136
+#define SB_STEADY_CYCLES 2
+#define SB_READ_CYCLES (SB_STOP_BIT * SB_BIT_CYCLES + SB_BIT_CYCLES / 2 + SB_STEADY_CYCLES)
 #define SB_CRC_POLY 0x07u
 #define SB_CRC_INIT 0xFFu
 
-/* Training */
+/* Training, with the time limits in frame times */
 #define LOCK_CYCLES 64
 #define MAP_CYCLES 18
-#define STATE_TIMEOUT 16384
-#define SOD_TIMEOUT 4096
+#define FRAME_CYCLES (SB_FRAME_BITS * SB_BIT_CYCLES)
+#define HELLO_LIMIT (32 * FRAME_CYCLES)
+#define STATE_LIMIT (32 * FRAME_CYCLES)
+#define SOD_LIMIT (11 * FRAME_CYCLES)
+#define FAILED_LIMIT (16 * FRAME_CYCLES)
 #define MAX_ATTEMPTS 4
 #define ALIGN_WORDS 4
+#define ALIGN_MISSES 16
 #define MIN_LANES 8
 #define UNUSED_LANE 31
 
@@ -59,7 +69,9 @@ typedef struct {
   unsigned shift;
   unsigned id;
   unsigned count;
+  unsigned misses;
   int aligned;
+  int locked;
   unsigned aligned_shift;
   unsigned aligned_id;
   int past_sod;
@@ -89,6 +101,7 @@ static struct {
   uint32_t far_report;
   int far_fresh;
   int attempts;
+  int timeout_state;
   int width;
   int last_width;
   uint32_t own_report;
@@ -133,6 +146,17 @@ static struct {
   int sb_bit_cycle;
   int64_t sb_frame_start;
   int sb_busy;
+  int sb_stale;
+
+  /* Stale frames: old-state frames sent on purpose after a far restart, and the check that the far end
+     ignores every old-state frame */
+  int stale_left;
+  uint32_t stale_message;
+  int stale_used;
+  int stale_watch;
+  int64_t genuine_start;
+  int64_t lock_frame_start;
+  int64_t stale_frames_sent;
 
   /* Sideband receiver */
   int sb_sync[2];
@@ -140,15 +164,19 @@ static struct {
   int sb_receiving;
   int sb_count;
   uint64_t sb_bits;
+  uint8_t sb_trace[SB_READ_CYCLES + 1];
   int sb_dropped_pending;
   int sb_prev_raw;
   int64_t sb_prev_cycle;
+  int64_t sb_start_cycle;
 
   /* Counters */
   int64_t trainings;
   int64_t retrains;
   int64_t restarts;
   int64_t failed_attempts;
+  int64_t train_restarts;
+  int64_t alignment_losses;
   int64_t repairs;
   int64_t degrades;
   int64_t frames_sent;
@@ -292,16 +320,30 @@ static uint32_t sideband_message(void) {
   return message | (sideband_crc(message) << 24);
 }
 
-/* Frame bits in send order: start, four bytes each with a separator, stop, quiet bits */
+/* Frame bits in send order: two start bits, four bytes each with a mark and a separator, stop, idle bits */
 static uint64_t sideband_frame(uint32_t message) {
   uint64_t frame = 0;
   for (int byte = 0; byte < 4; byte++) {
-    for (int bit = 0; bit < 8; bit++) {
-      frame |= (uint64_t)((message >> (8 * byte + bit)) & 1u) << (1 + 9 * byte + bit);
-    }
+    int first = SB_FIRST_BYTE + SB_BYTE_BITS * byte;
+    for (int bit = 0; bit < 8; bit++) frame |= (uint64_t)((message >> (8 * byte + bit)) & 1u) << (first + bit);
+    frame |= 1ull << (first + SB_MARK_BIT);
   }
   for (int bit = SB_STOP_BIT; bit < SB_FRAME_BITS; bit++) frame |= 1ull << bit;
   return frame;
+}
+
+/* Message of a received frame, or -1 when the second start bit, a mark, a separator, the stop bit or the CRC
+   is wrong */
+static int64_t sideband_unframe(uint64_t bits) {
+  uint32_t message = 0;
+  if (((bits >> 1) & 1u) || !((bits >> SB_STOP_BIT) & 1u)) return -1;
+  for (int byte = 0; byte < 4; byte++) {
+    int first = SB_FIRST_BYTE + SB_BYTE_BITS * byte;
+    if (!((bits >> (first + SB_MARK_BIT)) & 1u) || ((bits >> (first + SB_SEPARATOR_BIT)) & 1u)) return -1;
+    message |= (uint32_t)((bits >> first) & 0xffu) << (8 * byte);
+  }
+  if ((message >> 24) != sideband_crc(message & 0xffffffu)) return -1;
+  return message;
 }
 
 static void enter_state(int state) {
@@ -342,22 +384,35 @@ static void restart(const char *why) {
   phy.far_sod = 0;
   for (int p = 0; p < phy.lanes; p++) {
     phy.rx[p].count = 0;
+    phy.rx[p].misses = 0;
     phy.rx[p].aligned = 0;
     phy.rx[p].marker_valid = 0;
     phy.rx[p].marker_suspects = 0;
   }
 }
 
-static void fail_attempt(const char *why) {
+/* A time limit expired: note the state, and count the restart when training goes back to HELLO */
+static void expire(int back_to_hello) {
+  phy.timeout_state = phy.state;
+  if (back_to_hello) phy.train_restarts++;
+}
+
+static void enter_failed(const char *why) {
+  restart(why);
+  enter_state(HT_FAILED);
+  phy.attempts = 0;
+  phy.train_failures++;
+}
+
+static void fail_attempt(const char *why, int expired) {
   phy.failed_attempts++;
   phy.attempts++;
   model_note("hphy: training attempt %d failed in %s at cycle %lld: %s", phy.attempts, state_names[phy.state],
              (long long)phy.cycle, why);
+  if (expired) expire(phy.attempts < MAX_ATTEMPTS);
   if (phy.attempts >= MAX_ATTEMPTS) {
-    restart(why);
-    enter_state(HT_FAILED);
-    phy.train_failures++;
-    if (!model_setting("hend_train_fail_ok", 0)) model_error("hphy: training failed after %d attempts", phy.attempts);
+    enter_failed(why);
+    if (!model_setting("hend_train_fail_ok", 0)) model_error("hphy: training failed after %d attempts", MAX_ATTEMPTS);
     return;
   }
   restart(why);
@@ -387,7 +442,16 @@ static void build_maps(void) {
 /* Compare a report with the transmit lanes that the testbench left alive */
 static void check_report(const char *whose, uint32_t report, const char *dead_setting) {
   uint32_t alive;
-  if (!model_setting("lane_reports_known", 0)) return;
+  int64_t cut_end = model_setting("lanes_cut_end", -1);
+  if (!model_setting("lane_reports_known", 0) && !model_setting("hend_check_reports", 0)) return;
+
+  /* A judgment within the lane cut, or the far end's up to two frames after it, sees no lanes */
+  if (cut_end >= 0 && phy.cycle >= model_setting("lanes_cut_start", 0)
+      && phy.cycle < cut_end + 2 * FRAME_CYCLES + LOCK_CYCLES) {
+    model_note("hphy: %s report %05x at cycle %lld not checked, the lanes were cut", whose, report,
+               (long long)phy.cycle);
+    return;
+  }
   alive = ~(uint32_t)model_setting(dead_setting, 0) & ((1u << phy.lanes) - 1);
   if (report != alive) {
     violation("Lane judgment and lane maps", "%s report %05x at cycle %lld, but the live transmit lanes are %05x",
@@ -402,7 +466,7 @@ static void judge_lanes(void) {
   for (int p = 0; p < phy.lanes; p++) {
     rx_lane_t *lane = &phy.rx[p];
     unsigned id = lane->aligned_id;
-    if (!lane->aligned || ((phy.disabled >> p) & 1u)) continue;
+    if (!lane->aligned || !lane->locked || ((phy.disabled >> p) & 1u)) continue;
     if (id >= (unsigned)phy.lanes) {
       violation("Training words", "receive lane %d carries lock words with lane number %u, but the far end has %d "
                 "lanes", p, id, phy.lanes);
@@ -427,10 +491,8 @@ static void decide_width(void) {
   int far = count_bits(phy.far_report);
   check_report("far end's", phy.far_report, "lanes_dead_to_dev");
   if (own < MIN_LANES || far < MIN_LANES) {
-    phy.train_failures++;
     model_note("hphy: reports of %d and %d lanes, training fails", own, far);
-    restart("fewer than 8 good lanes");
-    enter_state(HT_FAILED);
+    enter_failed("fewer than 8 good lanes");
     if (!model_setting("hend_train_fail_ok", 0)) {
       model_error("hphy: training failed with %d good receive lanes and %d reported by the far end", own, far);
     }
@@ -439,6 +501,42 @@ static void decide_width(void) {
   phy.width = (own < 16 || far < 16) ? 8 : 16;
   enter_state(HT_MAP);
   build_maps();
+}
+
+/* The far end restarted while this end sent states whose prerequisite is REPORT or later. Those frames are
+   stale to the far end, so it may leave HELLO on them but must not leave LOCK before the first LOCK frame that
+   this end sends after its own restart. A LOCK or REPORT frame sent here within three frame times may have
+   reached the far end after its restart and let it on, so the check waits for a clearer case. Optionally
+   repeat the old state for a few frames to stretch the wait. */
+static void watch_stale(void) {
+  int frames = (int)model_setting("hend_stale_frames", 0);
+  if (prerequisite[phy.state] < HT_REPORT || phy.cycle - phy.lock_frame_start <= 3 * FRAME_CYCLES) return;
+  phy.stale_watch = 1;
+  phy.genuine_start = -1;
+  if (frames > 0 && !phy.stale_used) {
+    phy.stale_used = 1;
+    phy.stale_left = frames;
+    phy.stale_message = sideband_message();
+    model_note("hphy: %d %s frames follow the restart at cycle %lld", frames, state_names[phy.state],
+               (long long)phy.cycle);
+  }
+}
+
+/* The far end's LOCK needs a LOCK frame sent here after the restart, which reaches its receiver a wire delay
+   after its stop bit. The far frame's start is seen here a wire delay late. */
+static void check_stale_taken(int far) {
+  int64_t wire = model_setting("wire_cycles", 40) + 3;
+  int64_t earliest;
+  if (!phy.stale_watch || far < HT_REPORT) return;
+  phy.stale_watch = 0;
+  earliest = phy.genuine_start + SB_STOP_BIT * SB_BIT_CYCLES + SB_BIT_CYCLES / 2 + 2 * wire - 2 * SB_BIT_CYCLES;
+  if (phy.genuine_start < 0 || phy.sb_start_cycle < earliest) {
+    violation("Training, Sequence", "far end left LOCK in a frame that started at cycle %lld, before it could have "
+              "received a LOCK frame sent here after the restart (first one started at cycle %lld), so it took a "
+              "stale frame", (long long)(phy.sb_start_cycle - wire), (long long)phy.genuine_start);
+  } else {
+    model_note("hphy: far end ignored the stale frames and left LOCK after this end's LOCK frames");
+  }
 }
 
 /* Sideband frame from the far end */
@@ -475,13 +573,19 @@ static void far_frame(uint32_t message) {
   }
   phy.far_fresh = fresh;
 
+  check_stale_taken(far);
+
   if (phy.state == HT_RESET || phy.state == HT_FAILED) return;
+
+  /* HELLO ends on any valid frame, whatever state it shows */
+  if (phy.state == HT_HELLO) phy.heard = 1;
 
   /* A state sent before the far end heard of a restart here */
   if (prerequisite[raw] > phy.state) return;
 
   /* The far end restarted */
   if (far < prerequisite[phy.state]) {
+    watch_stale();
     phy.restarts++;
     if (phy.state == HT_ACTIVE) phy.retrains++;
     restart("the far end restarted");
@@ -491,7 +595,6 @@ static void far_frame(uint32_t message) {
   }
 
   phy.far_state = far;
-  if (phy.state == HT_HELLO) phy.heard = 1;
   if (far >= HT_REPORT) {
     phy.far_report = report;
     phy.far_report_valid = 1;
@@ -499,7 +602,7 @@ static void far_frame(uint32_t message) {
   if (far >= HT_MAP && phy.state >= HT_MAP && x8 != (phy.width == 8)) {
     violation("Training, Sequence", "far end chose x%d and this end x%d from the same two reports (%05x, %05x)",
               x8 ? 8 : 16, phy.width, phy.own_report, phy.far_report);
-    fail_attempt("the far end's width differs");
+    fail_attempt("the far end's width differs", 0);
   }
 }
 
@@ -508,7 +611,18 @@ static int sideband_tx(void) {
   int level;
   if (phy.state == HT_RESET) return 1;
   if (!phy.sb_busy) {
-    phy.sb_frame = sideband_frame(sideband_message());
+    phy.sb_stale = phy.stale_left > 0;
+    if (phy.sb_stale) {
+      phy.stale_left--;
+      phy.stale_frames_sent++;
+      phy.sb_frame = sideband_frame(phy.stale_message);
+    } else {
+      phy.sb_frame = sideband_frame(sideband_message());
+      if (phy.state == HT_LOCK || phy.state == HT_REPORT) phy.lock_frame_start = phy.cycle;
+      if (phy.stale_watch && phy.genuine_start < 0 && phy.state >= HT_LOCK && phy.state <= HT_ACTIVE) {
+        phy.genuine_start = phy.cycle;
+      }
+    }
     phy.sb_frame_start = phy.cycle;
     phy.sb_bit = 0;
     phy.sb_bit_cycle = 0;
@@ -521,52 +635,64 @@ static int sideband_tx(void) {
       phy.sb_busy = 0;
       phy.frames_sent++;
       /* A frame that started in the entry cycle still carries the old state */
-      if (phy.sb_frame_start > phy.entered) phy.sent_in_state = 1;
+      if (phy.sb_frame_start > phy.entered && !phy.sb_stale) phy.sent_in_state = 1;
     }
   }
   return level;
 }
 
-/* Sideband receiver: a start bit after 10 quiet bit times, every bit sampled in its middle */
+/* The line must hold its value from 2 cycles before to 2 cycles after every sample of a frame */
+static int sideband_steady(void) {
+  for (int sample = SB_BIT_CYCLES / 2; sample <= SB_READ_CYCLES - SB_STEADY_CYCLES; sample += SB_BIT_CYCLES) {
+    for (int t = sample - SB_STEADY_CYCLES; t <= sample + SB_STEADY_CYCLES; t++) {
+      if (phy.sb_trace[t] != phy.sb_trace[sample]) return 0;
+    }
+  }
+  return 1;
+}
+
+/* Sideband receiver: armed after 136 high cycles, it takes the first low cycle as the start, checks it 4 cycles
+   later and samples bit n at 4 + 8n cycles. It stops reading 2 cycles after the stop bit sample, and the high
+   count restarts from 0 then or after a failed start check. */
 static void sideband_rx(int wire) {
   int line = phy.sb_sync[1];
   phy.sb_sync[1] = phy.sb_sync[0];
   phy.sb_sync[0] = wire;
 
   if (!phy.sb_receiving) {
-    if (!line && phy.sb_high_run >= SB_QUIET_BITS * SB_BIT_CYCLES) {
-      phy.sb_receiving = 1;
-      phy.sb_count = 0;
-      phy.sb_bits = 0;
-    }
-  } else {
-    phy.sb_count++;
-    if (phy.sb_count == SB_BIT_CYCLES / 2) {
-      if (line) phy.sb_receiving = 0;
-    } else if (phy.sb_count > SB_BIT_CYCLES / 2 && (phy.sb_count - SB_BIT_CYCLES / 2) % SB_BIT_CYCLES == 0) {
-      int bit = (phy.sb_count - SB_BIT_CYCLES / 2) / SB_BIT_CYCLES;
-      phy.sb_bits |= (uint64_t)line << bit;
-      if (bit == SB_STOP_BIT) {
-        uint32_t message = 0;
-        int good = (phy.sb_bits >> SB_STOP_BIT) & 1u;
-        for (int byte = 0; byte < 4; byte++) {
-          message |= (uint32_t)((phy.sb_bits >> (1 + 9 * byte)) & 0xffu) << (8 * byte);
-          if ((phy.sb_bits >> (9 + 9 * byte)) & 1u) good = 0;
-        }
-        if (good && (message >> 24) != sideband_crc(message & 0xffffffu)) good = 0;
-        phy.sb_receiving = 0;
-        if (good) {
-          far_frame(message);
-        } else {
-          phy.frames_dropped++;
-          phy.sb_dropped_pending = 1;
-          model_note("hphy: sideband frame dropped at cycle %lld (bits %012llx)", (long long)phy.cycle,
-                     (unsigned long long)phy.sb_bits);
-        }
+    if (line) {
+      phy.sb_high_run++;
+    } else {
+      if (phy.sb_high_run >= SB_ARM_CYCLES) {
+        phy.sb_receiving = 1;
+        phy.sb_start_cycle = phy.cycle;
+        phy.sb_count = 0;
+        phy.sb_bits = 0;
+        phy.sb_trace[0] = 0;
       }
+      phy.sb_high_run = 0;
+    }
+    return;
+  }
+
+  phy.sb_count++;
+  phy.sb_trace[phy.sb_count] = (uint8_t)line;
+  if (phy.sb_count == SB_BIT_CYCLES / 2) {
+    if (line) phy.sb_receiving = 0;
+  } else if ((phy.sb_count - SB_BIT_CYCLES / 2) % SB_BIT_CYCLES == 0) {
+    phy.sb_bits |= (uint64_t)line << ((phy.sb_count - SB_BIT_CYCLES / 2) / SB_BIT_CYCLES);
+  } else if (phy.sb_count == SB_READ_CYCLES) {
+    int64_t message = sideband_steady() ? sideband_unframe(phy.sb_bits) : -1;
+    phy.sb_receiving = 0;
+    if (message >= 0) {
+      far_frame((uint32_t)message);
+    } else {
+      phy.frames_dropped++;
+      phy.sb_dropped_pending = 1;
+      model_note("hphy: sideband frame dropped at cycle %lld (bits %011llx%s)", (long long)phy.cycle,
+                 (unsigned long long)phy.sb_bits, sideband_steady() ? "" : ", unsteady");
     }
   }
-  phy.sb_high_run = line ? phy.sb_high_run + 1 : 0;
 }
 
 /* Word alignment: the word that ends in the current input word, shifted by 1 to 32 bits */
@@ -575,16 +701,25 @@ static uint32_t window_word(const rx_lane_t *lane, unsigned shift) {
   return (uint32_t)(pair >> shift);
 }
 
-static void align_lane(rx_lane_t *lane, int locked) {
-  uint32_t word;
-  if (!locked) {
-    lane->count = 0;
-    lane->aligned = 0;
+static void align_lane(rx_lane_t *lane) {
+  uint32_t word = window_word(lane, lane->shift);
+
+  /* Aligned: only the own offset counts, and 16 misses in a row end the alignment */
+  if (lane->aligned) {
+    if (word == lock_word(lane->id)) {
+      lane->misses = 0;
+    } else if (++lane->misses == ALIGN_MISSES) {
+      lane->aligned = 0;
+      lane->count = 0;
+      lane->misses = 0;
+      phy.alignment_losses++;
+    }
     return;
   }
-  word = window_word(lane, lane->shift);
+
+  /* Search: four lock words in a row at one offset with one lane number */
   if (lane->count && is_lock(word) && (word & 31u) == lane->id) {
-    if (lane->count < ALIGN_WORDS) lane->count++;
+    lane->count++;
   } else {
     lane->count = 0;
     for (unsigned shift = 1; shift <= 32; shift++) {
@@ -599,6 +734,7 @@ static void align_lane(rx_lane_t *lane, int locked) {
   }
   if (lane->count >= ALIGN_WORDS) {
     lane->aligned = 1;
+    lane->misses = 0;
     lane->aligned_shift = lane->shift;
     lane->aligned_id = lane->id;
   }
@@ -771,11 +907,10 @@ static void receive(const uint32_t *rx_words, uint32_t rx_lock) {
   /* Aligned word of every lane */
   for (int p = 0; p < phy.lanes; p++) {
     rx_lane_t *lane = &phy.rx[p];
-    int locked = (int)((rx_lock >> p) & 1u);
+    lane->locked = (int)((rx_lock >> p) & 1u);
     lane->previous = lane->current;
     lane->current = rx_words[p];
-    if (align) align_lane(lane, locked);
-    else if (!locked) lane->aligned = 0;
+    if (align) align_lane(lane);
     phy.aligned_word[p] = window_word(lane, lane->aligned_shift);
   }
   if (align || phy.state < HT_REPORT || phy.state == HT_FAILED) return;
@@ -940,19 +1075,24 @@ static void train(uint32_t rx_lock) {
   int64_t in_state = phy.cycle - phy.entered;
   switch (phy.state) {
     case HT_HELLO:
-      if (phy.heard && phy.sent_in_state) enter_state(HT_LOCK);
+      if (phy.heard && phy.sent_in_state) {
+        enter_state(HT_LOCK);
+      } else if (in_state >= HELLO_LIMIT) {
+        expire(1);
+        restart("HELLO reached its time limit");
+      }
       break;
     case HT_LOCK:
       if (phy.far_state >= HT_LOCK && in_state >= LOCK_CYCLES && phy.sent_in_state) {
         judge_lanes();
         enter_state(HT_REPORT);
-      } else if (in_state >= STATE_TIMEOUT) {
-        fail_attempt("LOCK timed out");
+      } else if (in_state >= STATE_LIMIT) {
+        fail_attempt("LOCK reached its time limit", 1);
       }
       break;
     case HT_REPORT:
       if (phy.far_report_valid && phy.sent_in_state) decide_width();
-      else if (in_state >= STATE_TIMEOUT) fail_attempt("REPORT timed out");
+      else if (in_state >= STATE_LIMIT) fail_attempt("REPORT reached its time limit", 1);
       break;
     case HT_MAP:
       if (in_state >= MAP_CYCLES && phy.sent_in_state) enter_state(HT_DESKEW);
@@ -966,20 +1106,21 @@ static void train(uint32_t rx_lock) {
       }
       if (phy.deskew_state == DS_FAILED) {
         phy.deskew_failures++;
-        fail_attempt("deskew failed");
+        fail_attempt("deskew failed", 0);
       } else if (phy.deskew_state == DS_DONE && phy.sent_in_state) {
         enter_state(HT_DESKEWED);
-      } else if (in_state >= STATE_TIMEOUT) {
-        fail_attempt("DESKEW timed out");
+      } else if (in_state >= STATE_LIMIT) {
+        fail_attempt("DESKEW reached its time limit", 1);
       }
       break;
     case HT_DESKEWED:
       if (phy.far_state >= HT_DESKEWED && phy.sent_in_state) {
         enter_state(HT_ACTIVE);
+        phy.attempts = 0;
         phy.sod_pending = 1;
         phy.sod_wait_start = phy.cycle;
-      } else if (in_state >= STATE_TIMEOUT) {
-        fail_attempt("DESKEWED timed out");
+      } else if (in_state >= STATE_LIMIT) {
+        fail_attempt("DESKEWED reached its time limit", 1);
       }
       break;
     case HT_ACTIVE:
@@ -995,8 +1136,14 @@ static void train(uint32_t rx_lock) {
         phy.up = 1;
         training_done();
         hlink_phy_up();
-      } else if (!phy.far_sod && phy.cycle - phy.sod_wait_start >= SOD_TIMEOUT) {
-        fail_attempt("no start of data from the far end");
+      } else if (!phy.far_sod && phy.cycle - phy.sod_wait_start >= SOD_LIMIT) {
+        fail_attempt("no start of data from the far end within the time limit", 1);
+      }
+      break;
+    case HT_FAILED:
+      if (in_state >= FAILED_LIMIT) {
+        expire(1);
+        restart("FAILED reached its time limit");
       }
       break;
     default:
@@ -1049,6 +1196,20 @@ void hphy_start(void) {
     model_error("hphy: sideband CRC of LOCK with the fresh flag is %02x, expected fc", sideband_crc(0x000012u));
   }
 
+  /* Check that frames decode, and that no run of ones inside a frame reaches the arming count */
+  for (uint32_t body = 0; body < (1u << 24); body += 0x10101u) {
+    uint32_t message = body | (sideband_crc(body) << 24);
+    uint64_t frame = sideband_frame(message);
+    int run = 0;
+    if (sideband_unframe(frame) != (int64_t)message) {
+      model_error("hphy: sideband frame of %08x does not decode", message);
+    }
+    for (int bit = 0; bit <= SB_STOP_BIT; bit++) {
+      run = ((frame >> bit) & 1u) ? run + 1 : 0;
+      if (run * SB_BIT_CYCLES >= SB_ARM_CYCLES) model_error("hphy: sideband frame of %08x arms a receiver", message);
+    }
+  }
+
   /* Retry.Idle filler with the retry CRC mark */
   memset(&idle_flit, 0, sizeof idle_flit);
   idle_flit.w[0] = 1u | (1u << 4);
@@ -1092,6 +1253,8 @@ int64_t hphy_get(const char *name) {
                   {"retrains", &phy.retrains},
                   {"restarts", &phy.restarts},
                   {"failed_attempts", &phy.failed_attempts},
+                  {"train_restarts", &phy.train_restarts},
+                  {"alignment_losses", &phy.alignment_losses},
                   {"train_failures", &phy.train_failures},
                   {"repairs", &phy.repairs},
                   {"degrades", &phy.degrades},
@@ -1105,11 +1268,13 @@ int64_t hphy_get(const char *name) {
                   {"deskew_failures", &phy.deskew_failures},
                   {"training_bit_errors", &phy.training_bit_errors},
                   {"far_fresh_rises", &phy.far_fresh_rises},
+                  {"stale_frames_sent", &phy.stale_frames_sent},
                   {"last_up_cycle", &phy.last_up_cycle}};
   for (unsigned i = 0; i < sizeof counters / sizeof counters[0]; i++) {
     if (strcmp(name, counters[i].name) == 0) return *counters[i].value;
   }
   if (strcmp(name, "up") == 0) return phy.up;
+  if (strcmp(name, "timeout_state") == 0) return phy.timeout_state;
   if (strcmp(name, "state") == 0) return phy.state;
   if (strcmp(name, "width") == 0) return phy.width;
   if (strcmp(name, "own_report") == 0) return phy.own_report;

@@ -737,9 +737,10 @@ module tb;
     int unsigned               logical;
 
 `ifndef JY_FAR_RTL
-    // Wait for the host end's PHY, which counts its training once it sees the device's start of data
+    // Wait for the host end's PHY, which counts its training once it sees the device's start of data. A bit
+    // error in that word costs the host end its attempt, so allow the start-of-data limit and two trainings.
     for (int waited = 0; jy_hend_get("phy_up") == 0; waited++) begin
-      if (waited == 5000) $fatal(1, "tb: host end PHY not up 5000 cycles after the device's link %s", when);
+      if (waited == 20000) $fatal(1, "tb: host end PHY not up 20000 cycles after the device's link %s", when);
       @(posedge clk);
     end
 `endif
@@ -1334,10 +1335,10 @@ module tb;
   // Training with sideband errors: the device reaches ACTIVE within the specification's training bound plus
   // two frame times for each bit error. A restart after the start-of-data timeout adds the timeout, the far
   // end's notice of the restart and another training.
-  localparam longint TrainBound = 4900;
-  localparam longint SbErrorDelay = 768;
-  localparam longint SbNotice = 810;
-  localparam longint SodTimeout = 4096;
+  localparam longint TrainBound = 6144;
+  localparam longint SbErrorDelay = 976;
+  localparam longint SbNotice = 1018;
+  localparam longint SodTimeout = 5368;
   localparam logic [3:0] StateHello = 4'(jy_phy_pkg::TS_HELLO);
   localparam logic [3:0] StateActive = 4'(jy_phy_pkg::TS_ACTIVE);
   logic [3:0] train_state_seen = '0;
