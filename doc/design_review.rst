@@ -196,3 +196,88 @@ the test or run that covers it.
        sticky log, and an SVA that sticky fields take no write while sticky
        writes are disabled
      - Passed in ``make test``: c2c_error_rst, c2c_reset_rst_errors, csr
+   * - DR13
+     - A bit error in a lock word during training ends a working lane's
+       alignment, and the lane is judged bad at the end of LOCK. With
+       ``c2c_mix`` traffic on seed 302 at 100,000 ppm and a retrain, the
+       device reported host transmit lane 0 bad at bring-up and lane 2 after
+       the retrain, so a wire error cost a repair or a degrade.
+     - high
+     - An aligned lane checks its own offset only, and only 16 misses in a
+       row end its alignment. Every entry to HELLO restarts the search. The
+       C host end follows the same rule and checks both lanes-good reports
+       with bit errors on the lanes.
+     - Unit tests of the alignment and the judgment under bit errors, stuck
+       and dead lanes; the seed 302 case and a seed sweep at the same rate,
+       which must end at x16 with no repair or degrade
+     - Passed in ``make test``: lphy_rx_align_s1, lphy_rx_align_s2,
+       train_lane_errors_s1, train_lane_errors_s2, c2c_align_errors,
+       c2c_align_errors_s303 to c2c_align_errors_s306,
+       c2c_reports_bit_errors, c2c_reports_reset_errors,
+       c2c_reports_retrain_errors, c2c_outage_reports
+   * - DR14
+     - A far end that is not running, or that starts late, leaves this end in
+       HELLO with no time limit, and FAILED is left only on a retrain
+       request. A far end held in reset during training so needs a register
+       write before the link comes up.
+     - high
+     - Every training state that waits on the far end has a time limit
+       (HELLO, LOCK, REPORT, DESKEW, DESKEWED, ACTIVE until the far start of
+       data, and FAILED). On expiry training starts again from HELLO by
+       itself, and the restart is counted (CNT_TRAIN_RESTART), logged
+       (CORR_STATUS.TRAIN_RESTART, LINK_STATUS.TIMEOUT_STATE) and can raise
+       the interrupt.
+     - Unit test of every limit; top-level tests with the far end held in
+       reset past the HELLO limit, a far end that never starts, all lanes
+       cut in training, and stale frames sent on purpose
+     - Passed in ``make test``: train_limits, train_s1, train_s2,
+       c2c_train_far_late, c2c_train_far_absent, c2c_train_cut,
+       c2c_train_stale
+   * - DR15
+     - Two bit errors in one 48-bit sideband frame, one in the idle bits that
+       starts the receiver up to 8 cycles early and one on the last
+       separator, pass the framing checks and leave the frame to the CRC
+       alone. About one message value in 2,000 is then taken wrongly.
+     - high
+     - A 61-bit frame with two start bits and a mark and a separator after
+       every byte, a receiver armed only after 136 high cycles, and a frame
+       dropped when the line moves within two cycles of a sample. Every
+       error of one or two bits is caught for every message value, without
+       relying on the CRC for a frame read out of step.
+     - Sideband unit test over every one-bit error and every pair of error
+       positions at several cycle offsets and frame values; top-level
+       sideband fault tests
+     - Passed in ``make test``: sideband_errors, c2c_sb_frame_bits,
+       c2c_sb_train, c2c_sb_burst, c2c_sb_retry, c2c_sb_traffic,
+       train_sideband
+   * - DR16
+     - A snoop with an opcode of 2 to 15 reaches the cache port unchanged,
+       and a Cache Data message with an opcode other than DATA is taken as
+       DATA. Nonzero unused message fields pass unchecked.
+     - high
+     - The link layer refuses a flit that holds an unassigned snoop, GO or
+       Cache Data opcode or a nonzero unused field, as ``UE_MSG_FIELD``
+       (cause 13) with the message's low 32 bits in ERR_INFO, and the link
+       goes down. Memory opcodes and tags stay with the memory tracker,
+       with the reasons given in :ref:`link-layer`.
+     - Unit test of every opcode and field of every class; one top-level
+       test per class with a lane fault that rewrites the opcode with the
+       CRC kept good
+     - Passed in ``make test``: llctl_fields, llctl_fields_nocache,
+       llctl_fields_host, c2c_wire_opcode_cache_req,
+       c2c_wire_opcode_cache_rsp, c2c_wire_opcode_cache_data,
+       c2c_wire_opcode_mem_req, c2c_wire_opcode_mem_data,
+       c2c_wire_field_mem_req_id, c2c_wire_field_cache_rsp_addr,
+       c2c_wire_field_mem_data_flag
+   * - DR17
+     - The span that bounds a Retry.Ack's discard count saturates at 255, so
+       after 255 accepted flits the Echo_Eseq check accepts every value.
+     - medium
+     - The span is 9 bits and stops at 256, and a second count, the flits
+       accepted since the last Retry.Req, bounds the discard count from
+       below. A Retry.Ack outside the two is ``UE_RETRY_ACK``.
+     - Unit test with a stale Retry.Ack; top-level test that passes 255
+       accepted flits before a Retry.Ack with an out-of-range Echo_Eseq;
+       the replay buffer proofs
+     - Passed in ``make test``: llctl_retry_ack_stale, c2c_wire_echo_span,
+       c2c_wire_echo; passed in ``make formal`` (jy_llr)
