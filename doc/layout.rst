@@ -79,8 +79,10 @@ Without ``synthesis`` the other steps run on the results already in
 ``build/pnr``, and the report covers the old and the new steps together.
 
 The target fails when a step fails, when a report or a section of one is
-missing, when a line of a report cannot be read, or when a figure misses its
-target. A later layout stage is not started after a failed one, and the
+missing, when a line of a report, of the synthesized netlist or of the
+gate-level runs cannot be read, or when a figure misses its target. The
+synthesized netlist must hold RAM macros, and the layout must place as many as
+the netlist holds. A later layout stage is not started after a failed one, and the
 equivalence check needs the routed netlist, so both are reported as not run.
 
 Gate-level runs

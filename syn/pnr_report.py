@@ -34,14 +34,18 @@ def read_text(report, label, path):
     return path.read_text(errors="replace")
 
 
-def sections(text):
+def sections(report, label, text):
     found = {}
     name = None
     for line in text.splitlines():
         if line.startswith("== "):
             name = line[3:].strip()
+            if name in found:
+                report.fail(label, f"section '{name}' stands twice")
             found[name] = []
-        elif line.strip() and name is not None:
+        elif line.strip() and name is None:
+            report.fail(label, f"line '{line.strip()}' stands before the first section")
+        elif line.strip():
             found[name].append(line.strip())
     return found
 
@@ -91,27 +95,48 @@ def check_steps(report, pnr_dir):
 
 
 def count_netlist(report, path, macro_re):
+    """Count the cell instances of a flat netlist; every other line has to be a declaration."""
     text = read_text(report, "synthesized cells", path)
     if text is None:
-        return
+        return None
     cells = 0
     macros = 0
-    for match in re.finditer(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", text, re.M):
-        if match.group(1) in ("module", "input", "output", "wire", "assign"):
+    modules = 0
+    in_header = False
+    for line in text.splitlines():
+        line = line.strip()
+        if in_header:
+            in_header = not line.endswith(");")
             continue
+        if not line or line == ");" or re.fullmatch(r"/\*.*\*/", line):
+            continue
+        if line.startswith("module "):
+            modules += 1
+            in_header = not line.endswith(");")
+            continue
+        if re.fullmatch(r"(input|output|inout|wire|assign)\b.*;|endmodule|\.\w+\(.*\),?", line):
+            continue
+        match = re.fullmatch(r"([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", line)
+        if not match:
+            report.fail("synthesized cells", f"line '{line[:80]}' of {path} is not understood")
+            return None
         if macro_re.fullmatch(match.group(1)):
             macros += 1
         else:
             cells += 1
+    if modules != 1:
+        report.fail("synthesized cells", f"{path} holds {modules} modules, not one flat module")
+        return None
     report.figure("synthesized cells", cells, cells > 0, "layout build, RAM macros excluded")
-    report.figure("synthesized macros", macros, True)
+    report.figure("synthesized macros", macros, macros > 0)
+    return macros
 
 
-def check_signoff(report, path):
+def check_signoff(report, path, synthesized_macros):
     text = read_text(report, "sign-off report", path)
     if text is None:
         return
-    found = sections(text)
+    found = sections(report, "sign-off report", text)
 
     routing = section_values(report, "routing", found, "routing",
                              ["signal nets", "unrouted nets"])
@@ -139,7 +164,10 @@ def check_signoff(report, path):
         in_halo = as_number(report, "cells in halos", cells["logic cells in macro halos"], int)
         if None not in (logic, macros, placed, halo, in_halo):
             report.figure("routed logic cells", logic, logic > 0, "fill and tap cells excluded")
-            report.figure("routed macros", f"{placed} placed of {macros}", placed == macros)
+            report.figure("routed macros", f"{placed} placed of {macros}",
+                          placed == macros and macros > 0 and macros == synthesized_macros,
+                          f"{synthesized_macros if synthesized_macros is not None else 'unknown'}"
+                          " synthesized")
             report.figure("logic cells in macro halos", in_halo, in_halo == 0 and halo > 0,
                           f"halo {halo:g} um")
 
@@ -230,10 +258,19 @@ def check_gates(report, results_path, tests_path):
         report.fail("gate-level tests", f"{tests_path} lists no test")
         return
     verdicts = {}
+    summary = None
     for line in results_text.splitlines():
-        match = re.match(r"\[\d+/\d+\] (\w+)\s+(\S+) ([\d.]+) s(.*)", line)
+        match = re.fullmatch(r"\[\d+/\d+\] (\w+)\s+(\S+) ([\d.]+) s(.*)", line)
         if match:
             verdicts[match.group(2)] = (match.group(1), match.group(3), match.group(4).strip())
+        elif line.startswith("["):
+            report.fail("gate-level results", f"line '{line.strip()}' is not understood")
+        elif re.fullmatch(r"\d+ passed, \d+ failed", line.strip()):
+            summary = line.strip()
+    if summary is None:
+        report.fail("gate-level results", f"{results_path} has no line of passed and failed tests")
+    elif not summary.endswith(" 0 failed"):
+        report.fail("gate-level results", f"the test runner ends with '{summary}'")
     for test in tests:
         if test not in verdicts:
             report.figure(f"gate-level {test}", "no result", False)
@@ -255,8 +292,8 @@ def main():
 
     report = Report()
     check_steps(report, args.dir)
-    count_netlist(report, args.netlist, re.compile(args.macros))
-    check_signoff(report, args.reports / "6_signoff.rpt")
+    macros = count_netlist(report, args.netlist, re.compile(args.macros))
+    check_signoff(report, args.reports / "6_signoff.rpt", macros)
     check_drc(report, args.reports / "5_route_drc.rpt")
     check_port_delays(report, args.results / "6_final.sdc")
     check_equivalence(report, args.dir / "equivalence")
