@@ -276,14 +276,34 @@ synthesized without these settings found no relation between the registers
 within an hour.
 
 The proof against the RTL runs with the checker's rule on pulses at clocks and
-clears turned off. With the rule on, the checker stops at ``warm_second_q`` of
-the reset control, the flop from which the functional reset is taken, and
-reports that it has no partner of its own in the RTL, although the netlist
-keeps that flop under its own name. The report stays the same when the
-functional reset is taken from that flop alone instead of its AND with
-``por_sync_q``, which was tried on a copy of the RTL and not kept. The proof
-therefore does not show that the netlist adds no pulse on a clock or a clear.
-In the netlist the clock comes from ``clk_i`` alone, the power-on reset from
-``por_sync_q`` and the functional reset from the AND of ``por_sync_q`` and
-``warm_second_q``, as in the RTL, and the routed netlist is proved equal to it
-with the rule on. The known issues list this gap.
+clears turned off. The rule wants every flip-flop that drives a clock or a
+clear to hold the same value as its register in the RTL. The only ASAP7
+flip-flop with an asynchronous clear has an inverted output and holds the
+complement of its data input, so each flop of the reset control holds the
+complement of its RTL register, although its output carries the register's
+value. With the rule on, the checker therefore stops at ``warm_second_q`` of the
+reset control, the flop from which the functional reset is taken, and reports
+that it has no partner of its own in the RTL. A small design with the same
+reset control gives the same report (at ``por_sync_q``), and its proof passes
+with the rule on only when those flops are replaced in the netlist by flops
+that hold the value itself, which the library does not have.
+
+The checker accepts a flop that holds the complement only when it pairs every
+register with one of the RTL and every clear comes from one input or from one
+synchronizer that is released once after reset. The functional reset comes
+from neither, because it is the AND of ``por_sync_q`` and ``warm_second_q``,
+and the warm reset stages follow ``rst_ni`` in both directions. The proof of the
+layout build in that form is refused at the first register that the
+functional reset clears. Naming the synchronizers to the checker leaves the
+report with the rule on as it is, on the layout build as well. On the small
+design the functional reset taken from ``warm_second_q`` alone, which behaves
+the same, is refused as well. Neither that change nor any other that was tried
+there changes the report with the rule on. These include keeping the reset
+control's flops from being joined or rebuilt in synthesis, and
+``tools/README.rst`` lists them all.
+
+The proof therefore does not show that the netlist adds no pulse on a clock or
+a clear. In the netlist the clock comes from ``clk_i`` alone, the power-on
+reset from ``por_sync_q`` and the functional reset from the AND of
+``por_sync_q`` and ``warm_second_q``, as in the RTL, and the routed netlist is
+proved equal to it with the rule on. The known issues list this gap.
