@@ -741,6 +741,12 @@ happens when the far end's link layer was reset while this end's was active.
 After reset, this end takes the flag as already set, so two ends that start
 together see no pulse.
 
+A flag that falls is sent as 0 in at least one whole frame before it is sent
+as 1 again. A link layer that is reset less than a frame time after it sent
+INIT.Param therefore still gives the far end a rise, at most two frame times
+(976 cycles) after the reset, where a frame that started while the flag was
+still 1 could otherwise have hidden the fall.
+
 Ports
 -----
 

@@ -66,6 +66,8 @@ module jy_train
   logic far_x8_q;
   logic far_fresh_seen_q;
   logic far_fresh_q;
+  logic fresh_last_q;
+  logic fresh_owed_q;
   logic far_consistent;
   logic far_restarted;
 
@@ -148,11 +150,27 @@ module jy_train
     return count;
   endfunction
 
+  // Show a fallen fresh flag in one frame before it rises again. A link layer reset within a
+  // frame of INIT.Param would otherwise reach the far end with no rise of the flag.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_last_q <= 1'b1;
+      fresh_owed_q <= 1'b0;
+    end else begin
+      fresh_last_q <= ll_fresh_i;
+      if (tx_load && !tx_msg.fresh) begin
+        fresh_owed_q <= 1'b0;
+      end else if (fresh_last_q && !ll_fresh_i) begin
+        fresh_owed_q <= 1'b1;
+      end
+    end
+  end
+
   // Exchange status frames over the sideband
   always_comb begin
     tx_msg = '0;
     tx_msg.state = state_q;
-    tx_msg.fresh = ll_fresh_i;
+    tx_msg.fresh = ll_fresh_i && !fresh_owed_q;
     tx_msg.x8 = x8_q;
     tx_msg.lanes_good = MaxPhyLanes'(rx_good_q);
   end
@@ -514,6 +532,8 @@ module jy_train
   // Waive SYNCASYNCNET, because disable iff in the assertion macros reads rst_ni as a plain signal
   /* verilator lint_off SYNCASYNCNET */
   `JY_ASSERT_KNOWN(state_known_a, state_q)
+  `JY_ASSERT(fresh_owed_a, fresh_owed_q |-> !tx_msg.fresh)
+  `JY_ASSERT(fresh_fall_a, (fresh_last_q && !ll_fresh_i && !tx_load) |=> fresh_owed_q)
   `JY_ASSERT_KNOWN(pattern_known_a, tx_pattern_o)
   `JY_ASSERT(up_only_data_a, phy_up_o == (tx_pattern_o == TP_DATA))
   `JY_ASSERT(sod_then_data_a, (tx_pattern_o == TP_SOD) |=> (tx_pattern_o == TP_DATA))
