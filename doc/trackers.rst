@@ -225,6 +225,9 @@ request waits until the acknowledgment is low. ``drained_o`` is high once the
 flush has been acknowledged, every entry is free and the snoop table is empty,
 and the link is not brought up before that.
 
+The tracker leaves reset with the flush done, because the cache is reset with
+the block.
+
 Obligations
 ~~~~~~~~~~~
 
@@ -250,3 +253,56 @@ Obligations
        until the eviction ends, unless a snoop response has given the line
        away. Keep at most one request per line pending. Run the flush
        handshake as described above.
+
+Implementation
+~~~~~~~~~~~~~~
+
+``jy_cachetrk`` contains three blocks and the flush handshake. The entry
+states and the completion fields are defined in ``jy_cachetrk_pkg``, and the
+pick functions that the blocks share are in ``jy_cachetrk_pick.svh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Contents
+   * - ``jy_cachetrk_entries``
+     - Entry table, request allocation, GO and read data decode, snoop
+       conflict compare
+   * - ``jy_cachetrk_cmp``
+     - Completion pick, read data RAM, output stage to the cache, CompAck
+       queue
+   * - ``jy_cachetrk_snoop``
+     - Snoop register and snoop table, write-back match, bogus write-backs,
+       selection of the Cache Rsp and Cache Data messages
+
+A new request takes the lowest free entry. That entry loads the request's
+address and flags in every cycle while it is free, so the accept of the
+request only reaches the entry state. A request that is shown on REQ and not
+accepted keeps its entry index, and therefore its tag, until it is taken.
+A read whose completion the cache has taken only waits to send ``COMP_ACK``,
+so its line no longer counts as pending. The entry in the output stage is
+compared apart from the others, so that the late completion handshake only
+reaches the last OR of the second-request check. An entry waiting for GO
+loads the GO's ID in every cycle for the same reason.
+
+The completion pick is built from trees of two-way picks, in which each node
+keeps its lower half when that half has a requester. The trees give the RAM
+read address and the completion fields directly, without a one-hot grant.
+The picked index is split into a low and a high half, which are registered
+as one-hot and thermometer codes. The grant and the masks of the next round
+are decoded from these codes in the next cycle, so the pick drives no wide
+decode.
+
+A picked entry leaves E_CMP in its first cycle in the output stage
+(``cmp_picked_q``). Its mask only reaches the round's mask register in the
+next cycle, because loading it at once would need the cache's ready to
+enable every bit. In that cycle two more trees pick among the requests above
+and below the entry, which leaves it out. The codes for the masks are held
+in registers of their own, apart from the output stage's codes, whose load
+enable waits for the cache's ready.
+
+The choice between the cache's data and a bogus write-back for the Cache
+Data queue is made from registered state alone, so the ready to the cache
+never waits on the cache's own data.

@@ -70,7 +70,7 @@ module jy_cachetrk_formal
   always_comb begin
     line_busy = 1'b0;
     for (int i = 0; i < Trackers; i++) begin
-      if (pending_q[i] && !(cmp_close && u_dut.out_index == IndexWidth'(i))
+      if (pending_q[i] && !(cmp_close && u_dut.u_cmp.out_index == IndexWidth'(i))
           && pending_line_q[i] == cache_req_i.addr) begin
         line_busy = 1'b1;
       end
@@ -86,10 +86,10 @@ module jy_cachetrk_formal
     end else begin
       req_waiting_q <= cache_req_valid_i && !cache_req_ready && port_en_i;
       req_held_q <= cache_req_i;
-      if (cmp_close) pending_q[u_dut.out_index] <= 1'b0;
+      if (cmp_close) pending_q[u_dut.u_cmp.out_index] <= 1'b0;
       if (cache_req_valid_i && cache_req_ready) begin
-        pending_q[u_dut.req_index] <= 1'b1;
-        pending_line_q[u_dut.req_index] <= cache_req_i.addr;
+        pending_q[u_dut.u_entries.req_index] <= 1'b1;
+        pending_line_q[u_dut.u_entries.req_index] <= cache_req_i.addr;
       end
     end
   end
@@ -167,8 +167,8 @@ module jy_cachetrk_formal
     .cache_cmp_valid_o(cache_cmp_valid),
     .cache_cmp_ready_i(cache_cmp_ready_i),
     .cache_cmp_o      (cache_cmp),
-    .out_index        (u_dut.out_index),
-    .table_full       (u_dut.table_full)
+    .out_index        (u_dut.u_cmp.out_index),
+    .table_full       (u_dut.u_snoop.table_full)
   );
 
 endmodule

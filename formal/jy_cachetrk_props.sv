@@ -117,5 +117,11 @@ module jy_cachetrk_props
 endmodule
 
 `ifndef FORMAL
-bind jy_cachetrk jy_cachetrk_props #(.Trackers(Trackers)) u_props (.*);
+bind jy_cachetrk jy_cachetrk_props #(
+  .Trackers(Trackers)
+) u_props (
+  .*,
+  .out_index (u_cmp.out_index),
+  .table_full(u_snoop.table_full)
+);
 `endif

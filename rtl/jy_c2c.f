@@ -1,4 +1,5 @@
 +incdir+${JY_ROOT}/rtl/common
++incdir+${JY_ROOT}/rtl/track
 ${JY_ROOT}/rtl/pkg/jy_pkg.sv
 ${JY_ROOT}/rtl/pkg/jy_reg_pkg.sv
 ${JY_ROOT}/rtl/common/jy_ram_pkg.sv
@@ -29,6 +30,10 @@ ${JY_ROOT}/rtl/link/jy_unpack_decode.sv
 ${JY_ROOT}/rtl/link/jy_unpack.sv
 ${JY_ROOT}/rtl/track/jy_memtrk.sv
 ${JY_ROOT}/rtl/track/jy_snoop_table.sv
+${JY_ROOT}/rtl/track/jy_cachetrk_pkg.sv
+${JY_ROOT}/rtl/track/jy_cachetrk_entries.sv
+${JY_ROOT}/rtl/track/jy_cachetrk_cmp.sv
+${JY_ROOT}/rtl/track/jy_cachetrk_snoop.sv
 ${JY_ROOT}/rtl/track/jy_cachetrk.sv
 ${JY_ROOT}/rtl/csr/jy_csr.sv
 ${JY_ROOT}/rtl/top/jy_rst_ctrl.sv

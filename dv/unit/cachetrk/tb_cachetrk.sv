@@ -473,9 +473,9 @@ module tb_cachetrk
   int alloc_hits = 0;
   int go_bypass_hits = 0;
   always @(posedge clk) begin
-    if (rst_n && dut.give_hit_held) held_hits++;
-    if (rst_n && dut.give_hit_alloc && dut.req_fire) alloc_hits++;
-    if (rst_n && dut.go_fire && (|dut.give_hit)) go_bypass_hits++;
+    if (rst_n && dut.u_entries.give_hit_held) held_hits++;
+    if (rst_n && dut.u_entries.give_hit_alloc && dut.u_entries.req_fire) alloc_hits++;
+    if (rst_n && dut.u_entries.go_fire && (|dut.u_entries.give_hit)) go_bypass_hits++;
   end
 
   // Count second-request events
@@ -678,7 +678,7 @@ module tb_cachetrk
       if (seen_rsp[0].opcode != 4'(OP_RSP_S_FWD_M) || seen_rsp[0].tag != 8'h3C) fail("snoop response");
       if (seen_dat[0].at >= seen_rsp[0].at) fail("snoop data did not lead the response");
     end
-    if (!dut.table_empty) fail("snoop table not empty after response and data");
+    if (!dut.u_snoop.table_empty) fail("snoop table not empty after response and data");
   endtask
 
   // A tracker index is reused while the first write-back is on its way to the host

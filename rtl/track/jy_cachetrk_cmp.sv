@@ -1,0 +1,339 @@
+// Cache tracker completion pick and output stage
+
+`include "jy_assert.svh"
+
+module jy_cachetrk_cmp
+  import jy_pkg::*;
+  import jy_cachetrk_pkg::*;
+#(
+  parameter  int unsigned Trackers   = 128,
+  localparam int unsigned IndexWidth = (Trackers > 1) ? $clog2(Trackers) : 1
+) (
+  input  logic                                                clk_i,
+  input  logic                                                rst_ni,
+  input  logic                                                port_en_i,
+  input  logic                                                link_down_i,
+  input  entry_state_e    [  Trackers-1:0]                    state_i,
+  input  logic            [  Trackers-1:0]                    cmp_request_i,
+  input  cmp_fields_t     [  Trackers-1:0]                    fields_i,
+  input  logic            [  Trackers-1:0][LineAddrWidth-1:0] addr_i,
+  input  logic                                                data_write_i,
+  input  logic            [IndexWidth-1:0]                    data_index_i,
+  input  logic            [ LineWidth-1:0]                    data_line_i,
+  output logic                                                cache_cmp_valid_o,
+  input  logic                                                cache_cmp_ready_i,
+  output cache_cmp_t                                          cache_cmp_o,
+  output logic            [  Trackers-1:0]                    out_gnt_o,
+  output cache_cmp_kind_e                                     out_kind_o,
+  output logic                                                cmp_fire_o,
+  output logic                                                ack_push_o,
+  input  logic                                                ack_pop_i,
+  output logic                                                ack_valid_o,
+  output logic            [IndexWidth-1:0]                    ack_index_o
+);
+
+  localparam int unsigned AckDepth = 4;
+  localparam int unsigned TreeLeaves = 1 << IndexWidth;
+  localparam int unsigned LowBits = (IndexWidth + 1) / 2;
+  localparam int unsigned LowCount = 1 << LowBits;
+  localparam int unsigned HighCount = 1 << (IndexWidth - LowBits);
+
+  `include "jy_cachetrk_pick.svh"
+
+  typedef struct packed {
+    logic                  valid;
+    logic [IndexWidth-1:0] index;
+    cmp_fields_t           fields;
+  } cmp_node_t;
+
+  // Pick the lowest requester by a tree
+  function automatic cmp_node_t lowest_node(logic [Trackers-1:0] request,
+                                            cmp_fields_t [Trackers-1:0] fields);
+    cmp_node_t [TreeLeaves-1:0] node;
+    for (int i = 0; i < TreeLeaves; i++) begin
+      node[i] = '0;
+      node[i].index = IndexWidth'(i);
+      if (i < Trackers && request[i]) begin
+        node[i].valid  = 1'b1;
+        node[i].fields = fields[i];
+      end
+    end
+    for (int level = 0; level < IndexWidth; level++) begin
+      for (int j = 0; j < (TreeLeaves >> (level + 1)); j++) begin
+        node[j] = node[2*j].valid ? node[2*j] : node[2*j+1];
+      end
+    end
+    return node[0];
+  endfunction
+
+  // Gather the granted fields
+  function automatic cmp_fields_t granted_fields(logic [Trackers-1:0] grant,
+                                                 cmp_fields_t [Trackers-1:0] fields);
+    cmp_fields_t gathered;
+    gathered = '0;
+    for (int i = 0; i < Trackers; i++) begin
+      if (grant[i]) gathered = gathered | fields[i];
+    end
+    return gathered;
+  endfunction
+
+  // Grant round robin by prefix ORs
+  function automatic logic [Trackers-1:0] round_robin_gnt(logic [Trackers-1:0] request,
+                                                          logic [Trackers-1:0] mask);
+    return ((request & mask) != '0) ? lowest_one(request & mask) : lowest_one(request);
+  endfunction
+
+  // Mask the bits above the lowest one
+  function automatic logic [Trackers-1:0] above_one(logic [Trackers-1:0] request);
+    logic [Trackers-1:0] below;
+    below = request << 1;
+    for (int shift = 1; shift < Trackers; shift = shift * 2) below = below | (below << shift);
+    return below;
+  endfunction
+
+  // Completion pick
+  logic            [          Trackers-1:0] cmp_request;
+  pick_t                                    cmp_pick;
+  logic                                     cmp_pick_fire;
+  logic                                     cmp_any;
+  logic                                     out_load;
+  logic            [        IndexWidth-1:0] cmp_last_q;
+  logic            [          Trackers-1:0] cmp_mask_q;
+  logic                                     cmp_picked_q;
+  logic            [          Trackers-1:0] cmp_above;
+  logic            [          Trackers-1:0] cmp_gnt;
+  logic            [          Trackers-1:0] cmp_mask_d;
+  logic            [          Trackers-1:0] cmp_mask_next;
+  logic            [          Trackers-1:0] cmp_below_next;
+  logic            [        IndexWidth-1:0] cmp_index;
+  cmp_node_t                                cmp_node_above;
+  cmp_node_t                                cmp_node_all;
+  cmp_node_t                                cmp_node_next_above;
+  cmp_node_t                                cmp_node_next_below;
+  cmp_node_t                                cmp_node;
+  cmp_fields_t                              cmp_fields;
+  logic            [          LowCount-1:0] cmp_low_hot;
+  logic            [          LowCount-1:0] cmp_low_above;
+  logic            [          LowCount-1:0] cmp_low_below;
+  logic            [         HighCount-1:0] cmp_high_hot;
+  logic            [         HighCount-1:0] cmp_high_gnt;
+  logic            [         HighCount-1:0] cmp_high_above;
+  logic            [         HighCount-1:0] cmp_high_below;
+  logic            [          LowCount-1:0] next_low_above_q;
+  logic            [          LowCount-1:0] next_low_below_q;
+  logic            [         HighCount-1:0] next_high_hot_q;
+  logic            [         HighCount-1:0] next_high_above_q;
+  logic            [         HighCount-1:0] next_high_below_q;
+
+  // Output stage
+  logic                                     out_valid_q;
+  logic            [          LowCount-1:0] out_low_q;
+  logic            [         HighCount-1:0] out_high_q;
+  logic            [          Trackers-1:0] out_gnt;
+  logic            [        IndexWidth-1:0] out_index;
+  cache_cmp_kind_e                          out_kind_q;
+  cache_state_e                             out_state_q;
+  logic                                     out_err_q;
+  logic                                     out_poison_q;
+  logic            [         LineWidth-1:0] out_data;
+  logic                                     cmp_fire;
+
+  // CompAck queue
+  logic                                     ack_push;
+  logic                                     ack_in_ready;
+  logic            [$clog2(AckDepth+1)-1:0] unused_ack_count;
+
+  // Pick the index and fields
+  always_comb begin
+    for (int i = 0; i < Trackers; i++) begin
+      cmp_request[i] = (state_i[i] == E_CMP);
+    end
+    cmp_above = cmp_request_i & cmp_mask_q;
+    cmp_node_above = lowest_node(cmp_above, fields_i);
+    cmp_node_all = lowest_node(cmp_request_i, fields_i);
+    cmp_node_next_above = lowest_node(cmp_request_i & cmp_mask_next, fields_i);
+    cmp_node_next_below = lowest_node(cmp_request_i & cmp_below_next, fields_i);
+    // Skip the entry picked last cycle, whose mask is not yet in cmp_mask_q
+    if (cmp_picked_q) begin
+      cmp_node = cmp_node_next_above.valid ? cmp_node_next_above : cmp_node_next_below;
+    end else begin
+      cmp_node = cmp_node_above.valid ? cmp_node_above : cmp_node_all;
+    end
+    cmp_index  = cmp_node.index;
+    cmp_fields = cmp_node.fields;
+    cmp_pick   = round_robin(cmp_request & ~(cmp_picked_q ? out_gnt : '0), cmp_last_q);
+  end
+
+  // Decode the grant and its masks
+  always_comb begin
+    for (int low = 0; low < LowCount; low++) begin
+      cmp_low_hot[low]   = (cmp_index[LowBits-1:0] == LowBits'(low));
+      cmp_low_above[low] = (LowBits'(low) > cmp_index[LowBits-1:0]);
+      cmp_low_below[low] = !cmp_low_above[low] && !cmp_low_hot[low];
+    end
+    for (int high = 0; high < HighCount; high++) begin
+      cmp_high_hot[high]   = ((cmp_index >> LowBits) == IndexWidth'(high));
+      cmp_high_gnt[high]   = cmp_any && cmp_high_hot[high];
+      cmp_high_above[high] = (IndexWidth'(high) > (cmp_index >> LowBits));
+      cmp_high_below[high] = !cmp_high_above[high] && !cmp_high_hot[high];
+    end
+    for (int i = 0; i < Trackers; i++) begin
+      cmp_gnt[i] = cmp_high_gnt[i/LowCount] && cmp_low_hot[i%LowCount];
+      cmp_mask_d[i] = cmp_high_above[i/LowCount]
+                      || (cmp_high_hot[i/LowCount] && cmp_low_above[i%LowCount]);
+    end
+  end
+
+  // Load the output stage whenever it frees
+  assign cmp_any = cmp_node.valid;
+  assign out_load = port_en_i && (!out_valid_q || cmp_fire);
+  assign cmp_pick_fire = cmp_any && out_load;
+
+  jy_ram_1r1w #(
+    .Depth(Trackers),
+    .Width(LineWidth)
+  ) u_data_ram (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (data_write_i),
+    .waddr_i(data_index_i),
+    .wdata_i(data_line_i),
+    .re_i   (cmp_pick_fire),
+    .raddr_i(cmp_index),
+    .rdata_o(out_data)
+  );
+
+  // Register the output fields
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_low_q <= '0;
+      out_high_q <= '0;
+      out_kind_q <= CK_READ;
+      out_state_q <= CS_I;
+      out_err_q <= 1'b0;
+      out_poison_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= cmp_any;
+      out_low_q <= cmp_low_hot;
+      out_high_q <= cmp_high_gnt;
+      out_kind_q <= cmp_fields.kind;
+      out_state_q <= cmp_fields.state;
+      out_err_q <= cmp_fields.err;
+      out_poison_q <= cmp_fields.poison;
+    end
+  end
+
+  // Decode the output entry and next masks
+  always_comb begin
+    for (int i = 0; i < Trackers; i++) begin
+      out_gnt[i] = out_high_q[i/LowCount] && out_low_q[i%LowCount];
+      cmp_mask_next[i] = next_high_above_q[i/LowCount]
+                         || (next_high_hot_q[i/LowCount] && next_low_above_q[i%LowCount]);
+      cmp_below_next[i] = next_high_below_q[i/LowCount]
+                          || (next_high_hot_q[i/LowCount] && next_low_below_q[i%LowCount]);
+    end
+  end
+
+  // Register the pick codes. The group code is kept apart from out_high_q, whose load enable
+  // arrives late, so that neither register drives both decodes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_picked_q <= 1'b0;
+      cmp_mask_q <= ~Trackers'(1);
+      next_low_above_q <= '0;
+      next_low_below_q <= '0;
+      next_high_hot_q <= '0;
+      next_high_above_q <= '0;
+      next_high_below_q <= '0;
+    end else begin
+      cmp_picked_q <= cmp_pick_fire;
+      if (cmp_picked_q) cmp_mask_q <= cmp_mask_next;
+      next_low_above_q  <= cmp_low_above;
+      next_low_below_q  <= cmp_low_below;
+      next_high_hot_q   <= cmp_high_hot;
+      next_high_above_q <= cmp_high_above;
+      next_high_below_q <= cmp_high_below;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_last_q <= '0;
+    end else if (cmp_pick_fire) begin
+      cmp_last_q <= cmp_index;
+    end
+  end
+
+  // Present completions; a good read waits for CompAck room
+  assign cache_cmp_valid_o = port_en_i && out_valid_q
+                             && (out_kind_q != CK_READ || out_err_q || ack_in_ready);
+  assign cmp_fire = cache_cmp_valid_o && cache_cmp_ready_i;
+
+  // Gather the line address
+  always_comb begin
+    cache_cmp_o.kind = out_kind_q;
+    cache_cmp_o.state = out_state_q;
+    cache_cmp_o.err = out_err_q;
+    cache_cmp_o.poison = (out_kind_q == CK_READ) && out_poison_q;
+    cache_cmp_o.addr = '0;
+    for (int i = 0; i < Trackers; i++) begin
+      if (out_gnt[i]) cache_cmp_o.addr = cache_cmp_o.addr | addr_i[i];
+    end
+    cache_cmp_o.data = out_data;
+  end
+
+  // Queue CompAck
+  assign ack_push  = cmp_fire && (out_kind_q == CK_READ) && !out_err_q && !link_down_i;
+  assign out_index = onehot_index(out_gnt);
+
+  jy_fifo #(
+    .Depth(AckDepth),
+    .Width(IndexWidth)
+  ) u_ack_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
+    .in_valid_i (ack_push),
+    .in_ready_o (ack_in_ready),
+    .in_data_i  (out_index),
+    .out_valid_o(ack_valid_o),
+    .out_ready_i(ack_pop_i),
+    .out_data_o (ack_index_o),
+    .count_o    (unused_ack_count)
+  );
+
+  assign out_gnt_o  = out_gnt;
+  assign out_kind_o = out_kind_q;
+  assign cmp_fire_o = cmp_fire;
+  assign ack_push_o = ack_push;
+
+  // Handshakes
+  `JY_ASSERT(cache_cmp_hold_a,
+             (cache_cmp_valid_o && !cache_cmp_ready_i) |=> (cache_cmp_valid_o || !port_en_i))
+  `JY_ASSERT(cache_cmp_stable_a, (cache_cmp_valid_o && !cache_cmp_ready_i) |=> ($stable
+                                 (cache_cmp_o) || !port_en_i))
+
+  // Invariants
+  `JY_ASSERT(out_pick_a, out_load |-> (cmp_any == cmp_pick.valid))
+  `JY_ASSERT(cmp_mask_a,
+             (cmp_picked_q ? cmp_mask_next : cmp_mask_q) == (~Trackers'(0) << cmp_last_q << 1))
+  `JY_ASSERT(
+    cmp_below_a,
+    cmp_picked_q |-> ((cmp_below_next | cmp_mask_next | out_gnt) == ~Trackers'(0)) && ((cmp_below_next & out_gnt) == '0))
+  `JY_ASSERT(cmp_gnt_onehot_a, $onehot0(cmp_gnt) && ((cmp_gnt != '0) == cmp_any))
+  `JY_ASSERT(cmp_gnt_round_robin_a, cmp_any |-> (cmp_index == cmp_pick.index))
+  `JY_ASSERT(cmp_tree_valid_a, cmp_any == ((cmp_request_i & ~(cmp_picked_q ? out_gnt : '0)) != '0))
+  `JY_ASSERT(cmp_tree_gnt_a, cmp_gnt == round_robin_gnt(
+             cmp_request_i & ~(cmp_picked_q ? out_gnt : '0),
+             cmp_picked_q ? cmp_mask_next : cmp_mask_q))
+  `JY_ASSERT(cmp_tree_fields_a, cmp_fields == granted_fields(cmp_gnt, fields_i))
+  `JY_ASSERT(cmp_request_reg_a, cmp_request_i == cmp_request)
+  `JY_ASSERT(cmp_mask_next_a, cmp_any |-> (cmp_mask_d == above_one(cmp_gnt)))
+  `JY_ASSERT(out_gnt_onehot_a, $onehot0(out_gnt) && ((out_gnt != '0) == out_valid_q))
+  `JY_ASSERT(out_gnt_entry_a,
+             out_valid_q |-> (state_i[out_index] == (cmp_picked_q ? E_CMP : E_OUT)))
+  `JY_ASSERT(out_gnt_above_a, cmp_picked_q |-> ((out_gnt & cmp_mask_next) == '0))
+  `JY_ASSERT_KNOWN(cmp_valid_known_a, cache_cmp_valid_o)
+
+endmodule
