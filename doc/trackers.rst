@@ -301,7 +301,9 @@ next cycle, because loading it at once would need the cache's ready to
 enable every bit. In that cycle two more trees pick among the requests above
 and below the entry, which leaves it out. The codes for the masks are held
 in registers of their own, apart from the output stage's codes, whose load
-enable waits for the cache's ready.
+enable waits for the cache's ready. The output stage loads the group code of the
+pick without its valid bit, and the decoded entry is gated with the stage's
+valid instead, which keeps one gate off the path into that register.
 
 The choice between the cache's data and a bogus write-back for the Cache
 Data queue is made from registered state alone, so the ready to the cache

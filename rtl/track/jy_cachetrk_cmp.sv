@@ -216,7 +216,7 @@ module jy_cachetrk_cmp
     end else if (out_load) begin
       out_valid_q <= cmp_any;
       out_low_q <= cmp_low_hot;
-      out_high_q <= cmp_high_gnt;
+      out_high_q <= cmp_high_hot;
       out_kind_q <= cmp_fields.kind;
       out_state_q <= cmp_fields.state;
       out_err_q <= cmp_fields.err;
@@ -224,10 +224,11 @@ module jy_cachetrk_cmp
     end
   end
 
-  // Decode the output entry and next masks
+  // Decode the output entry and next masks. The entry is gated with out_valid_q here, so that
+  // out_high_q loads the pick's code without waiting for its valid.
   always_comb begin
     for (int i = 0; i < Trackers; i++) begin
-      out_gnt[i] = out_high_q[i/LowCount] && out_low_q[i%LowCount];
+      out_gnt[i] = out_valid_q && out_high_q[i/LowCount] && out_low_q[i%LowCount];
       cmp_mask_next[i] = next_high_above_q[i/LowCount]
                          || (next_high_hot_q[i/LowCount] && next_low_above_q[i%LowCount]);
       cmp_below_next[i] = next_high_below_q[i/LowCount]
