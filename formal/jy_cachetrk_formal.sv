@@ -56,8 +56,7 @@ module jy_cachetrk_formal
   always_ff @(posedge clk_i) first_q <= 1'b0;
   always_comb if (first_q) assume (!rst_ni);
 
-  // Follow the lines the cache has pending, and in the rules task hold the cache to its REQ
-  // handshake and to one request per line
+  // Track pending lines, and in the rules task hold the cache to the REQ rules
   logic                                         req_waiting_q;
   cache_req_t                                   req_held_q;
   logic       [Trackers-1:0]                    pending_q;

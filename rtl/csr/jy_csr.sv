@@ -98,9 +98,9 @@ module jy_csr
     return result;
   endfunction
 
-  // Count an event on a counter under a write. Each byte of the write data and of the held value
-  // has its increment and its all-ones flag formed beforehand, so the late strobes only pick the
-  // carry into each byte and the byte itself, and feed no adder.
+  // Count an event under a write
+  // Form each byte's increment and all-ones flag ahead of the strobes, so the late strobes only
+  // pick bytes and carries and feed no adder.
   function automatic word_t count_bytes(word_t held, word_t data, logic [ApbDataWidth/8-1:0] strb,
                                         logic event_in);
     word_t result;
@@ -451,7 +451,7 @@ module jy_csr
         lane_disable_q <= write_value[8+:MaxPhyLanes] & lane_writable;
       end
 
-      // Saturating counters; an event in the cycle of a write counts on the written value
+      // Step the saturating counters. An event in a write's cycle counts on the written value.
       for (int i = 0; i < NumCounters; i++) begin
         counters_q[i] <= counter_next[i];
       end
@@ -476,7 +476,7 @@ module jy_csr
     end
   end
 
-  // Controls to the units; the advertised credits never exceed the queue depth
+  // Drive the unit controls. Advertised credits never exceed the queue depth.
   always_comb begin
     ctrl_o = '0;
     ctrl_o.ll_reset = ll_reset_q;

@@ -269,7 +269,7 @@ module jy_c2c
       .proto_events_o    (cache_proto_events)
     );
   end else begin : g_no_cache
-    // Cache classes absent: nothing sent, nothing taken
+    // Tie off the absent cache classes
     assign tx_valid[CiCacheData:CiCacheReq] = '0;
     assign tx_msg[CiCacheData:CiCacheReq] = '0;
     assign rx_ready[CiCacheData:CiCacheReq] = '1;

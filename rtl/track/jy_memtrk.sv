@@ -172,7 +172,7 @@ module jy_memtrk
   assign read_push = req_ok && req_is_read;
   assign inv_push = req_ok && req_is_inv;
 
-  // Decode writes; a request taken in the same cycle owns a shared tag
+  // Decode writes. A request taken in the same cycle owns a shared tag.
   assign wr_known = (wr_msg_i.hdr.opcode == OP_MEM_WR) || (wr_msg_i.hdr.opcode == OP_MEM_WR_PTL);
   assign wr_range_ok = tag_in_range(wr_msg_i.hdr.tag);
   assign wr_index = tag_index(wr_msg_i.hdr.tag);
@@ -303,8 +303,8 @@ module jy_memtrk
       .count_o    (unused_inv_count)
   );
 
-  // Pick B or an invalidate completion.
-  // A choice shown and not taken is kept, so the message stays stable until cmp_ready_i.
+  // Pick B or an invalidate completion
+  // Keep a choice shown and not taken until cmp_ready_i
   always_comb begin
     if (cmp_hold_q) begin
       cmp_sel_inv = cmp_sel_inv_q;
@@ -315,7 +315,7 @@ module jy_memtrk
     end
   end
 
-  // Send completions; during link down B and invalidates are dropped
+  // Send completions, or drop them during link down
   assign cmp_valid_o = port_en_i && !link_down_i && (cmp_sel_inv ? inv_out_valid : m_axi_bvalid_i);
   assign m_axi_bready_o = port_en_i && (link_down_i || (cmp_ready_i && !cmp_sel_inv));
   assign inv_pop = inv_out_valid && port_en_i && (link_down_i || (cmp_ready_i && cmp_sel_inv));
@@ -389,7 +389,7 @@ module jy_memtrk
   assign drained_o = ~|inflight_q;
   assign proto_events_o = proto_events_q;
 
-  // Outputs hold until taken, unless the port closes or the link goes down
+  // Output handshakes
   `JY_ASSERT(ar_hold_a,
              (m_axi_arvalid_o && !m_axi_arready_i && port_en_i) |=> (m_axi_arvalid_o || !port_en_i))
   `JY_ASSERT(ar_stable_a, (m_axi_arvalid_o && !m_axi_arready_i && port_en_i) |=> ($stable
@@ -411,13 +411,13 @@ module jy_memtrk
   `JY_ASSERT(rdata_stable_a, (rdata_valid_o && !rdata_ready_i) |=> ($stable(rdata_msg_o)
                              || !port_en_i || link_down_i))
 
-  // Subordinate keeps R and B until taken
+  // AXI response handshakes
   `JY_ASSERT_HANDSHAKE_EN(r_in_a, m_axi_rvalid_i, m_axi_rready_o,
                           {m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i}, port_en_i)
   `JY_ASSERT_HANDSHAKE_EN(b_in_a, m_axi_bvalid_i, m_axi_bready_o, {m_axi_bid_i, m_axi_bresp_i},
                           port_en_i)
 
-  // Responses only for tags in flight
+  // Responses for tags in flight
   `JY_ASSERT(r_known_a, m_axi_rvalid_i |-> (tag_in_range(m_axi_rid_i) && inflight_q[tag_index(
                         m_axi_rid_i)]))
   `JY_ASSERT(b_known_a, m_axi_bvalid_i |-> (tag_in_range(m_axi_bid_i) && inflight_q[tag_index(
@@ -425,11 +425,11 @@ module jy_memtrk
   `JY_ASSERT(r_last_a, m_axi_rvalid_i |-> m_axi_rlast_i)
   `JY_ASSERT(r_b_distinct_a, (r_fire && b_fire) |-> (m_axi_rid_i != m_axi_bid_i))
 
-  // Inputs come from the right receive classes
+  // Receive classes
   `JY_ASSERT(req_class_a, req_valid_i |-> (req_msg_i.hdr.cls == MC_MEM_REQ_RSP))
   `JY_ASSERT(wr_class_a, wr_valid_i |-> (wr_msg_i.hdr.cls == MC_MEM_DATA))
 
-  // Nothing taken through a closed port
+  // Closed port
   `JY_ASSERT(
       closed_a,
       !port_en_i |-> !(req_ready_o || wr_ready_o || m_axi_rready_o || m_axi_bready_o || m_axi_arvalid_o || m_axi_awvalid_o || m_axi_wvalid_o))

@@ -1,4 +1,4 @@
-// Snoops passed to the cache and not yet answered
+// Cache snoop table
 
 `include "jy_assert.svh"
 
@@ -63,7 +63,7 @@ module jy_snoop_table
   assign rsp_hit_o  = |rsp_match;
   assign data_hit_o = |data_match;
 
-  // Update entries; an entry frees once its response and any data have passed
+  // Update and free entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
