@@ -321,7 +321,7 @@ module tb_csr
   endtask
 
   task automatic test_slverr();
-    logic [11:0] bad[5] = '{12'h038, 12'h03C, 12'h090, 12'h002, 12'hFFC};
+    logic [11:0] bad[5] = '{12'h038, 12'h03C, 12'h094, 12'h002, 12'hFFC};
     $display("[%0d] PSLVERR on unmapped offsets", cycle);
     foreach (bad[i]) begin
       apb(1'b0, bad[i], '0, 4'h0);
