@@ -147,6 +147,8 @@ static struct {
   int64_t sb_frame_start;
   int sb_busy;
   int sb_stale;
+  int fresh_last;
+  int fresh_fall_owed;
 
   /* Stale frames: old-state frames sent on purpose after a far restart, and the check that the far end
      ignores every old-state frame */
@@ -318,6 +320,23 @@ static uint32_t sideband_message(void) {
   if (phy.state >= HT_MAP && phy.state <= HT_ACTIVE) message |= (uint32_t)(phy.width == 8) << 5;
   if (phy.state >= HT_REPORT && phy.state <= HT_ACTIVE) message |= (phy.own_report & 0x3ffffu) << 6;
   return message | (sideband_crc(message) << 24);
+}
+
+/* Put the fresh flag of a frame into its message */
+static uint32_t with_fresh(uint32_t message, int fresh) {
+  message = (message & 0xffffefu) | ((uint32_t)fresh << 4);
+  return message | (sideband_crc(message) << 24);
+}
+
+/* A fallen flag goes out as 0 in one whole frame before it goes out as 1 again, so a link layer reset soon
+   after INIT.Param still shows the far end a rise */
+static int frame_fresh(void) {
+  int fresh = hlink_fresh() && !phy.fresh_fall_owed;
+  if (hlink_fresh() && phy.fresh_fall_owed) {
+    model_note("hphy: fresh flag held at 0 in the frame at cycle %lld after a fall", (long long)phy.cycle);
+  }
+  if (!fresh) phy.fresh_fall_owed = 0;
+  return fresh;
 }
 
 /* Frame bits in send order: two start bits, four bytes each with a mark and a separator, stop, idle bits */
@@ -609,15 +628,22 @@ static void far_frame(uint32_t message) {
 /* Sideband transmitter: frames back to back, each with the state at its start */
 static int sideband_tx(void) {
   int level;
+  int fresh;
+
+  /* Note every fall of the fresh flag */
+  if (phy.fresh_last && !hlink_fresh()) phy.fresh_fall_owed = 1;
+  phy.fresh_last = hlink_fresh();
+
   if (phy.state == HT_RESET) return 1;
   if (!phy.sb_busy) {
+    fresh = frame_fresh();
     phy.sb_stale = phy.stale_left > 0;
     if (phy.sb_stale) {
       phy.stale_left--;
       phy.stale_frames_sent++;
-      phy.sb_frame = sideband_frame(phy.stale_message);
+      phy.sb_frame = sideband_frame(with_fresh(phy.stale_message, fresh));
     } else {
-      phy.sb_frame = sideband_frame(sideband_message());
+      phy.sb_frame = sideband_frame(with_fresh(sideband_message(), fresh));
       if (phy.state == HT_LOCK || phy.state == HT_REPORT) phy.lock_frame_start = phy.cycle;
       if (phy.stale_watch && phy.genuine_start < 0 && phy.state >= HT_LOCK && phy.state <= HT_ACTIVE) {
         phy.genuine_start = phy.cycle;
