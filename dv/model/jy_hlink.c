@@ -49,10 +49,11 @@ enum {
 enum { HK_INIT, HK_PROTO, HK_ALLDATA, HK_LLCRD, HK_FRAME, HK_REQ, HK_ACK, HK_IDLE, HK_REPLAY, NUM_HKINDS };
 static const char *const hkind_names[NUM_HKINDS] = {"init", "proto", "alldata", "llcrd", "frame",
                                                     "req",  "ack",   "idle",    "replay"};
-enum { HA_CRC, HA_ACK, HA_ECHO, HA_FREEBUF, HA_WRPTR, HA_WRAP, HA_DROP };
-static const char *const haction_names[] = {"crc", "ack", "echo", "freebuf", "wrptr", "wrap", "drop"};
+enum { HA_CRC, HA_ACK, HA_ECHO, HA_FREEBUF, HA_WRPTR, HA_WRAP, HA_DROP, HA_RESET };
+static const char *const haction_names[] = {"crc", "ack", "echo", "freebuf", "wrptr", "wrap", "drop", "reset"};
 
 #define MAX_HFAULTS 16
+#define RESET_HOLD_CYCLES 3000
 
 typedef struct {
   int kind;
@@ -113,6 +114,9 @@ typedef struct {
   int state;
   int phy_up;
   int fresh;
+  int reset_due;
+  int64_t reset_cycle;
+  int64_t down_until;
   int init_sent;
   int init_received;
   int init_due;
@@ -340,6 +344,7 @@ static int action_fits(int action, int kind) {
     case HA_CRC: return 1;
     case HA_ACK: return kind == HK_LLCRD;
     case HA_WRAP: return kind == HK_INIT;
+    case HA_RESET: return kind == HK_INIT;
     case HA_DROP: return kind == HK_FRAME || kind == HK_REQ || kind == HK_ACK || kind == HK_IDLE;
     default: return kind == HK_ACK;
   }
@@ -476,6 +481,10 @@ static void send_init(hflit_t *flit) {
   flit_set_bits(flit->w, 20, 8, hl->wrap);
   fault = fault_for(HK_INIT);
   if (fault && fault->action == HA_WRAP) flit_set_bits(flit->w, 20, 8, (uint64_t)fault->value);
+  if (fault && fault->action == HA_RESET) {
+    hl->reset_due = 1;
+    hl->reset_cycle = hl->cycle + fault->value;
+  }
   seal(flit, 0);
   store(flit);
   hl->init_sent = 1;
@@ -1258,9 +1267,20 @@ void hlink_tick(int64_t cycle) {
 
   deliver_messages();
 
+  /* Reset this link layer as planned after its INIT.Param */
+  if (hl->reset_due && cycle >= hl->reset_cycle) {
+    hl->reset_due = 0;
+    model_note("hlink: link layer reset at cycle %lld as planned", (long long)cycle);
+    enter_down();
+
+    /* Stay down, as a device draining its trackers would, so that the far end's flits are dropped unseen. The
+       far end sees the rise within two frame times and its own rise takes two more to come back here. */
+    hl->down_until = cycle + RESET_HOLD_CYCLES;
+  }
+
   switch (hl->state) {
     case LL_DOWN:
-      if (hl->phy_up) hl->state = LL_INIT;
+      if (hl->phy_up && cycle >= hl->down_until) hl->state = LL_INIT;
       break;
     case LL_INIT:
       if (hl->good_flits && !hl->init_sent) hl->init_due = 1;
