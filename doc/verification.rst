@@ -417,6 +417,10 @@ kind that the host end sends, counted from the start. The kinds are those of
    * - ``drop``
      - ``frame``, ``req``, ``ack``, ``idle``
      - A Retry.Idle is sent in place of the flit.
+   * - ``reset=V``
+     - ``init``
+     - The host end's link layer is reset V cycles after that INIT.Param. It
+       then stays down for 3000 cycles and drops the device's flits unseen.
 
 Checks
 ------
