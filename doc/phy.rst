@@ -846,10 +846,10 @@ Timing
    * - ``phy_up_o`` rise to the first ``take_o[0]``
      - 2
    * - Sideband frame
-     - 384
+     - 488
    * - Training from both ends in reset to ``phy_up_o`` (measured by
        ``make test``, 40-cycle wire)
-     - about 4,200 to 4,300
+     - about 5,380 to 5,450
 
 Verification
 ------------
@@ -886,7 +886,23 @@ Verilator, on fixed seeds.
    * - ``train_sideband``
      - The same two ends, brought up, then the sideband line from A to B is
        inverted in one frame out of three: for one bit time on each of the
-       48 frame bits in turn, starting at each cycle of the bit in turn,
-       then for single cycles spread over the frame. B must take no frame
-       that A did not send and lose at most two frames to each error, and
-       the link must stay up without a retrain.
+       first 48 bit times of the frame in turn, starting at each cycle of the
+       bit in turn, then for single cycles spread over the frame. B must take
+       no frame that A did not send and lose at most two frames to each
+       error, and the link must stay up without a retrain. The last 13 bit
+       times of the 61-bit frame are left to ``sideband_errors``.
+   * - ``sideband_errors``
+     - 80 receivers of ``jy_sideband`` in parallel, driven by the test's own
+       encoder. Single errors of 2, 4, 5 and 8 cycles at every cycle from the
+       stop bit before a frame to its end, over 17 message values, and every
+       pair of error positions at 4 offset pairs over 4 values. No wrong
+       frame may be taken, and every error-free frame must be.
+   * - ``lphy_rx_align_s1``, ``lphy_rx_align_s2``
+     - Word alignment under a bit error in every cycle, 15 and 16 missed lock
+       words, a moved bit offset, and lanes stuck at 0 or 1 or dead.
+   * - ``train_limits``
+     - Each time limit of `Failures`_ expires once, with TIMEOUT_STATE and the
+       restart event, and FAILED starts again by itself.
+   * - ``train_lane_errors_s1``, ``train_lane_errors_s2``
+     - Lane judgment with a bit error in every cycle of the lane search over
+       five trainings, and two stuck receive lanes judged bad and repaired.
