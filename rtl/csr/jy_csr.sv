@@ -192,13 +192,37 @@ module jy_csr
     endcase
   end
 
+  // Register the decode and the read value in the setup cycle
+  // The access cycle then drives prdata_o and pslverr_o from registers, because the port budgets
+  // leave too little of the cycle for the address decode and the read multiplexer. These registers
+  // also load in the last cycle of the functional reset, where the registers hold the values that
+  // the first cycle after it shows, so an access in that first cycle still completes.
+  logic  setup;
+  logic  setup_ok_q;
+  logic  read_ok_q;
+  word_t read_data_q;
+
+  assign setup = psel_i && !penable_i;
+
+  always_ff @(posedge clk_i or negedge por_rst_ni) begin
+    if (!por_rst_ni) begin
+      setup_ok_q  <= 1'b0;
+      read_ok_q   <= 1'b0;
+      read_data_q <= '0;
+    end else begin
+      setup_ok_q  <= setup && mapped;
+      read_ok_q   <= setup && mapped && !pwrite_i;
+      read_data_q <= (setup && !pwrite_i) ? read_value : '0;
+    end
+  end
+
   // Refuse every access while the registers are in reset or about to enter it
-  assign refused   = !rst_ni || !sticky_we_i || !mapped;
+  assign refused   = !rst_ni || !sticky_we_i || !setup_ok_q;
   assign access    = psel_i && penable_i;
   assign write_en  = access && pwrite_i && !refused;
   assign pready_o  = 1'b1;
   assign pslverr_o = access && refused;
-  assign prdata_o  = (access && !refused && !pwrite_i) ? read_value : '0;
+  assign prdata_o  = (access && rst_ni && sticky_we_i && read_ok_q) ? read_data_q : '0;
 
   // Assemble 64-bit registers
   always_comb begin
@@ -465,7 +489,7 @@ module jy_csr
   always_comb begin
     for (int i = 0; i < NumCounters; i++) begin
       // The counter addresses are mapped, so the full decode is not needed here
-      counter_write[i] = access && pwrite_i && rst_ni && sticky_we_i &&
+      counter_write[i] = access && pwrite_i && rst_ni && sticky_we_i && setup_ok_q &&
                          (paddr_i == counter_offset(i));
       counter_base[i] = counter_write[i] ? write_bytes(counters_q[i], pwdata_i, pstrb_i)
                                          : counters_q[i];
@@ -499,6 +523,18 @@ module jy_csr
   `JY_ASSERT(apb_enable_after_setup_a, (psel_i && !penable_i) |=> (psel_i && penable_i))
   `JY_ASSERT(apb_stable_a, (psel_i && !penable_i) |=> $stable({paddr_i, pwrite_i, pwdata_i}))
   `JY_ASSERT(no_write_in_reset_a, write_en |-> (rst_ni && sticky_we_i))
+
+  // The setup registers match the combinational decode and read of the access cycle, the read
+  // whenever the read value held still
+  `JY_ASSERT(setup_ok_a, 1'b1 |=> (setup_ok_q == $past(setup && mapped)))
+  `JY_ASSERT(read_ok_a, 1'b1 |=> (read_ok_q == $past(setup && mapped && !pwrite_i)))
+  `JY_ASSERT(read_data_a, (setup && !pwrite_i) |=> (read_data_q == $past(read_value)))
+  `JY_ASSERT(refused_as_before_a, (access && $past(setup)) |->
+                                  (refused == (!rst_ni || !sticky_we_i || !mapped)))
+  `JY_ASSERT(read_as_before_a, (access && $past(setup) && $stable(read_value)) |->
+                               (prdata_o == ((rst_ni && sticky_we_i && mapped && !pwrite_i) ?
+                                             read_value : '0)))
+  `JY_ASSERT(access_after_setup_only_a, (access && !$past(setup)) |-> !write_en && !(|prdata_o))
   if (!CacheEn) begin : g_no_cache_checks
     `JY_ASSERT(cache_credits_absent_a, rx_credits_q[CiCacheData:CiCacheReq] == '0)
   end

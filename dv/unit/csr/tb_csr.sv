@@ -321,7 +321,7 @@ module tb_csr
   endtask
 
   task automatic test_slverr();
-    logic [11:0] bad[5] = '{12'h038, 12'h03C, 12'h090, 12'h002, 12'hFFC};
+    logic [11:0] bad[5] = '{12'h038, 12'h03C, 12'h094, 12'h002, 12'hFFC};
     $display("[%0d] PSLVERR on unmapped offsets", cycle);
     foreach (bad[i]) begin
       apb(1'b0, bad[i], '0, 4'h0);
@@ -446,6 +446,56 @@ module tb_csr
     expect_reg(RegCntCrc, 32'hFFFF_FFFF, "counter saturated");
   endtask
 
+  // Pulse the warm reset with the setup cycle of an access in its last cycle
+  task automatic apb_after_reset(bit write, logic [11:0] addr, logic [31:0] data);
+    @(negedge clk);
+    raw_rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    raw_rst_n = 1'b1;
+    fork
+      apb(write, addr, data, 4'hF);
+      begin
+        @(negedge clk);
+        #0.2;
+        if (rst_n) fail("setup cycle not in reset");
+        @(negedge clk);
+        #0.2;
+        if (!rst_n) fail("access cycle still in reset");
+      end
+    join
+  endtask
+
+  // Reads show the value held in the setup cycle, and an access set up in the last cycle of the
+  // warm reset completes in the first cycle after it
+  task automatic test_setup_cycle();
+    $display("[%0d] read value taken in the setup cycle", cycle);
+    write_reg(RegCntCrc, 32'h10);
+
+    // Count an event in the setup cycle of a read
+    fork
+      read_reg(RegCntCrc);
+      begin
+        @(negedge clk);
+        corr_events = corr_events_t'(8'h01);
+        @(negedge clk);
+        corr_events = '0;
+      end
+    join
+    if (read_data !== 32'h10) fail($sformatf("read over a setup-cycle event: %h", read_data));
+    expect_reg(RegCntCrc, 32'h11, "counter after the event");
+
+    $display("[%0d] accesses in the first cycle after the warm reset", cycle);
+    apb_after_reset(1'b1, RegAckTimerLo, 32'h0000_3333);
+    if (read_err) fail("write in the first cycle after reset: PSLVERR");
+    expect_reg(RegAckTimerLo, 32'h0000_3333, "Ack timer written in the first cycle after reset");
+    apb_after_reset(1'b0, RegAckTimerLo, '0);
+    if (read_err || read_data !== 32'h0000_3333) begin
+      fail($sformatf("read in the first cycle after reset: %h, PSLVERR %0d", read_data, read_err));
+    end
+    apb_after_reset(1'b0, 12'h094, '0);
+    if (!read_err || read_data !== '0) fail("unmapped read in the first cycle after reset: no PSLVERR");
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
@@ -472,6 +522,7 @@ module tb_csr
     test_slverr();
     test_sticky();
     test_counters();
+    test_setup_cycle();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
