@@ -405,9 +405,7 @@ module jy_llctl_rx
       wrap_q <= SeqWidth'(DefaultWrap);
       version_q <= '0;
       ack_valid_q <= 1'b0;
-      ack_count_q <= '0;
       credit_valid_q <= 1'b0;
-      credit_q <= '0;
       up_valid_q <= 1'b0;
       up_all_data_q <= 1'b0;
       up_owed_q <= '0;
@@ -426,28 +424,45 @@ module jy_llctl_rx
         init_rcvd_q <= 1'b0;
         owed_q <= '0;
         owed_be_q <= 1'b0;
-      end else if (accept_o && !uncorr_d.valid) begin
-        if (is_control && is_init) begin
-          init_rcvd_q <= 1'b1;
-          wrap_valid_q <= 1'b1;
-          wrap_q <= init.wrap;
-          version_q <= init.version;
+      end else begin
+        if (accept_o && !uncorr_d.valid) begin
+          if (is_control && is_init) begin
+            init_rcvd_q <= 1'b1;
+            wrap_q <= init.wrap;
+            version_q <= init.version;
+          end
+          if (!is_control) begin
+            owed_q <= owed_next;
+            owed_be_q <= owed_be_next;
+          end
+          up_all_data_q <= is_all_data;
+          up_owed_q <= owed_q;
         end
-        if (!is_control) begin
-          owed_q <= owed_next;
-          owed_be_q <= owed_be_next;
+
+        // Set the valid bits without the refusal, which masks them a cycle later
+        if (accept_o) begin
+          wrap_valid_q <= is_control && is_init;
+          if (take_data || take_control) begin
+            ack_valid_q <= (ack_count != '0);
+            credit_valid_q <= 1'b1;
+          end
+          up_valid_q <= take_data;
+          class_absent_q <= take_data && absent_seen;
         end
-        if (take_data || take_control) begin
-          ack_valid_q <= (ack_count != '0);
-          ack_count_q <= ack_count;
-          credit_valid_q <= 1'b1;
-          credit_q <= credits;
-        end
-        up_valid_q <= take_data;
-        up_all_data_q <= is_all_data;
-        up_owed_q <= owed_q;
-        class_absent_q <= take_data && absent_seen;
       end
+    end
+  end
+
+  // Load the acknowledgment and credit fields of every flit
+  // They are read only beside their valid bits, so a flit that is not taken may leave them
+  // changed. This keeps the CRC and field checks off the enable of the whole field.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_count_q <= '0;
+      credit_q <= '0;
+    end else if (flit_valid_i) begin
+      ack_count_q <= ack_count;
+      credit_q <= credits;
     end
   end
 
@@ -457,18 +472,18 @@ module jy_llctl_rx
   end
 
   assign init_rcvd_o = init_rcvd_q;
-  assign wrap_valid_o = wrap_valid_q;
+  assign wrap_valid_o = wrap_valid_q && !uncorr_q.valid;
   assign wrap_o = wrap_q;
   assign version_o = version_q;
-  assign ack_valid_o = ack_valid_q;
+  assign ack_valid_o = ack_valid_q && !uncorr_q.valid;
   assign ack_count_o = ack_count_q;
-  assign credit_valid_o = credit_valid_q;
+  assign credit_valid_o = credit_valid_q && !uncorr_q.valid;
   assign credit_o = credit_q;
-  assign up_valid_o = up_valid_q;
+  assign up_valid_o = up_valid_q && !uncorr_q.valid;
   assign up_payload_o = up_payload_q;
   assign up_all_data_o = up_all_data_q;
   assign up_owed_o = up_owed_q;
-  assign class_absent_o = class_absent_q;
+  assign class_absent_o = class_absent_q && !uncorr_q.valid;
   assign crc_event_o = crc_event_q;
   assign uncorr_event_o = uncorr_q;
 
@@ -485,6 +500,21 @@ module jy_llctl_rx
              (accept_o && uncorr_d.valid) |=> !(up_valid_o || ack_valid_o || credit_valid_o))
   `JY_ASSERT(no_refused_msg_up_a, (up_valid_o && !up_all_data_o) |-> (msgs_refused(up_payload_o
                                   ) == '0))
+  // The masked valid bits and the fields loaded on every flit match the form that loaded them only
+  // for a flit that was taken
+  logic taken;
+  assign taken = accept_o && !uncorr_d.valid && !clear_i;
+  `JY_ASSERT(up_valid_as_before_a, 1'b1 |=> (up_valid_o == $past(taken && take_data)))
+  `JY_ASSERT(credit_valid_as_before_a,
+             1'b1 |=> (credit_valid_o == $past(taken && (take_data || take_control))))
+  `JY_ASSERT(ack_valid_as_before_a,
+             1'b1 |=> (ack_valid_o == $past(taken && (take_data || take_control) &&
+                                            (ack_count != '0))))
+  `JY_ASSERT(wrap_valid_as_before_a, 1'b1 |=> (wrap_valid_o == $past(taken && is_control && is_init)))
+  `JY_ASSERT(class_absent_as_before_a,
+             1'b1 |=> (class_absent_o == $past(taken && take_data && absent_seen)))
+  `JY_ASSERT(credit_field_a, credit_valid_o |-> (credit_o == $past(credits)))
+  `JY_ASSERT(ack_field_a, ack_valid_o |-> (ack_count_o == $past(ack_count)))
   `JY_ASSERT_KNOWN(up_valid_known_a, up_valid_o)
   `JY_ASSERT_KNOWN(rx_events_known_a, {retryable_good_o, crc_error_o, retry_valid_o})
 
