@@ -195,8 +195,9 @@ module jy_csr
   // Register the decode and the read value in the setup cycle
   // The access cycle then drives prdata_o and pslverr_o from registers, because the port budgets
   // leave too little of the cycle for the address decode and the read multiplexer. These registers
-  // also load in the last cycle of the functional reset, where the registers hold the values that
-  // the first cycle after it shows, so an access in that first cycle still completes.
+  // have no reset and load in every cycle, also in the last cycle of either reset, where the
+  // registers hold the values that the first cycle after it shows, so an access in that first
+  // cycle completes. A reset of them would refuse it.
   logic  setup;
   logic  setup_ok_q;
   logic  read_ok_q;
@@ -204,16 +205,10 @@ module jy_csr
 
   assign setup = psel_i && !penable_i;
 
-  always_ff @(posedge clk_i or negedge por_rst_ni) begin
-    if (!por_rst_ni) begin
-      setup_ok_q  <= 1'b0;
-      read_ok_q   <= 1'b0;
-      read_data_q <= '0;
-    end else begin
-      setup_ok_q  <= setup && mapped;
-      read_ok_q   <= setup && mapped && !pwrite_i;
-      read_data_q <= (setup && !pwrite_i) ? read_value : '0;
-    end
+  always_ff @(posedge clk_i) begin
+    setup_ok_q  <= setup && mapped;
+    read_ok_q   <= setup && mapped && !pwrite_i;
+    read_data_q <= (setup && !pwrite_i) ? read_value : '0;
   end
 
   // Refuse every access while the registers are in reset or about to enter it
