@@ -480,12 +480,19 @@ module jy_csr
   // Next counter values. A counter write merges into the counter's own value, and the written and
   // the held value are counted side by side, so the address decode only picks.
   logic [NumCounters-1:0] counter_write;
+  logic [NumCounters-1:0] counter_select_q;
+
+  // Decode the counter address in the setup cycle, like the read, to keep paddr_i off the counters
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NumCounters; i++) begin
+      counter_select_q[i] <= setup && (paddr_i == counter_offset(i));
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < NumCounters; i++) begin
       // The counter addresses are mapped, so the full decode is not needed here
-      counter_write[i] = access && pwrite_i && rst_ni && sticky_we_i && setup_ok_q &&
-                         (paddr_i == counter_offset(i));
+      counter_write[i] = access && pwrite_i && rst_ni && sticky_we_i && counter_select_q[i];
       counter_base[i] = counter_write[i] ? write_bytes(counters_q[i], pwdata_i, pstrb_i)
                                          : counters_q[i];
       counter_next[i] = counter_write[i] ? count_bytes(counters_q[i], pwdata_i, pstrb_i,
