@@ -394,7 +394,14 @@ module jy_llctl_rx
   logic          [   OwedWidth-1:0]                  up_owed_q;
   logic                                              class_absent_q;
   logic                                              crc_event_q;
-  uncorr_event_t                                     uncorr_q;
+  logic                                              uncorr_valid_q;
+  uncorr_cause_e                                     uncorr_cause_q;
+  logic                                              info_field_q;
+  logic                                              info_ack_q;
+  logic          [            31:0]                  info_slot_q;
+  logic          [            31:0]                  info_field_value_q;
+  logic          [            31:0]                  info_ack_value_q;
+  uncorr_event_t                                     uncorr_event;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,7 +418,13 @@ module jy_llctl_rx
       up_owed_q <= '0;
       class_absent_q <= 1'b0;
       crc_event_q <= 1'b0;
-      uncorr_q <= '0;
+      uncorr_valid_q <= 1'b0;
+      uncorr_cause_q <= UE_NONE;
+      info_field_q <= 1'b0;
+      info_ack_q <= 1'b0;
+      info_slot_q <= '0;
+      info_field_value_q <= '0;
+      info_ack_value_q <= '0;
     end else begin
       wrap_valid_q <= 1'b0;
       ack_valid_q <= 1'b0;
@@ -419,7 +432,13 @@ module jy_llctl_rx
       up_valid_q <= 1'b0;
       class_absent_q <= 1'b0;
       crc_event_q <= crc_error_o;
-      uncorr_q <= uncorr_d;
+      uncorr_valid_q <= uncorr_d.valid;
+      uncorr_cause_q <= uncorr_d.cause;
+      info_field_q <= uncorr_d.valid && (uncorr_d.cause == UE_MSG_FIELD);
+      info_ack_q <= uncorr_d.valid && (uncorr_d.cause == UE_ACK_RANGE);
+      info_slot_q <= slot0[31:0];
+      info_field_value_q <= msg_field_info;
+      info_ack_value_q <= {15'd0, is_control, ack_count, ack_room_i[SeqWidth-1:0]};
       if (clear_i) begin
         init_rcvd_q <= 1'b0;
         owed_q <= '0;
@@ -472,20 +491,30 @@ module jy_llctl_rx
   end
 
   assign init_rcvd_o = init_rcvd_q;
-  assign wrap_valid_o = wrap_valid_q && !uncorr_q.valid;
+  assign wrap_valid_o = wrap_valid_q && !uncorr_valid_q;
   assign wrap_o = wrap_q;
   assign version_o = version_q;
-  assign ack_valid_o = ack_valid_q && !uncorr_q.valid;
+  assign ack_valid_o = ack_valid_q && !uncorr_valid_q;
   assign ack_count_o = ack_count_q;
-  assign credit_valid_o = credit_valid_q && !uncorr_q.valid;
+  assign credit_valid_o = credit_valid_q && !uncorr_valid_q;
   assign credit_o = credit_q;
-  assign up_valid_o = up_valid_q && !uncorr_q.valid;
+  assign up_valid_o = up_valid_q && !uncorr_valid_q;
   assign up_payload_o = up_payload_q;
   assign up_all_data_o = up_all_data_q;
   assign up_owed_o = up_owed_q;
-  assign class_absent_o = class_absent_q && !uncorr_q.valid;
+  assign class_absent_o = class_absent_q && !uncorr_valid_q;
   assign crc_event_o = crc_event_q;
-  assign uncorr_event_o = uncorr_q;
+  // Pick the logged information after the register
+  // The cause priority then drives a few register bits rather than the select of the whole field.
+  always_comb begin
+    uncorr_event.valid = uncorr_valid_q;
+    uncorr_event.cause = uncorr_cause_q;
+    if (info_field_q) uncorr_event.info = info_field_value_q;
+    else if (info_ack_q) uncorr_event.info = info_ack_value_q;
+    else uncorr_event.info = info_slot_q;
+  end
+
+  assign uncorr_event_o = uncorr_event;
 
   // Receive invariants
   `JY_ASSERT(one_kind_a, flit_valid_i |-> !(crc_good && retry_crc_good))
@@ -505,15 +534,16 @@ module jy_llctl_rx
   logic taken;
   assign taken = accept_o && !uncorr_d.valid && !clear_i;
   `JY_ASSERT(up_valid_as_before_a, 1'b1 |=> (up_valid_o == $past(taken && take_data)))
-  `JY_ASSERT(credit_valid_as_before_a,
-             1'b1 |=> (credit_valid_o == $past(taken && (take_data || take_control))))
-  `JY_ASSERT(ack_valid_as_before_a,
-             1'b1 |=> (ack_valid_o == $past(taken && (take_data || take_control) &&
-                                            (ack_count != '0))))
-  `JY_ASSERT(wrap_valid_as_before_a, 1'b1 |=> (wrap_valid_o == $past(taken && is_control && is_init)))
-  `JY_ASSERT(class_absent_as_before_a,
-             1'b1 |=> (class_absent_o == $past(taken && take_data && absent_seen)))
+  `JY_ASSERT(credit_valid_as_before_a, 1'b1 |=> (credit_valid_o == $past
+                                       (taken && (take_data || take_control))))
+  `JY_ASSERT(ack_valid_as_before_a, 1'b1 |=> (ack_valid_o == $past
+                                    (taken && (take_data || take_control) && (ack_count != '0))))
+  `JY_ASSERT(wrap_valid_as_before_a, 1'b1 |=> (wrap_valid_o == $past
+                                     (taken && is_control && is_init)))
+  `JY_ASSERT(class_absent_as_before_a, 1'b1 |=> (class_absent_o == $past
+                                       (taken && take_data && absent_seen)))
   `JY_ASSERT(credit_field_a, credit_valid_o |-> (credit_o == $past(credits)))
+  `JY_ASSERT(uncorr_as_before_a, 1'b1 |=> (uncorr_event_o == $past(uncorr_d)))
   `JY_ASSERT(ack_field_a, ack_valid_o |-> (ack_count_o == $past(ack_count)))
   `JY_ASSERT_KNOWN(up_valid_known_a, up_valid_o)
   `JY_ASSERT_KNOWN(rx_events_known_a, {retryable_good_o, crc_error_o, retry_valid_o})
