@@ -531,11 +531,11 @@ module jy_csr
   `JY_ASSERT(setup_ok_a, 1'b1 |=> (setup_ok_q == $past(setup && mapped)))
   `JY_ASSERT(read_ok_a, 1'b1 |=> (read_ok_q == $past(setup && mapped && !pwrite_i)))
   `JY_ASSERT(read_data_a, (setup && !pwrite_i) |=> (read_data_q == $past(read_value)))
-  `JY_ASSERT(refused_as_before_a, (access && $past(setup)) |->
-                                  (refused == (!rst_ni || !sticky_we_i || !mapped)))
-  `JY_ASSERT(read_as_before_a, (access && $past(setup) && $stable(read_value)) |->
-                               (prdata_o == ((rst_ni && sticky_we_i && mapped && !pwrite_i) ?
-                                             read_value : '0)))
+  `JY_ASSERT(refused_as_before_a, (access && $past(setup)
+                                  ) |-> (refused == (!rst_ni || !sticky_we_i || !mapped)))
+  `JY_ASSERT(read_as_before_a,
+             (access && $past(setup) && $stable(read_value)
+             ) |-> (prdata_o == ((rst_ni && sticky_we_i && mapped && !pwrite_i) ? read_value : '0)))
   `JY_ASSERT(access_after_setup_only_a, (access && !$past(setup)) |-> !write_en && !(|prdata_o))
   if (!CacheEn) begin : g_no_cache_checks
     `JY_ASSERT(cache_credits_absent_a, rx_credits_q[CiCacheData:CiCacheReq] == '0)

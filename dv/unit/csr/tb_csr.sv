@@ -493,7 +493,9 @@ module tb_csr
       fail($sformatf("read in the first cycle after reset: %h, PSLVERR %0d", read_data, read_err));
     end
     apb_after_reset(1'b0, 12'h094, '0);
-    if (!read_err || read_data !== '0) fail("unmapped read in the first cycle after reset: no PSLVERR");
+    if (!read_err || read_data !== '0) begin
+      fail("unmapped read in the first cycle after reset: no PSLVERR");
+    end
   endtask
 
   initial begin
