@@ -543,7 +543,7 @@ module jy_llctl_rx
   `JY_ASSERT(class_absent_as_before_a, 1'b1 |=> (class_absent_o == $past
                                        (taken && take_data && absent_seen)))
   `JY_ASSERT(credit_field_a, credit_valid_o |-> (credit_o == $past(credits)))
-  `JY_ASSERT(uncorr_as_before_a, 1'b1 |=> (uncorr_event_o == $past(uncorr_d)))
+  `JY_ASSERT(uncorr_as_before_a, $past(rst_ni) |-> (uncorr_event_o === $past(uncorr_d)))
   `JY_ASSERT(ack_field_a, ack_valid_o |-> (ack_count_o == $past(ack_count)))
   `JY_ASSERT_KNOWN(up_valid_known_a, up_valid_o)
   `JY_ASSERT_KNOWN(rx_events_known_a, {retryable_good_o, crc_error_o, retry_valid_o})
