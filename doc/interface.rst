@@ -738,7 +738,8 @@ The edges are given in :ref:`errors-and-resets`. While the ports are closed, the
 ready outputs of the AXI4 and cache ports are low, and while the functional
 reset is asserted all outputs hold their reset values. APB accesses are refused
 from the same edge, as Registers describes. A transfer or APB access can
-complete at the first rising edge after the functional reset ends.
+complete at the first rising edge after the functional reset ends, also when
+the setup phase of the access lay in the last cycle of the reset.
 
 Because the AXI subordinate and the cache are reset with the block, no transfer
 is pending on those ports across a reset, and no response from before a reset
@@ -862,6 +863,10 @@ tag, entry or register field, or states that the order is free.
      - The access types under Registers give the outcome. A new
        uncorrectable error in the cycle that clears UE_VALID becomes the
        first error of the re-armed log.
+   * - An APB read and a hardware update of the field it reads
+     - The read returns the value that the field held in the setup phase.
+       An update at the edge that ends the setup phase, or in the access
+       phase, shows only in a later read.
    * - An APB write of 1 to LL_Reset while it reads 1
      - The write has no effect, including in the cycle that hardware clears
        the bit.

@@ -5,11 +5,15 @@ words, the low word at the lower offset. The block's own registers start at
 0x040. ``sw/jy_c2c_regs.h`` gives every offset, shift, mask and reset value
 below for software.
 
-An access completes without wait states. An access to an offset not listed
-here, or any access while the functional reset is asserted or about to be
-(from the first clock edge that samples ``rst_ni`` low), completes with
-``pslverr_o`` high, reads as zero and changes nothing. Byte strobes select the
-bytes a write changes. Bits not listed read as zero and ignore writes.
+An access completes without wait states. A read returns the value that the
+register holds in the setup phase of the access, so a status bit or counter
+that changes at the end of the setup phase or in the access phase shows its
+earlier value. An access to an offset not listed here, or any access while the
+functional reset is asserted or about to be (from the first clock edge that
+samples ``rst_ni`` low), completes with ``pslverr_o`` high, reads as zero and
+changes nothing. An access phase that no setup phase precedes, which APB4 does
+not allow, is refused in the same way. Byte strobes select the bytes a write
+changes. Bits not listed read as zero and ignore writes.
 
 Access types
 ~~~~~~~~~~~~
