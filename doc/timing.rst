@@ -143,7 +143,8 @@ Groups left open
 ----------------
 
 These groups fell below 100 ps in the runs above and lie outside the receive
-queues, the RAM wrappers and the reset control. They are open.
+queues, the RAM wrappers and the reset control. The first three are closed in
+`Register read and received flit paths`_.
 
 .. list-table::
    :header-rows: 1
@@ -171,6 +172,125 @@ queues, the RAM wrappers and the reset control. They are open.
 
 In the run above the cache tracker's worst group is ``next_high_hot_q`` to
 ``out_high_q`` with 121.0 ps.
+
+Register read and received flit paths
+-------------------------------------
+
+The "before" figures are the ``make synth`` run on commit ``63af322`` above.
+The "after" figures are ``make synth`` on commit ``9bb47f5``, which holds the
+changes below, with four threads on a loaded machine. The group slacks were
+read from the same run repeated with extra path reports, which gave the same
+netlist and reports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Group
+     - Before
+     - After
+   * - ``paddr_i`` to ``prdata_o``
+     - 7.6 (32 ends)
+     - no path (184.0 from ``psel_i``)
+   * - ``paddr_i`` to ``pslverr_o``
+     - 79.6
+     - no path (382.0 from ``penable_i``)
+   * - ``paddr_i`` to any register
+     - not given
+     - 511.2 (``u_csr.rx_credits_q``)
+   * - ``u_lphy_rx.flit_q`` to ``u_llctl.u_rx.credit_q``
+     - 95.8 (50 ends)
+     - 1875.5
+   * - ``u_lphy_rx.flit_q`` to the valid bits and the refusal of
+       ``u_llctl.u_rx``
+     - not given
+     - 289.6 (``uncorr_valid_q``)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Before
+     - After
+   * - Worst slack
+     - 7.6 ps
+     - -132.6 ps (``rst_ni`` to ``u_rxq.ram_count_q``, ``jy_rxq``)
+   * - Total negative slack
+     - 0
+     - -924.9
+   * - Failing endpoints
+     - 0
+     - 33
+   * - Area (``area.rpt``)
+     - 50930.6
+     - 51060.6
+   * - Cells / registers
+     - 257419 / 42139
+     - 258688 / 42356
+
+The changes are these:
+
+* **APB read** (``jy_csr``). The read multiplexer and the address decode are
+  registered in the setup phase, which APB4 holds ``paddr_i`` and
+  ``pwrite_i`` stable through, so ``prdata_o`` and ``pslverr_o`` come from
+  registers gated by the access phase and the resets. ``pready_o`` stays 1. A
+  read returns the value that the register held in the setup phase, as the
+  register map states. The counter write select is registered the same way,
+  which takes ``paddr_i`` off the event counters (92.9 ps in an intermediate
+  run). The setup registers have no reset and load in every cycle, also in the
+  last cycle of a reset, so an access whose access phase is the first cycle
+  after a reset completes as before.
+* **Received credit fields** (``jy_llctl_rx``). The credit and
+  acknowledgment fields load from every valid flit, and their valid bits are
+  set without the refusal and masked by the registered refusal a cycle later.
+  The CRC, the slot walk and the received field checks therefore drive a few
+  valid bits instead of the enable of 50 credit bits. The fields are read only
+  beside their valid bits.
+* **Refusal register** (``jy_llctl_rx``). The refusal keeps its valid bit and
+  cause in registers and registers the three candidates for its information
+  beside them, and the information is picked after the register. This takes
+  the cause priority off the 32 information bits, which fell to 85.8 ps and
+  -12.9 ps in intermediate runs.
+
+Every outcome of the received value rules is unchanged, and assertions
+compare each new register with the form it replaces in every simulation.
+
+Four ``make synth`` runs of this work gave a worst slack of -141.4, -81.0,
+68.6 and -132.6 ps, each time on paths that these changes did not touch,
+which confirms the spread given above. The groups below 100 ps in the after
+run are open:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Group
+     - After
+   * - ``rst_ni`` to ``ram_count_q`` and ``wr_addr_q`` of the header queues
+       (``jy_rxq``)
+     - -132.6
+   * - ``u_unpack.pend_sz_q`` to the Mem Data queue pointers (``jy_rxq``)
+     - -51.3
+   * - ``u_lphy_rx.flit_q`` to ``u_llr.span_q``
+     - -21.6
+   * - ``u_lphy_rx.flit_q`` through the slot walk to ``u_llctl.u_rx.owed_q``
+     - -9.4
+   * - ``next_high_hot_q`` to ``out_high_q`` (``jy_cachetrk``)
+     - 56.5
+   * - ``u_train.rx_map_q`` to ``u_train.width_x8_q``
+     - 69.9
+
+In an earlier run of this work, the flush timer compare (``u_csr.flush_timer_q``
+and ``u_llctl.flush_count_q``) to ``u_credit.pending_q`` fell to -141.4 ps. It
+had 176.6 ps in the after run. A registered compare would apply a new flush
+time a cycle late, so it was not made.
+
+On commit ``9bb47f5``, ``make lint`` and ``make elab`` are clean, the register
+and link layer unit tests (``TESTS='^(csr|llctl_)'``, 29 tests) pass, and all
+92 top-level tests (``TESTS='^c2c_'``) pass, among them the ten that the
+known-issues list expects to fail. ``make pnr``, ``make coverage``, ``make
+formal`` and the mutants were not run for these changes.
 
 Earlier changes
 ---------------
