@@ -33,6 +33,13 @@ resets       -->| jy_rst_ctrl                                                   
 - 256 host memory requests in flight over a 512-bit AXI4 manager
 - 128 accelerator cache requests in flight, snoops and a flush handshake for
   link restart
+- training over the lanes and a 2-wire sideband, with a time limit on every
+  state that waits for the far end, so a late or restarted far end brings the
+  link up without a register write, and lane alignment that keeps working
+  lanes through bit errors
+- sideband frames in which every error of one or two bits is caught
+- every received message field with unassigned values checked, with a
+  specified outcome for each
 - APB4 registers, error logs and a level interrupt
 - one 400 MHz clock for the whole block
 - build options to leave out the cache channels (`CACHE_EN=0`) or the spare
@@ -62,10 +69,10 @@ Continuous integration (`.ci/run`) runs `make lint elab formal test coverage mut
 routes the layout build, which has a 64-entry replay buffer and 32 entries in
 each tracker (`LLRB_DEPTH=64 MEM_TRACKERS=32 CACHE_TRACKERS=32`), checks the
 routed netlist against the RTL with the equivalence checker and runs the
-synthesized netlist in the simulator, and it fails on any miss. The design is past the 40,000 cells at which the requirements allow
-reduced sizes or a layout unit by unit, and the reduced sizes were run, so that
-the whole block is placed with its own ports and constraints and proved
-against its RTL in one piece. At these sizes it still synthesizes to
+synthesized netlist in the simulator, and it fails on any miss. The full-size
+design is too large for one layout run, so the layout build uses these reduced
+sizes, and the whole block is placed with its own ports and constraints and
+proved against its RTL in one piece. At these sizes it still synthesizes to
 209,741 logic cells and 105 RAM macros, because the lane datapath, the receive
 queues and the packer do not shrink with them. The port budgets count from the
 clock at the flip-flops, as [doc/interface.rst](doc/interface.rst) specifies.
