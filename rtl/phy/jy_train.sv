@@ -86,6 +86,7 @@ module jy_train
   logic failure;
   logic retrain;
   logic lane_lost;
+  logic map_complete;
 
   // Lanes
   logic [PhyLanes-1:0] rx_phy_good;
@@ -345,6 +346,11 @@ module jy_train
   // Enter a state, or HELLO again
   assign enter = (state_d != state_q) || time_out;
 
+  // Spell out the move from MAP to DESKEW for the width register. Lost lock, failures and time
+  // limits never end MAP, so this term leaves the lane watch off the width register's path.
+  assign map_complete = (state_q == TS_MAP) && announced_q &&
+      (map_index_q == LaneIdWidth'(PhyLanes)) && !far_restarted;
+
   // Compare the timer one cycle early, so the limit reaches the sequencer from a register
   assign limited = (state_q inside {TS_HELLO, TS_LOCK, TS_REPORT, TS_DESKEW, TS_DESKEWED,
       TS_FAILED}) || (state_q == TS_ACTIVE && !rx_up_q && !sod_i);
@@ -501,7 +507,7 @@ module jy_train
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       width_x8_q <= 1'b0;
-    end else if (state_q == TS_MAP && state_d == TS_DESKEW) begin
+    end else if (map_complete) begin
       width_x8_q <= x8_q;
     end
   end
@@ -537,6 +543,7 @@ module jy_train
   `JY_ASSERT_KNOWN(pattern_known_a, tx_pattern_o)
   `JY_ASSERT(up_only_data_a, phy_up_o == (tx_pattern_o == TP_DATA))
   `JY_ASSERT(sod_then_data_a, (tx_pattern_o == TP_SOD) |=> (tx_pattern_o == TP_DATA))
+  `JY_ASSERT(map_complete_a, map_complete == (state_q == TS_MAP && state_d == TS_DESKEW))
   `JY_ASSERT(width_frozen_a, (tx_pattern_o == TP_DATA) |-> $stable(width_x8_o))
   `JY_ASSERT(map_frozen_a, !(state_q inside {TS_REPORT, TS_MAP}) |=> $stable(rx_lane_map_o))
   `JY_ASSERT(attempts_range_a, int'(attempts_q) < TrainAttempts)
