@@ -66,6 +66,19 @@ module jy_cachetrk_cmp
     return node[0];
   endfunction
 
+  // Pick the lowest requesting group
+  function automatic logic [HighCount-1:0] lowest_group(logic [Trackers-1:0] request);
+    logic [HighCount-1:0] group;
+    logic [HighCount-1:0] below;
+    group = '0;
+    for (int i = 0; i < Trackers; i++) begin
+      if (request[i]) group[i/LowCount] = 1'b1;
+    end
+    below = group << 1;
+    for (int shift = 1; shift < HighCount; shift = shift * 2) below = below | (below << shift);
+    return group & ~below;
+  endfunction
+
   // Gather the granted fields
   function automatic cmp_fields_t granted_fields(logic [Trackers-1:0] grant,
                                                  cmp_fields_t [Trackers-1:0] fields);
@@ -116,6 +129,7 @@ module jy_cachetrk_cmp
   logic            [          LowCount-1:0] cmp_low_above;
   logic            [          LowCount-1:0] cmp_low_below;
   logic            [         HighCount-1:0] cmp_high_hot;
+  logic            [         HighCount-1:0] cmp_group_hot;
   logic            [         HighCount-1:0] cmp_high_gnt;
   logic            [         HighCount-1:0] cmp_high_above;
   logic            [         HighCount-1:0] cmp_high_below;
@@ -156,8 +170,11 @@ module jy_cachetrk_cmp
     // Skip the entry picked last cycle, whose mask is not yet in cmp_mask_q
     if (cmp_picked_q) begin
       cmp_node = cmp_node_next_above.valid ? cmp_node_next_above : cmp_node_next_below;
+      cmp_group_hot = cmp_node_next_above.valid ? lowest_group(cmp_request_i & cmp_mask_next) :
+        lowest_group(cmp_request_i & cmp_below_next);
     end else begin
       cmp_node = cmp_node_above.valid ? cmp_node_above : cmp_node_all;
+      cmp_group_hot = cmp_node_above.valid ? lowest_group(cmp_above) : lowest_group(cmp_request_i);
     end
     cmp_index  = cmp_node.index;
     cmp_fields = cmp_node.fields;
@@ -203,7 +220,9 @@ module jy_cachetrk_cmp
     .rdata_o(out_data)
   );
 
-  // Register the output fields
+  // Register the output fields. The group code comes from the group requests rather than from
+  // the picked index, because decoding the index put the whole tree on the path to out_high_q.
+  // The two agree whenever a pick is made, and out_gnt ignores the code otherwise.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
@@ -216,7 +235,7 @@ module jy_cachetrk_cmp
     end else if (out_load) begin
       out_valid_q <= cmp_any;
       out_low_q <= cmp_low_hot;
-      out_high_q <= cmp_high_hot;
+      out_high_q <= cmp_group_hot;
       out_kind_q <= cmp_fields.kind;
       out_state_q <= cmp_fields.state;
       out_err_q <= cmp_fields.err;
@@ -330,6 +349,7 @@ module jy_cachetrk_cmp
              cmp_picked_q ? cmp_mask_next : cmp_mask_q))
   `JY_ASSERT(cmp_tree_fields_a, cmp_fields == granted_fields(cmp_gnt, fields_i))
   `JY_ASSERT(cmp_request_reg_a, cmp_request_i == cmp_request)
+  `JY_ASSERT(cmp_group_hot_a, cmp_any |-> (cmp_group_hot == cmp_high_hot))
   `JY_ASSERT(cmp_mask_next_a, cmp_any |-> (cmp_mask_d == above_one(cmp_gnt)))
   `JY_ASSERT(out_gnt_onehot_a, $onehot0(out_gnt) && ((out_gnt != '0) == out_valid_q))
   `JY_ASSERT(out_gnt_entry_a,
