@@ -79,6 +79,14 @@ module jy_cachetrk_cmp
     return group & ~below;
   endfunction
 
+  // Mask the groups above a one-hot group
+  function automatic logic [HighCount-1:0] groups_above(logic [HighCount-1:0] hot);
+    logic [HighCount-1:0] above;
+    above = hot << 1;
+    for (int shift = 1; shift < HighCount; shift = shift * 2) above = above | (above << shift);
+    return above;
+  endfunction
+
   // Gather the granted fields
   function automatic cmp_fields_t granted_fields(logic [Trackers-1:0] grant,
                                                  cmp_fields_t [Trackers-1:0] fields);
@@ -130,6 +138,8 @@ module jy_cachetrk_cmp
   logic            [          LowCount-1:0] cmp_low_below;
   logic            [         HighCount-1:0] cmp_high_hot;
   logic            [         HighCount-1:0] cmp_group_hot;
+  logic            [         HighCount-1:0] cmp_group_above;
+  logic            [         HighCount-1:0] cmp_group_below;
   logic            [         HighCount-1:0] cmp_high_gnt;
   logic            [         HighCount-1:0] cmp_high_above;
   logic            [         HighCount-1:0] cmp_high_below;
@@ -194,6 +204,8 @@ module jy_cachetrk_cmp
       cmp_high_above[high] = (IndexWidth'(high) > (cmp_index >> LowBits));
       cmp_high_below[high] = !cmp_high_above[high] && !cmp_high_hot[high];
     end
+    cmp_group_above = groups_above(cmp_group_hot);
+    cmp_group_below = ~(cmp_group_above | cmp_group_hot);
     for (int i = 0; i < Trackers; i++) begin
       cmp_gnt[i] = cmp_high_gnt[i/LowCount] && cmp_low_hot[i%LowCount];
       cmp_mask_d[i] = cmp_high_above[i/LowCount]
@@ -220,9 +232,10 @@ module jy_cachetrk_cmp
     .rdata_o(out_data)
   );
 
-  // Register the output fields. The group code comes from the group requests rather than from
-  // the picked index, because decoding the index put the whole tree on the path to out_high_q.
-  // The two agree whenever a pick is made, and out_gnt ignores the code otherwise.
+  // Register the output fields. The group codes come from the group requests rather than from
+  // the picked index, because decoding the index put the whole tree on the path to out_high_q
+  // and the next group masks. The two agree whenever a pick is made, and the codes are read only
+  // after a pick.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
@@ -271,9 +284,9 @@ module jy_cachetrk_cmp
       if (cmp_picked_q) cmp_mask_q <= cmp_mask_next;
       next_low_above_q  <= cmp_low_above;
       next_low_below_q  <= cmp_low_below;
-      next_high_hot_q   <= cmp_high_hot;
-      next_high_above_q <= cmp_high_above;
-      next_high_below_q <= cmp_high_below;
+      next_high_hot_q   <= cmp_group_hot;
+      next_high_above_q <= cmp_group_above;
+      next_high_below_q <= cmp_group_below;
     end
   end
 
@@ -350,6 +363,8 @@ module jy_cachetrk_cmp
   `JY_ASSERT(cmp_tree_fields_a, cmp_fields == granted_fields(cmp_gnt, fields_i))
   `JY_ASSERT(cmp_request_reg_a, cmp_request_i == cmp_request)
   `JY_ASSERT(cmp_group_hot_a, cmp_any |-> (cmp_group_hot == cmp_high_hot))
+  `JY_ASSERT(cmp_group_above_a, cmp_any |-> (cmp_group_above == cmp_high_above))
+  `JY_ASSERT(cmp_group_below_a, cmp_any |-> (cmp_group_below == cmp_high_below))
   `JY_ASSERT(cmp_mask_next_a, cmp_any |-> (cmp_mask_d == above_one(cmp_gnt)))
   `JY_ASSERT(out_gnt_onehot_a, $onehot0(out_gnt) && ((out_gnt != '0) == out_valid_q))
   `JY_ASSERT(out_gnt_entry_a,
