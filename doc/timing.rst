@@ -292,6 +292,95 @@ and link layer unit tests (``TESTS='^(csr|llctl_)'``, 29 tests) pass, and all
 known-issues list expects to fail. ``make pnr``, ``make coverage``, ``make
 formal`` and the mutants were not run for these changes.
 
+Training width and cache completion pick
+----------------------------------------
+
+The "before" figures are the ``make synth`` run on commit ``9bb47f5`` above.
+The "after" figures are from the command that ``make synth`` runs, with three
+threads and extra path reports, on commit ``36b7894``. For the first change
+alone (the logic of commit ``71c18a8``), ``make synth`` and the same command
+with extra path reports gave the same netlist byte for byte.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Group
+     - Before
+     - ``71c18a8``
+     - After
+   * - ``u_train.rx_map_q`` to ``u_train.width_x8_q``
+     - 69.9
+     - not given
+     - no path (1723.1 from ``state_q``)
+   * - ``next_high_hot_q`` to ``out_high_q`` (``jy_cachetrk``)
+     - 56.5
+     - 577.6
+     - 500.4
+   * - ``next_high_hot_q`` to ``next_high_hot_q``
+     - not given
+     - 20.1
+     - over 100
+   * - ``next_high_hot_q`` to ``next_low_above_q`` and ``out_low_q``
+     - not given
+     - over 104
+     - 54.2 and 85.0
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Measure
+     - Before
+     - ``71c18a8``
+     - After
+   * - Worst slack
+     - -132.6 ps
+     - -127.9 ps
+     - -144.6 ps (``u_lphy_rx.flit_q`` to ``u_llctl.ack_count_q``)
+   * - Total negative slack
+     - -924.9
+     - -915.2
+     - -320.4
+   * - Failing endpoints
+     - 33
+     - 24
+     - 4
+   * - Area (``area.rpt``)
+     - 51060.6
+     - 51117.3
+     - 51217.5
+
+The changes are these:
+
+* **Width register** (``jy_train``). The width register loads on a term that
+  spells out the move from MAP to DESKEW (the far state, the frame and the
+  last map slot). Lost lock, failures and time limits never end MAP, so the
+  lane watch over ``rx_map_q`` no longer reaches the register, and the width
+  still changes in the same cycle as before.
+* **Completion group code** (``jy_cachetrk_cmp``). ``out_high_q`` and the
+  three next group masks load from the lowest requesting group of each tree's
+  requests instead of from a decode of the picked index, so the 7-level tree
+  is off these paths. The codes differ from the decode only when nothing is
+  picked, and they are read only after a pick.
+
+Assertions compare the new load term and the new codes with the forms they
+replace in every simulation. The low half of the index still comes from the
+tree, and its group (54.2 ps) is open.
+
+On commit ``36b7894``, ``make lint`` and ``make elab`` are clean, the
+training and cache tracker unit tests (``TESTS='^(train_|cachetrk_)'``, 11
+tests) pass, the three tasks of ``formal/jy_cachetrk.sby`` pass, and these
+top-level tests pass: ``c2c_mix``, ``c2c_latency``, ``c2c_latency_skew``,
+``c2c_replay``, ``c2c_replay_sweep``, ``c2c_bw_read``, ``c2c_reset_rst``,
+``c2c_reset_por``, ``c2c_first_access``, ``c2c_error_ll_reset``,
+``c2c_degrade``, ``c2c_lane_regs_repair`` and ``c2c_lane_regs_reversed_x8``.
+The logic of commit ``71c18a8`` also passed ``c2c_mix_reversed``,
+``c2c_retrain``, ``c2c_train_sequence_retrain``, the ten
+``c2c_lane_regs_`` tests and ``c2c_far_rtl_lanes_repair`` and ``_degrade``.
+The whole ``TESTS='^c2c_'`` set, ``make pnr``, ``make coverage`` and the
+mutants were not run for these changes.
+
 Earlier changes
 ---------------
 
