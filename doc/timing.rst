@@ -297,9 +297,9 @@ Training width and cache completion pick
 
 The "before" figures are the ``make synth`` run on commit ``9bb47f5`` above.
 The "after" figures are from the command that ``make synth`` runs, with three
-threads and extra path reports, on commit ``36b7894``. For the first change
-alone (the logic of commit ``71c18a8``), ``make synth`` and the same command
-with extra path reports gave the same netlist byte for byte.
+threads and extra path reports, on commit ``36b7894``. ``make synth`` on that
+commit gave the same netlist byte for byte, and so did the two runs of the
+first change alone (the logic of commit ``71c18a8``).
 
 .. list-table::
    :header-rows: 1
