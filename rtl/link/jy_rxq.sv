@@ -246,7 +246,26 @@ module jy_rxq #(
                                OutCountWidth'(out_n);
       end
     end
-    step_next = step[out_ready_i][in_count_i];
+  end
+
+  // Pick the step by count, then by ready.
+  // Select with explicit AND-OR terms so synthesis can't share the adders of the steps and put
+  // them behind the late count and ready.
+  localparam int unsigned StepWidth = $bits(step_t);
+
+  logic  [Counts-1:0] count_hot;
+  step_t [       1:0] step_by_count;
+
+  always_comb begin
+    for (int n = 0; n < Counts; n++) count_hot[n] = (in_count_i == InCountWidth'(n));
+    for (int p = 0; p < 2; p++) begin
+      step_by_count[p] = '0;
+      for (int n = 0; n < Counts; n++) begin
+        step_by_count[p] = step_t'(step_by_count[p] | ({StepWidth{count_hot[n]}} & step[p][n]));
+      end
+    end
+    step_next = step_t'(({StepWidth{!out_ready_i}} & step_by_count[0]) |
+                        ({StepWidth{out_ready_i}} & step_by_count[1]));
   end
 
   // Form the data selects without the message count.
@@ -340,6 +359,7 @@ module jy_rxq #(
   assign overflow_o = (in_count_i != '0) && !accept;
 
   `JY_ASSERT(in_count_bound_a, 32'(in_count_i) <= Ports)
+  `JY_ASSERT(step_pick_a, step_next == step[out_ready_i][in_count_i])
   // Check the picked step
   `JY_ASSERT(
     step_match_a,
