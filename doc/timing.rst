@@ -292,6 +292,86 @@ and link layer unit tests (``TESTS='^(csr|llctl_)'``, 29 tests) pass, and all
 known-issues list expects to fail. ``make pnr``, ``make coverage``, ``make
 formal`` and the mutants were not run for these changes.
 
+Receive queue step pick
+-----------------------
+
+A receive queue (``jy_rxq``) forms its next pointers and counts for every
+message count and for a pop or none, from its registers alone, and the late
+``in_count_i`` and ``out_ready_i`` then pick one of these steps. Synthesis
+had shared the adders of the steps and placed them behind the pick, so the
+ready of the Mem Req_Rsp queue, which carries ``rst_ni`` through the port
+enable and the memory tracker, and the Mem Data message count, which comes from
+``pend_sz_q`` through line assembly, each ran through a carry chain. The pick
+is now written as AND-OR terms of a one-hot count and the ready, which keeps
+the adders ahead of it. An assertion compares the picked step with the
+indexed form in every simulation. The behaviour is unchanged cycle for cycle.
+
+The trackers' readies toward the receive queues still carry ``rst_ni``. An
+enable without it was not needed for these groups, and it would add a port to
+both trackers.
+
+The "before" figures are the after run of `Register read and received flit
+paths`_ (commit ``9bb47f5``). The "after" figures are ``make synth`` on commit
+``f59504b`` with three threads, which also holds the merges made since
+``9bb47f5``. The group slacks were read from the same run repeated with extra
+path reports, which gave the same netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Measure
+     - Before
+     - After
+   * - ``rst_ni`` to ``ram_count_q`` and ``wr_addr_q`` of the header queues
+     - -132.6
+     - 291.2 (``wr_addr_q``)
+   * - ``pend_sz_q`` to the Mem Data queue pointers
+     - -51.3
+     - 157.0 (``total_q``)
+   * - Worst slack of the design
+     - -132.6
+     - 58.8 (``u_pack.owed_full_q``)
+   * - Total negative slack
+     - -924.9
+     - 0
+   * - Failing endpoints
+     - 33
+     - 0
+   * - Area (``area.rpt``)
+     - 51060.6
+     - 51211.4
+   * - Cells / registers
+     - 258688 / 42356
+     - 259356 / 42372
+
+The groups below 100 ps in the after run lie outside the receive queues and
+are open:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Group
+     - After
+   * - ``u_pack.starve_q`` to ``owed_full_q``, ``owed_be_en_q`` and
+       ``owed_mem_q`` (``jy_pack``)
+     - 58.8
+   * - ``rst_ni`` through ``cache_cmp_valid_o`` to ``u_cmp.out_valid_q``
+       (``jy_cachetrk``)
+     - 66.9
+   * - ``next_high_hot_q`` to ``out_high_q`` (``jy_cachetrk``)
+     - 74.9
+
+On commit ``f59504b``, ``make lint`` and ``make elab`` are clean, the
+unpacker unit tests (``TESTS='^unpack_'``) pass, and the receive queue proofs
+of ``make formal`` (both port counts and the cover task of ``jy_rxq``) pass.
+Ten top-level tests pass: ``c2c_mix``, ``c2c_latency``, ``c2c_latency_skew``,
+``c2c_replay``, ``c2c_replay_sweep``, ``c2c_bw_read``, ``c2c_reset_rst``,
+``c2c_reset_por``, ``c2c_first_access`` and ``c2c_error_ll_reset``. The other
+top-level tests, ``make pnr``, ``make coverage`` and the mutants were not run
+for this change.
+
 Earlier changes
 ---------------
 
