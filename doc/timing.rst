@@ -368,9 +368,10 @@ unpacker unit tests (``TESTS='^unpack_'``) pass, and the receive queue proofs
 of ``make formal`` (both port counts and the cover task of ``jy_rxq``) pass.
 Ten top-level tests pass: ``c2c_mix``, ``c2c_latency``, ``c2c_latency_skew``,
 ``c2c_replay``, ``c2c_replay_sweep``, ``c2c_bw_read``, ``c2c_reset_rst``,
-``c2c_reset_por``, ``c2c_first_access`` and ``c2c_error_ll_reset``. The other
-top-level tests, ``make pnr``, ``make coverage`` and the mutants were not run
-for this change.
+``c2c_reset_por``, ``c2c_first_access`` and ``c2c_error_ll_reset``. A run of
+all 104 top-level tests (``TESTS='^c2c_'``) was stopped after 99 of them had
+passed, with none failed, so five were not run. ``make pnr``, ``make
+coverage`` and the mutants were not run for this change.
 
 Earlier changes
 ---------------
