@@ -378,6 +378,25 @@ module jy_llctl_rx
       end
     end
   end
+
+  // Refuse the flit whatever its CRC, as the causes above do for an accepted one
+  logic flit_refused;
+  assign flit_refused = (!init_rcvd_q && !init_flit) || (init_rcvd_q && is_control && is_init) ||
+                        ctl_unknown || malformed || (is_control && is_init && wrap_low) ||
+                        msg_field_bad || ack_over;
+
+  // Form the owed count ahead of the CRC, which then only picks it
+  logic [OwedWidth-1:0] owed_pick;
+  logic                 owed_be_pick;
+  always_comb begin
+    owed_pick = owed_q;
+    owed_be_pick = owed_be_q;
+    if (!flit_refused && !is_control) begin
+      owed_pick = owed_next;
+      owed_be_pick = owed_be_next;
+    end
+  end
+
   assign take_data = accept_o && !is_control && init_rcvd_q;
   assign take_control = accept_o && is_control && is_llcrd && init_rcvd_q;
 
@@ -450,16 +469,14 @@ module jy_llctl_rx
             wrap_q <= init.wrap;
             version_q <= init.version;
           end
-          if (!is_control) begin
-            owed_q <= owed_next;
-            owed_be_q <= owed_be_next;
-          end
           up_all_data_q <= is_all_data;
           up_owed_q <= owed_q;
         end
 
         // Set the valid bits without the refusal, which masks them a cycle later
         if (accept_o) begin
+          owed_q <= owed_pick;
+          owed_be_q <= owed_be_pick;
           wrap_valid_q <= is_control && is_init;
           if (take_data || take_control) begin
             ack_valid_q <= (ack_count != '0);
@@ -544,6 +561,15 @@ module jy_llctl_rx
                                        (taken && take_data && absent_seen)))
   `JY_ASSERT(credit_field_a, credit_valid_o |-> (credit_o == $past(credits)))
   `JY_ASSERT(uncorr_as_before_a, $past(rst_ni) |-> (uncorr_event_o === $past(uncorr_d)))
+  `JY_ASSERT(refused_as_before_a, uncorr_d.valid == (accept_o && flit_refused))
+
+  // Check the owed count against its direct form
+  logic [OwedWidth-1:0] owed_direct;
+  logic                 owed_be_direct;
+  assign owed_direct = clear_i ? '0 : ((taken && !is_control) ? owed_next : owed_q);
+  assign owed_be_direct = clear_i ? 1'b0 : ((taken && !is_control) ? owed_be_next : owed_be_q);
+  `JY_ASSERT(owed_as_before_a, $past(rst_ni) |-> ({owed_q, owed_be_q} == $past
+                               ({owed_direct, owed_be_direct})))
   `JY_ASSERT(ack_field_a, ack_valid_o |-> (ack_count_o == $past(ack_count)))
   `JY_ASSERT_KNOWN(up_valid_known_a, up_valid_o)
   `JY_ASSERT_KNOWN(rx_events_known_a, {retryable_good_o, crc_error_o, retry_valid_o})

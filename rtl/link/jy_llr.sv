@@ -47,6 +47,7 @@ module jy_llr
   localparam logic [SeqWidth-1:0] LastSeq = SeqWidth'(LlrbDepth - 1);
   localparam logic [SeqCountWidth-1:0] Entries = SeqCountWidth'(LlrbDepth);
   // Spans stop at 256, above any wrap value, which keeps their compares exact
+  localparam int unsigned SeqLimit = 1 << SeqWidth;
   localparam logic [SeqCountWidth-1:0] SpanLimit = SeqCountWidth'(1 << SeqWidth);
   localparam int unsigned FrameCountWidth = $clog2(RetryFrames + 1);
   localparam logic [FrameCountWidth-1:0] LastFrame = FrameCountWidth'(RetryFrames);
@@ -54,6 +55,9 @@ module jy_llr
   localparam logic [TimerWidth-1:0] TimerLast = TimerWidth'(RetryTimeout - 1);
   localparam logic [RetryCountWidth-1:0] RetryMax = RetryCountWidth'(RetryLimit);
   localparam logic [RetryCountWidth-1:0] ReinitMax = RetryCountWidth'(PhyReinitLimit);
+
+  // Signed bounds wide enough for a sum of three sequence numbers
+  typedef logic signed [SeqWidth+2:0] ack_bound_t;
 
   typedef enum logic [1:0] {
     LOCAL_NORMAL = 2'd0,
@@ -163,6 +167,14 @@ module jy_llr
   logic            [       SeqWidth-1:0] ack_discard;
   logic            [       SeqWidth-1:0] ack_ahead;
   logic                                  ack_bad;
+  ack_bound_t                            echo_over_low;
+  ack_bound_t                            echo_over_high;
+  ack_bound_t                            echo_under_low;
+  ack_bound_t                            echo_under_high;
+  ack_bound_t                            fill_over_low;
+  ack_bound_t                            fill_over_high;
+  ack_bound_t                            fill_over_wrapped;
+  ack_bound_t                            ptr_wrap_low;
   logic                                  ack_taken;
   logic                                  timeout;
   logic                                  escalate;
@@ -242,17 +254,97 @@ module jy_llr
   // Check a Retry.Ack
   assign ack_discard = seq_dist(eseq_q, rx_ack.echo_eseq, rx_wrap_q);
   assign ack_ahead = seq_dist(rx_ack.wr_ptr, eseq_q, rx_wrap_q);
+
+  // Move the Retry.Ack bounds onto the received fields
+  // The span and fill limits are turned into bounds on Echo_Eseq and on Num_Free_Buf + Wr_Ptr,
+  // formed from registers alone, so the flit only meets one compare per bound. Both branches of
+  // the wrap are bounded and the order of the field against Eseq picks one. The sums are exact
+  // whenever the field is within the wrap, and a field beyond it is refused either way. A Wr_Ptr
+  // far below an Eseq beyond the wrap has its distance taken modulo 256, as in seq_dist.
+  always_comb begin
+    ack_bound_t eseq;
+    ack_bound_t wrap;
+    ack_bound_t owed;
+    eseq = ack_bound_t'(eseq_q);
+    wrap = ack_bound_t'(rx_wrap_q);
+    owed = ack_bound_t'(ack_owed_i);
+    echo_over_low = eseq - ack_bound_t'(span_q);
+    echo_over_high = eseq + wrap + 1'b1 - ack_bound_t'(span_q);
+    echo_under_low = eseq - ack_bound_t'(req_span_q);
+    echo_under_high = eseq + wrap + 1'b1 - ack_bound_t'(req_span_q);
+    ptr_wrap_low = eseq - wrap - 1'b1;
+    fill_over_low = wrap + eseq - owed;
+    fill_over_high = eseq - owed - 1'b1;
+    fill_over_wrapped = eseq - owed - ack_bound_t'(SeqLimit + 1);
+  end
+
+  // Compare the fields with the bounds
+  always_comb begin
+    ack_bound_t echo;
+    ack_bound_t fill;
+    logic echo_low;
+    logic ptr_low;
+    logic ptr_wrapped;
+    logic echo_out;
+    echo = ack_bound_t'(rx_ack.echo_eseq);
+    fill = ack_bound_t'(rx_ack.num_free_buf) + ack_bound_t'(rx_ack.wr_ptr);
+    echo_low = (rx_ack.echo_eseq <= eseq_q);
+    ptr_low = (rx_ack.wr_ptr < eseq_q);
+    ptr_wrapped = (ack_bound_t'(rx_ack.wr_ptr) < ptr_wrap_low);
+    if (echo_low) echo_out = (echo < echo_over_low) || (echo > echo_under_low);
+    else echo_out = (echo < echo_over_high) || (echo > echo_under_high);
+    ack_bad = (rx_ack.echo_eseq > rx_wrap_q) || echo_out;
+    if (wrap_known_q) begin
+      ack_bad = ack_bad || (rx_ack.wr_ptr > rx_wrap_q);
+      if (ptr_wrapped) ack_bad = ack_bad || (fill > fill_over_wrapped);
+      else if (ptr_low) ack_bad = ack_bad || (fill > fill_over_high);
+      else ack_bad = ack_bad || (fill > fill_over_low);
+    end
+  end
+  assign ack_taken = ack_valid && !ack_bad;
+
+  // Check a Retry.Ack directly for the assertions
+  logic ack_bad_direct;
   always_comb begin
     logic [SeqCountWidth:0] held;
     held = (SeqCountWidth + 1)'(rx_ack.num_free_buf) + (SeqCountWidth + 1)'(ack_ahead) +
            (SeqCountWidth + 1)'(ack_owed_i);
-    ack_bad = (rx_ack.echo_eseq > rx_wrap_q) || (SeqCountWidth'(ack_discard) > span_q) ||
-              (SeqCountWidth'(ack_discard) < req_span_q);
+    ack_bad_direct = (rx_ack.echo_eseq > rx_wrap_q) || (SeqCountWidth'(ack_discard) > span_q) ||
+                     (SeqCountWidth'(ack_discard) < req_span_q);
     if (wrap_known_q) begin
-      ack_bad = ack_bad || (rx_ack.wr_ptr > rx_wrap_q) || (held > (SeqCountWidth + 1)'(rx_wrap_q));
+      ack_bad_direct = ack_bad_direct || (rx_ack.wr_ptr > rx_wrap_q) ||
+                       (held > (SeqCountWidth + 1)'(rx_wrap_q));
     end
   end
-  assign ack_taken = ack_valid && !ack_bad;
+
+  // Form the next spans ahead of the flit
+  // Each candidate is built without the CRC, which then only picks one. A span never passes the
+  // limit, so its top bit alone marks it full.
+  always_comb begin
+    logic [SeqCountWidth-1:0] span_step;
+    logic [SeqCountWidth-1:0] span_ack;
+    logic [SeqCountWidth-1:0] req_span_step;
+    logic [SeqCountWidth-1:0] req_span_hold;
+    span_step = span_q[SeqWidth] ? span_q : span_q + 1'b1;
+    span_ack = (after_frame_q && (rx_ack.subtype == RT_ACK) && !ack_bad) ?
+               SeqCountWidth'(ack_discard) : span_q;
+    req_span_step = req_span_q[SeqWidth] ? req_span_q : req_span_q + 1'b1;
+    req_span_hold = req_span_q;
+    if (req_sent) begin
+      req_span_step = '0;
+      req_span_hold = '0;
+    end
+
+    // Pick by the received flit
+    span_d = span_q;
+    req_span_d = req_span_hold;
+    if (rx_retryable_good_i && !rx_discard_o) begin
+      span_d = span_step;
+      req_span_d = req_span_step;
+    end else if (rx_retry_valid_i) begin
+      span_d = span_ack;
+    end
+  end
 
   // Read ahead for the replay, never beside a write
   assign read_now = (ack_due_q || replaying_q) && !req_valid && !wr_valid_i &&
@@ -274,8 +366,6 @@ module jy_llr
     eseq_d = eseq_q;
     rx_wrap_d = rx_wrap_q;
     wrap_known_d = wrap_known_q;
-    span_d = span_q;
-    req_span_d = req_span_q;
     discard_d = discard_q;
     timer_d = timer_q;
     num_retry_d = num_retry_q;
@@ -341,10 +431,6 @@ module jy_llr
 
     // Accept or discard retryable flits
     if (rx_retryable_good_i && !rx_discard_o) eseq_d = seq_next(eseq_q, rx_wrap_q);
-    if (rx_retryable_good_i && !rx_discard_o) begin
-      if (span_q != SpanLimit) span_d = span_q + 1'b1;
-      if (req_span_q != SpanLimit) req_span_d = req_span_q + 1'b1;
-    end
     if (rx_retryable_good_i && local_q == LOCAL_NORMAL && discard_q != '0) begin
       discard_d = discard_q - 1'b1;
     end
@@ -365,7 +451,6 @@ module jy_llr
     if (req_sent) begin
       local_d = LOCAL_WAIT;
       timer_d = '0;
-      req_span_d = '0;
       corr_d.retry_req_sent = 1'b1;
     end
     if (local_q == LOCAL_WAIT && phy_up_i) timer_d = timer_q + 1'b1;
@@ -405,7 +490,6 @@ module jy_llr
       echo_rcvd_d = rx_ack.echo_eseq;
       free_buf_rcvd_d = rx_ack.num_free_buf;
       discard_d = ack_discard;
-      span_d = SeqCountWidth'(ack_discard);
       if (local_q != LOCAL_NORMAL) begin
         local_d = LOCAL_NORMAL;
         num_retry_d = '0;
@@ -563,6 +647,7 @@ module jy_llr
   `JY_ASSERT(
     ack_between_spans_a,
     ack_taken |-> (SeqCountWidth'(ack_discard) >= req_span_q) && (SeqCountWidth'(ack_discard) <= span_q))
+  `JY_ASSERT(ack_bad_as_before_a, ack_valid |-> (ack_bad == ack_bad_direct))
   `JY_ASSERT(span_bound_a, (span_q <= SpanLimit) && (req_span_q <= SpanLimit))
   `JY_ASSERT(bad_ack_changes_nothing_a, (ack_valid && ack_bad && !ll_clear_i) |=> $stable
                                         ({discard_q, eseq_q, span_q, num_retry_q, num_reinit_q,
