@@ -292,6 +292,71 @@ and link layer unit tests (``TESTS='^(csr|llctl_)'``, 29 tests) pass, and all
 known-issues list expects to fail. ``make pnr``, ``make coverage``, ``make
 formal`` and the mutants were not run for these changes.
 
+Retry.Ack spans and owed count
+------------------------------
+
+The "before" figures are ``make synth`` on commit ``58507ff`` and the "after"
+figures ``make synth`` on commit ``d74ebdc``, which holds the changes below.
+Both ran with three threads, and the group slacks were read from the same runs
+with extra path reports. The latest run above had -21.6 ps on ``span_q`` and
+-9.4 ps on ``owed_q``, and the run on ``58507ff`` gives far more to each group,
+which again shows the spread.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Group
+     - Before
+     - After
+   * - ``u_lphy_rx.flit_q`` to ``u_llr.span_q``
+     - 274.9
+     - 159.3
+   * - ``u_lphy_rx.flit_q`` to ``u_llr.req_span_q``
+     - 285.1
+     - 230.4
+   * - ``u_lphy_rx.flit_q`` to ``u_llctl.u_rx.owed_q``
+     - 418.4
+     - 276.2
+   * - Worst slack of the design
+     - 44.6 (``u_llctl.tx_flit_q``)
+     - 8.0 (``u_cachetrk.u_cmp.out_low_q``)
+
+In both runs the late part of these paths is the received CRC, which reaches
+the accept of a retryable flit after about 1.8 ns. The changes make that
+accept the last select before each register:
+
+* **Retry.Ack check** (``jy_llr``). The span, request span and fill limits
+  are turned into bounds on Echo_Eseq and on Num_Free_Buf plus Wr_Ptr, formed
+  from registers alone, so each received field meets one compare per bound
+  instead of a distance, a sum and a compare.
+* **Spans** (``jy_llr``). The stepped span, stopped at 256 by its top bit, and
+  the span taken from an accepted Retry.Ack are formed ahead, and the received
+  flit only picks one. The request span is cleared as before when Retry.Req
+  goes out.
+* **Owed count** (``jy_llctl_rx``). The slot walk and the refusal causes form
+  the next owed count without the CRC, and the accept of the flit loads it.
+
+The values and checks are unchanged. Assertions compare the Retry.Ack check,
+the refusal and the owed count with their direct forms in every simulation.
+
+Every group stays above 100 ps in the after run, but each is lower than in
+the before run. The drop lies within the spread seen on the unchanged RTL
+(-21.6 and 274.9 ps on ``span_q``), and one run of each is too few to show a
+gain. After the accept the after run still has five gates to ``span_q``, two
+of them driving nine or more loads, so a further gain needs the spans to load
+without the accept. The area is 51142.8 after and 51086.1 before
+(``area.rpt``).
+
+On commit ``d74ebdc``, ``make lint`` and ``make elab`` are clean, the replay
+buffer proofs of ``make formal`` pass (depth 8, depth 4 and the cover task),
+and the link layer unit tests (``TESTS='^llctl_'``, 27 tests) pass. These ten
+top-level tests pass: ``c2c_mix``, ``c2c_latency``, ``c2c_latency_skew``,
+``c2c_replay``, ``c2c_replay_sweep``, ``c2c_bw_read``, ``c2c_reset_rst``,
+``c2c_reset_por``, ``c2c_first_access`` and ``c2c_error_ll_reset``. The other
+top-level tests, ``make pnr``, ``make coverage`` and the mutants were not run
+for these changes.
+
 Earlier changes
 ---------------
 
