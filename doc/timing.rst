@@ -16,11 +16,46 @@ group of endpoints with less margin than that can miss on an unrelated change,
 so you should treat every group below 100 ps as failing and fix it in the RTL.
 The clock, the uncertainty and the port budgets are never relaxed for this.
 
-Result
-------
+Release tree
+------------
 
-The "before" column is ``make synth`` on commit ``329fac7`` of the timing
-branch, before the changes below, and the "after" column ``make synth`` on
+``make synth`` on the release tree (commit ``92407c6``, four threads on a
+loaded machine) misses 400 MHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Measure
+     - Release tree
+   * - Worst slack
+     - -294.5 ps (``u_credit.tx_ge_q`` from ``u_pack.avail_q``)
+   * - Total negative slack
+     - -4515.9 ps
+   * - Worst 20 paths
+     - All from ``u_pack.avail_q`` through the slot takes, to
+       ``u_credit.tx_ge_q`` and ``tx_count_q`` and to the packer's
+       ``owed_entry_q``, ``owed_mem_q`` and ``older_q``
+   * - Area (``area.rpt``)
+     - 51137.4
+   * - Cells / registers
+     - 258826 / 42373
+
+The packer loop had 190 ps or more in every earlier run (see `Earlier
+changes`_), and no change of this round touched the packer's logic. The runs
+of single changes in the sections below gave worst slacks from -144.6 ps to
++58.8 ps, each in a different group. The estimate of one path therefore moves
+by 300 ps or more between runs of nearly the same RTL, and the design is not
+closed until every group keeps that much margin or the estimate is made
+repeatable. The next step is the packer loop: form the credit counters' next
+values for every take, so the late take only picks, as was done for the
+receive queues.
+
+Receive queue and reset control
+-------------------------------
+
+The "before" column is ``make synth`` on commit ``329fac7``, before the
+changes below, and the "after" column ``make synth`` on
 commit ``63af322``, which holds them. Both ran with four threads, the after run
 on a heavily loaded machine.
 
