@@ -979,8 +979,8 @@ Results
 -------
 
 The figures below are from the ``make test`` step of one run of ``.ci/run``,
-on the seeds of ``tests.txt``, with the C host end as the far end. All 123
-tests pass, 77 of them top-level tests.
+on the seeds of ``tests.txt``, with the C host end as the far end. All 160
+tests pass, 104 of them top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -1001,7 +1001,7 @@ tests pass, 77 of them top-level tests.
      - pass
    * - Replay, at most the round trip plus 20 cycles
      - ``c2c_replay``, ``c2c_replay_skew``, ``c2c_replay_sweep``
-     - 101 cycles (bound 122), 115 at 6 cycles of skew (bound 134), 118
+     - 101 cycles (bound 122), 115 at 6 cycles of skew (bound 134), 119
        at 6 cycles of skew over all 33 gearbox phases (bound 134)
      - pass
    * - Read bandwidth, at least 0.684 lines per cycle (17.5 GB/s)
@@ -1010,9 +1010,10 @@ tests pass, 77 of them top-level tests.
      - pass
 
 Replays run both ways in these tests. In ``c2c_replay_sweep`` the replays
-that the device sends reach the host end after at most 118 cycles, and so do
-those that the host end sends to the device. With the host-role RTL instance
-as the far end the same tests measured replays of 104, 118 and 122 cycles.
+that the device sends reach the host end after at most 118 cycles, and those
+that the host end sends reach the device after at most 119. With the
+host-role RTL instance as the far end the same tests measured replays of 104,
+118 and 122 cycles in an earlier run, which this round did not repeat.
 
 The C host end found three faults of the RTL that the host-role RTL instance
 had accepted, because it checks every training state that the device

@@ -92,12 +92,12 @@ the C host end of the testbench over a 40-cycle wire.
 |---|---|---|---|
 | Idle transmit latency | at most 5 cycles | 5 cycles, with and without 6 cycles of lane skew | `make test` (c2c_latency, c2c_latency_skew) |
 | Receive latency | at most 6 cycles plus the deskew | 5 cycles without skew, 11 with 6 cycles of skew (bound 12) | `make test` (c2c_latency, c2c_latency_skew) |
-| Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 101 cycles (bound 122), 115 with 6 cycles of skew and 118 over all gearbox phases at that skew (bound 134) | `make test` (c2c_replay, c2c_replay_skew, c2c_replay_sweep) |
+| Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 101 cycles (bound 122), 115 with 6 cycles of skew and 119 over all gearbox phases at that skew (bound 134) | `make test` (c2c_replay, c2c_replay_skew, c2c_replay_sweep) |
 | Read bandwidth, 64-byte lines, 200 ns memory | at least 17.5 GB/s | 19.9 GB/s (0.776 lines per cycle) at the host's default credits and 6 cycles of skew | `make test` (c2c_bw_read) |
 | Line and branch coverage | at least 90 % | 98.8 % of lines, 97.5 % of branches, every cover point reached | `make coverage` |
 | Formal proofs | every proof passes | all pass | `make formal` |
 | Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass | `make model` |
-| Full-size design at 400 MHz | no negative slack | worst slack -74.6 ps over 99 endpoints in the header receive queues, not met in the latest run (after the receive deskew and cache tracker completion pick changes); the runs of each change alone met it with 30.4 and 46.0 ps, and the estimate moves by about 100 ps from run to run (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
+| Full-size design at 400 MHz | no negative slack | not met: worst slack -294.5 ps, total negative slack -4515.9 ps, in the packer loop from `avail_q` to the credit counters; the estimate moves by 300 ps or more between runs (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
 | Layout build, every net routed | every net routed | 305,319 of 305,319 signal nets | `make pnr` |
 | Layout build, router DRC violations | none | 0 | `make pnr` |
 | Layout build, setup slack at the slow corner (WC) | no negative slack | 48.6 ps (245.9 ps at BC) | `make pnr` |
