@@ -22,8 +22,8 @@ borders between units.
 
 The reduction is smaller than the parameters suggest. The full-size design
 synthesizes to about 260,000 cells (``make synth``), and the layout build
-still synthesizes to 209,741 logic cells (35,879 of them registers) and 105
-RAM macros, measured by ``make pnr``. The lane datapath, the receive queues and the packer do not
+still synthesizes to 206,895 logic cells and 105 RAM macros, measured by
+``make pnr``. The lane datapath, the receive queues and the packer do not
 depend on the three parameters. The layout build is therefore far above the
 40,000 cells of the requirements, and no unit-by-unit layout was run.
 
@@ -183,15 +183,12 @@ pins for recovery and removal like any other pin.
 Results
 -------
 
-The figures below come from the latest complete run of ``make pnr``, on the
-RTL as committed with this document, with layout on 5 threads. Its proof
-against the RTL was then run again with the settings described under
-Equivalence, through ``make pnr PNR_STEPS=equivalence_rtl``, on the same
-netlist. An earlier run of this
-flow, on the RTL before the receive deskew and cache tracker timing changes
-and with the default register policy of synthesis, met the same layout
-targets (every net routed, no DRC violation, worst slacks of 44.0 ps for WC
-setup, 19.4 ps for WC hold, 246.3 ps for BC setup and 10.9 ps for BC hold).
+The figures below come from one complete run of ``make pnr`` on the release
+tree (commit ``92407c6``), with layout on 3 threads on a machine shared with
+other jobs. A run on the tree before the last timing changes of the receive
+queues, the replay buffer, the training width and the cache tracker (commit
+``c70de56``) met the same targets, with worst slacks of 141.6 ps for WC setup,
+29.7 ps for WC hold, 296.4 ps for BC setup and 9.8 ps for BC hold.
 
 .. list-table::
    :header-rows: 1
@@ -202,31 +199,31 @@ setup, 19.4 ps for WC hold, 246.3 ps for BC setup and 10.9 ps for BC hold).
      - Result
    * - Signal nets routed
      - every net
-     - 305,319 of 305,319
+     - 303,150 of 303,150
    * - Router DRC violations
      - none
      - 0
    * - Worst setup slack, slow corner (WC)
      - not negative
-     - 48.6 ps
+     - 88.9 ps
    * - Worst hold slack, slow corner (WC)
      - not negative
-     - 32.3 ps
+     - 19.8 ps
    * - Worst setup slack, fast corner (BC)
      - not negative
-     - 245.9 ps
+     - 261.2 ps
    * - Worst hold slack, fast corner (BC)
      - not negative
-     - 14.8 ps
+     - 6.6 ps
    * - Port delays
      - a minimum and a maximum on every data port
      - 3,753 of 3,753 port bits, all counted from ``u_rst_ctrl.por_sync_q``
    * - Cells, synthesized
      -
-     - 209,741 logic cells and 105 RAM macros
+     - 206,895 logic cells and 105 RAM macros
    * - Logic cells after layout (without fill and tap cells)
      -
-     - 298,240
+     - 295,996
    * - RAM macros placed
      - every macro
      - 105 of 105
@@ -235,10 +232,10 @@ setup, 19.4 ps for WC hold, 246.3 ps for BC setup and 10.9 ps for BC hold).
      - 0
    * - Synthesized netlist against the RTL
      - proven
-     - proven from reset in 188 s on 8 threads, with the rule on pulses at clocks and clears off (see below)
+     - proven from reset in 353 s on 2 threads, with the rule on pulses at clocks and clears off (see below)
    * - Routed netlist against the synthesized netlist
      - proven
-     - proven, in 15 s
+     - proven, in 69 s
    * - ``gates_mem_basic``
      - passes
      - passes
@@ -246,21 +243,16 @@ setup, 19.4 ps for WC hold, 246.3 ps for BC setup and 10.9 ps for BC hold).
      - passes
      - passes
 
-Each stage took, in seconds on a machine shared with other jobs: synthesis 85,
-reading the netlist 12, floorplan 97, placement 167, clock tree 140, routing
-205 and the final stage 176.
+Each stage took, in seconds on a machine shared with other jobs: synthesis 94,
+reading the netlist 8, floorplan 81, placement 164, clock tree 147, routing
+519 and the final stage 265.
 
-The worst setup path at the slow corner is the APB read (``paddr_i`` through
-the register read multiplexer to ``prdata_o``), which passes the block
-without a register, so it has the 450 ps that the two port budgets and the
-clock uncertainty leave of the cycle. The worst hold path at the
-fast corner runs from ``m_axi_rdata_i`` to the packer's line register. The
-clock tree reaches its sinks between 243 and 492 ps after ``clk_i``, as clock
-tree synthesis reports it, with the RAM macros among the earliest. Hold repair inserted 50,719 buffers after the clock
-tree, the most it allows, with every hold check met after it, and 9,454 more
-after global routing. Most of them delay inputs, because a port's minimum delay
-of 20 ps is less than the 50 ps clock uncertainty plus the hold time of the
-flip-flops it reaches.
+In the runs before the APB read data was registered, the worst setup path at
+the slow corner was that read (``paddr_i`` through the register read
+multiplexer to ``prdata_o``), and hold repair put most of its buffers on the
+inputs, because a port's minimum delay of 20 ps is less than the 50 ps clock
+uncertainty plus the hold time of the flip-flops it reaches. The worst paths
+of the release run were not read out of its reports.
 
 Equivalence
 ~~~~~~~~~~~

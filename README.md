@@ -73,7 +73,7 @@ synthesized netlist in the simulator, and it fails on any miss. The full-size
 design is too large for one layout run, so the layout build uses these reduced
 sizes, and the whole block is placed with its own ports and constraints and
 proved against its RTL in one piece. At these sizes it still synthesizes to
-209,741 logic cells and 105 RAM macros, because the lane datapath, the receive
+206,895 logic cells and 105 RAM macros, because the lane datapath, the receive
 queues and the packer do not shrink with them. The port budgets count from the
 clock at the flip-flops, as [doc/interface.rst](doc/interface.rst) specifies.
 Both targets need `FLOW_HOME` set to an OpenROAD-flow-scripts folder with the
@@ -98,11 +98,11 @@ the C host end of the testbench over a 40-cycle wire.
 | Formal proofs | every proof passes | all pass | `make formal` |
 | Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass | `make model` |
 | Full-size design at 400 MHz | no negative slack | not met: worst slack -294.5 ps, total negative slack -4515.9 ps, in the packer loop from `avail_q` to the credit counters; the estimate moves by 300 ps or more between runs (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
-| Layout build, every net routed | every net routed | 305,319 of 305,319 signal nets | `make pnr` |
+| Layout build, every net routed | every net routed | 303,150 of 303,150 signal nets | `make pnr` |
 | Layout build, router DRC violations | none | 0 | `make pnr` |
-| Layout build, setup slack at the slow corner (WC) | no negative slack | 48.6 ps (245.9 ps at BC) | `make pnr` |
-| Layout build, hold slack at the fast corner (BC) | no negative slack | 14.8 ps (32.3 ps at WC) | `make pnr` |
-| Layout build, cells and macros | (no target) | 209,741 logic cells synthesized, 298,240 after layout; 105 RAM macros placed, no logic cell in a 2 um halo | `make pnr` |
+| Layout build, setup slack at the slow corner (WC) | no negative slack | 88.9 ps (261.2 ps at BC) | `make pnr` |
+| Layout build, hold slack at the fast corner (BC) | no negative slack | 6.6 ps (19.8 ps at WC) | `make pnr` |
+| Layout build, cells and macros | (no target) | 206,895 logic cells synthesized, 295,996 after layout; 105 RAM macros placed, no logic cell in a 2 um halo | `make pnr` |
 | Routed netlist against the RTL | proven equal | proven: the routed netlist equals the synthesized one, and the synthesized one equals the RTL from reset, a proof run without the checker's rule on pulses at clocks and clears (see [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | Gate-level top-level test (`c2c_mem_basic` on the synthesized netlist) | passes | passes | `make pnr` |
 | Synthesized netlist started from X | every control output known after reset | every control output known in reset and for 200 cycles after | `make pnr` |
