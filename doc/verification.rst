@@ -1562,10 +1562,12 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below are from the ``make coverage`` step of one run of
-``.ci/run`` on the committed design: 123 tests in 21 builds, all passing under
-Verilator, with eight jobs in 6.9 minutes. The C host end is the far end of
-every top-level test except the three of ``tb_far_rtl.f``, which with the unit
-tests reach the host-role code of ``jy_c2c_link``.
+``.ci/run`` on the release tree: 160 tests in 25 builds, all passing under
+Verilator except ``sideband_errors``, which does not finish in the coverage
+build and is listed in the known issues, with eight jobs in 18.4 minutes on a
+machine shared with other jobs. The C host end is the far end of every
+top-level test except those of ``tb_far_rtl.f``, which with the unit tests
+reach the host-role code of ``jy_c2c_link``.
 
 .. list-table::
    :header-rows: 1
@@ -1587,8 +1589,8 @@ tests reach the host-role code of ``jy_c2c_link``.
      - 7 of 7 (100.0 %)
      - 2 of 2 (100.0 %)
    * - ``jy_csr.sv``
-     - 238 of 239 (99.6 %)
-     - 64 of 64 (100.0 %)
+     - 248 of 249 (99.6 %)
+     - 68 of 68 (100.0 %)
    * - ``jy_crc16.sv``
      - 3 of 3 (100.0 %)
      - 0 of 0 (100.0 %)
@@ -1599,11 +1601,11 @@ tests reach the host-role code of ``jy_c2c_link``.
      - 153 of 157 (97.5 %)
      - 55 of 56 (98.2 %)
    * - ``jy_llctl_rx.sv``
-     - 186 of 189 (98.4 %)
-     - 65 of 66 (98.5 %)
+     - 262 of 265 (98.9 %)
+     - 86 of 86 (100.0 %)
    * - ``jy_llr.sv``
-     - 237 of 245 (96.7 %)
-     - 61 of 64 (95.3 %)
+     - 291 of 300 (97.0 %)
+     - 73 of 76 (96.1 %)
    * - ``jy_pack.sv``
      - 207 of 207 (100.0 %)
      - 42 of 42 (100.0 %)
@@ -1614,20 +1616,20 @@ tests reach the host-role code of ``jy_c2c_link``.
      - 38 of 38 (100.0 %)
      - 12 of 12 (100.0 %)
    * - ``jy_rxq.sv``
-     - 134 of 134 (100.0 %)
-     - 34 of 37 (91.9 %)
+     - 152 of 152 (100.0 %)
+     - 36 of 37 (97.3 %)
    * - ``jy_unpack.sv``
-     - 31 of 31 (100.0 %)
+     - 35 of 35 (100.0 %)
      - 6 of 6 (100.0 %)
    * - ``jy_unpack_decode.sv``
      - 157 of 157 (100.0 %)
      - 38 of 40 (95.0 %)
    * - ``jy_lphy_align.sv``
-     - 34 of 34 (100.0 %)
-     - 10 of 10 (100.0 %)
+     - 54 of 54 (100.0 %)
+     - 14 of 14 (100.0 %)
    * - ``jy_lphy_deskew.sv``
-     - 79 of 81 (97.5 %)
-     - 29 of 32 (90.6 %)
+     - 80 of 81 (98.8 %)
+     - 30 of 32 (93.8 %)
    * - ``jy_lphy_rx.sv``
      - 49 of 49 (100.0 %)
      - 18 of 18 (100.0 %)
@@ -1635,11 +1637,11 @@ tests reach the host-role code of ``jy_c2c_link``.
      - 75 of 75 (100.0 %)
      - 24 of 24 (100.0 %)
    * - ``jy_sideband.sv``
-     - 69 of 69 (100.0 %)
-     - 19 of 20 (95.0 %)
+     - 81 of 81 (100.0 %)
+     - 25 of 26 (96.2 %)
    * - ``jy_train.sv``
-     - 201 of 207 (97.1 %)
-     - 84 of 88 (95.5 %)
+     - 228 of 233 (97.9 %)
+     - 95 of 96 (99.0 %)
    * - ``jy_c2c.sv``
      - 3 of 3 (100.0 %)
      - 0 of 0 (100.0 %)
@@ -1650,8 +1652,20 @@ tests reach the host-role code of ``jy_c2c_link``.
      - 14 of 14 (100.0 %)
      - 4 of 4 (100.0 %)
    * - ``jy_cachetrk.sv``
-     - 405 of 416 (97.4 %)
-     - 117 of 118 (99.2 %)
+     - 17 of 18 (94.4 %)
+     - 10 of 10 (100.0 %)
+   * - ``jy_cachetrk_cmp.sv``
+     - 128 of 128 (100.0 %)
+     - 30 of 30 (100.0 %)
+   * - ``jy_cachetrk_entries.sv``
+     - 158 of 168 (94.0 %)
+     - 59 of 60 (98.3 %)
+   * - ``jy_cachetrk_pick.svh``
+     - 21 of 21 (100.0 %)
+     - 8 of 8 (100.0 %)
+   * - ``jy_cachetrk_snoop.sv``
+     - 99 of 99 (100.0 %)
+     - 16 of 16 (100.0 %)
    * - ``jy_memtrk.sv``
      - 81 of 81 (100.0 %)
      - 18 of 18 (100.0 %)
@@ -1659,8 +1673,13 @@ tests reach the host-role code of ``jy_c2c_link``.
      - 40 of 40 (100.0 %)
      - 14 of 14 (100.0 %)
    * - Total
-     - 2,828 of 2,863 (98.8 %)
-     - 843 of 865 (97.5 %)
+     - 3,068 of 3,102 (98.9 %)
+     - 910 of 925 (98.4 %)
+
+The same run reached all 18 cover points, with the counts listed in its
+``summary.txt``. The counts in the table below are from the run of the
+previous round, before the training time limit cover points were added, and
+were not updated.
 
 .. list-table::
    :header-rows: 1
