@@ -122,8 +122,10 @@ event does not overwrite them and sets a flag for multiple errors instead.
      - LL_Reset or reset
    * - ``UE_MSG_FIELD``
      - A host message has an unassigned snoop, GO or Cache Data opcode, a
-       field that its class does not use is not zero, or a Cache Data message
-       carries 32 bytes.
+       field that its class does not use is not zero, a Cache Data message
+       carries 32 bytes, or a Mem Data message's opcode disagrees with the
+       flit's ``be`` (``MEM_WR`` with a byte-enable chunk, ``MEM_WR_PTL``
+       without one).
      - LL_Reset or reset
 
 The two INIT.Param rules follow the CXL.cache/CXL.mem link layer notes, section

@@ -160,12 +160,12 @@ zero.
    * - Mem Data
      - 0 ``MEM_WR``, 1 ``MEM_WR_PTL``
      - ``tag``, ``addr``, ``poison``, ``flag`` as the half when 32 bytes.
-       ``MEM_WR_PTL`` carries a byte-enable chunk.
+       ``MEM_WR_PTL`` carries a byte-enable chunk and ``MEM_WR`` none.
      - ``id``, and ``flag`` in a flit whose ``sz`` is 1
 
-The device checks the Zero column, the size of Cache Data and the opcodes of
-the first three classes as each flit arrives, as :ref:`values-from-far-end`
-gives.
+The device checks the Zero column, the size of Cache Data, the opcodes of
+the first three classes and the pairing of each Mem Data opcode with the
+flit's ``be`` as each flit arrives, as :ref:`values-from-far-end` gives.
 
 .. list-table:: Device to host messages
    :header-rows: 1

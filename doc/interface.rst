@@ -816,8 +816,9 @@ tag, entry or register field, or states that the order is free.
        ``MEM_TRACKERS``, or with an unknown opcode
      - The request is dropped, its credit is returned, and it is logged.
    * - A host message with an unassigned snoop, GO or Cache Data opcode,
-       with a field outside its class's use that is not zero, or a Cache Data
-       message of 32 bytes (:ref:`values-from-far-end`)
+       with a field outside its class's use that is not zero, a Cache Data
+       message of 32 bytes, a ``MEM_WR`` in a flit whose ``be`` is 1, or a
+       ``MEM_WR_PTL`` in a flit whose ``be`` is 0 (:ref:`values-from-far-end`)
      - The flit that holds it is refused as ``UE_MSG_FIELD``. None of the
        flit's messages reaches AXI4 or the cache ports, and the link goes
        down.

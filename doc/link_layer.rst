@@ -443,10 +443,13 @@ logged with its cause, passes nothing on and changes no counter.
      - 1 only when the room for acknowledgments is at least 8
      - Refused, ``UE_ACK_RANGE``
    * - Flit header ``be``, ``sz``
-     - Any, but ``sz`` 1 in a flit that holds a Cache Data message
-     - A Cache Data message in a flit whose ``sz`` is 0 is refused,
-       ``UE_MSG_FIELD``. Otherwise none other, and they apply only to data
-       headers.
+     - Any, but ``sz`` 1 in a flit that holds a Cache Data message, ``be`` 0
+       in a flit that holds a ``MEM_WR`` and ``be`` 1 in a flit that holds a
+       ``MEM_WR_PTL``
+     - A Cache Data message in a flit whose ``sz`` is 0, a ``MEM_WR`` in a
+       flit whose ``be`` is 1 and a ``MEM_WR_PTL`` in a flit whose ``be`` is
+       0 are refused, ``UE_MSG_FIELD``. Otherwise none other, and they apply
+       only to data headers.
    * - Slot format codes
      - 0 to 3, as the owed rules of :ref:`flits-and-messages`
        allow
@@ -555,7 +558,9 @@ PROTO_STATUS, and the link stays up. An unassigned memory opcode is left to
 the memory tracker for the same reason, because ``mem_unknown_opcode`` names
 that fault and a memory request with no meaning leaves no transaction
 waiting. The three cache opcodes and the size of Cache Data are checked here
-instead. A dropped snoop would leave the host waiting for its response, the
+instead, and so is the pairing of a Mem Data opcode with the flit's ``be``,
+because a write whose byte enables disagree with its opcode would reach
+memory with the wrong bytes. A dropped snoop would leave the host waiting for its response, the
 cache tracker would take any Cache Data opcode as ``DATA`` and any Cache Data
 message as a whole line, and it would log an unassigned GO opcode as an
 unknown tag.

@@ -242,7 +242,7 @@ module jy_llctl_rx
   // Check one message against its class. Tags and the rest of the flit header are checked
   // elsewhere.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic msg_allowed(msg_t msg, logic sz);
+  function automatic logic msg_allowed(msg_t msg, logic sz, logic be);
     logic allowed;
     allowed = 1'b1;
     if (Role == ROLE_HOST) begin
@@ -269,7 +269,11 @@ module jy_llctl_rx
                     (msg.addr == '0) && sz;
         end
         MC_MEM_REQ_RSP: allowed = (msg.id == '0) && !msg.poison && !msg.flag;
-        MC_MEM_DATA: allowed = (msg.id == '0) && !(sz && msg.flag);
+        MC_MEM_DATA: begin
+          allowed = (msg.id == '0) && !(sz && msg.flag) &&
+                    !(be && (msg.opcode == OpcodeWidth'(OP_MEM_WR))) &&
+                    !(!be && (msg.opcode == OpcodeWidth'(OP_MEM_WR_PTL)));
+        end
         default: ;
       endcase
     end
@@ -286,11 +290,11 @@ module jy_llctl_rx
     header = flit_hdr_t'(flit[FlitHdrWidth-1:0]);
     msg = msg_t'(flit[SlotWidth-1:FlitHdrWidth]);
     refused = '0;
-    refused[0] = (header.fmt[0] == SF_MSG) && !msg_allowed(msg, header.sz);
+    refused[0] = (header.fmt[0] == SF_MSG) && !msg_allowed(msg, header.sz, header.be);
     for (int i = 1; i < SlotsPerFlit; i++) begin
       for (int h = 0; h < MsgsPerSlot; h++) begin
         msg = msg_t'(flit[i*SlotWidth+h*MsgWidth+:MsgWidth]);
-        refused[2*i-1+h] = (header.fmt[i] == SF_MSG) && !msg_allowed(msg, header.sz);
+        refused[2*i-1+h] = (header.fmt[i] == SF_MSG) && !msg_allowed(msg, header.sz, header.be);
       end
     end
     return refused;
