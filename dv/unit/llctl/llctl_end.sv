@@ -250,7 +250,7 @@ module llctl_end
 
   // Message and chunk contents. The message number goes only into fields that the class uses,
   // so Cache Rsp and Cache Data carry its low 16 and 9 bits.
-  function automatic msg_t make_msg(int unsigned c, int unsigned id, int unsigned origin);
+  function automatic msg_t make_msg(int unsigned c, int unsigned id, int unsigned origin, logic be);
     msg_t m;
     m = '0;
     m.cls = msg_class_e'(c + 1);
@@ -260,6 +260,9 @@ module llctl_end
       CiCacheData: m.poison = id[8];
       default: m.addr = {7'(origin), id};
     endcase
+
+    // Pair the write opcode with the flit's be, as the receiver requires
+    if (c == CiMemData) m.opcode = OpcodeWidth'(be);
     return m;
   endfunction
 
@@ -368,7 +371,7 @@ module llctl_end
       new_hdr = 1'b0;
       if (attempt == 1 && pick_class(taken, avail, sz, c)) begin
         hdr.fmt[0] = SF_MSG;
-        payload[SlotWidth-1:FlitHdrWidth] = make_msg(c, sent[c] + taken[c], EndId);
+        payload[SlotWidth-1:FlitHdrWidth] = make_msg(c, sent[c] + taken[c], EndId, be);
         add_header(c, sent[c] + taken[c], sz, be, q);
         taken[c]++;
         new_hdr = 1'b1;
@@ -384,7 +387,7 @@ module llctl_end
           for (int h = 0; h < MsgsPerSlot; h++) begin
             if ($urandom_range(3) != 0 && pick_class(taken, avail, sz, c)) begin
               hdr.fmt[s] = SF_MSG;
-              payload[s*SlotWidth+h*MsgWidth+:MsgWidth] = make_msg(c, sent[c] + taken[c], EndId);
+              payload[s*SlotWidth+h*MsgWidth+:MsgWidth] = make_msg(c, sent[c] + taken[c], EndId, be);
               add_header(c, sent[c] + taken[c], sz, be, q);
               taken[c]++;
               new_hdr = 1'b1;
@@ -435,7 +438,7 @@ module llctl_end
     // Messages in flight at a link reset are lost, so take up again from the next one seen
     if (resync[c] && id >= received[c]) received[c] = id;
     resync[c] = 1'b0;
-    if (m != make_msg(c, received[c], 1 - EndId)) begin
+    if (m != make_msg(c, received[c], 1 - EndId, be)) begin
       errors++;
       $error("end %0d: class %0d got message %0d, expected %0d", EndId, c, id, received[c]);
     end
