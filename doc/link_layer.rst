@@ -610,7 +610,8 @@ The unit testbench in ``dv/unit/llctl`` connects two ends, each made of
 ``jy_llctl``, ``jy_llr`` and ``jy_credit`` with a behavioural packer and
 unpacker, through a channel of 44 cycles with the 32-of-33 gearbox take
 pattern. The packer sends random mixes of header-only and data messages with
-random ``sz`` and ``be``, and keeps the replay reserve. The unpacker checks
+random ``sz`` and ``be``, gives each Mem Data message the write opcode that
+its flit's ``be`` calls for, and keeps the replay reserve. The unpacker checks
 every message and chunk, once and in order per class, and the chunks owed at
 each flit. Every test also checks that both ends are active at the end and
 that at most one flit per direction is left unacknowledged. Except where the
@@ -685,9 +686,16 @@ field in the Zero column with three values that are not zero (lowest bit,
 highest bit, random) and both sizes of every class go at each message
 position in turn. A refused flit must raise ``UE_MSG_FIELD`` with the low 32
 bits of the message and pass on no payload, acknowledgment or credit, and
-every other flit must pass on without an event. It also checks that a flit
-with several refused messages logs the first in message order, and that a
-malformed flit keeps ``UE_MALFORMED``.
+every other flit must pass on without an event. Each of these flits gets a
+``be`` that its message allows, drawn at random where any will do. Then
+``MEM_WR`` and ``MEM_WR_PTL`` go with both ``be`` values and both sizes at
+each position, and each unassigned Mem Data opcode with both ``be`` values.
+The chunks that a passed flit leaves owed, byte-enable chunks included,
+follow in further flits. It also checks that a flit with several refused
+messages logs the first in message order, also in random flits of write,
+memory request and cache headers under one ``be`` and ``sz``, and that a
+malformed flit keeps ``UE_MALFORMED``, also when a write disagrees with
+``be``.
 
 .. list-table::
    :header-rows: 1
@@ -696,7 +704,7 @@ malformed flit keeps ``UE_MALFORMED``.
    * - Test
      - Build
    * - ``llctl_fields``
-     - Device role with the cache classes, 171 flits refused and 139 passed
+     - Device role with the cache classes, 307 flits refused and 289 passed
        in ``make test``
    * - ``llctl_fields_nocache``
      - Device role without the cache classes, where every cache-class message

@@ -147,6 +147,26 @@ module tb_llctl_fields
     return (Role == ROLE_DEVICE) && CacheEn && (cls == MC_CACHE_DATA) && !sz;
   endfunction
 
+  // A Mem Data opcode must agree with the flit's be at the device
+  function automatic bit be_refused(msg_t msg, logic be);
+    if (Role == ROLE_HOST || msg.cls != MC_MEM_DATA) return 1'b0;
+    return (msg.opcode == OpcodeWidth'(0) && be) || (msg.opcode == OpcodeWidth'(1) && !be);
+  endfunction
+
+  // Outcome of one message with its fields as given
+  function automatic bit msg_refused(msg_t msg, logic sz, logic be);
+    return (opcode_checked(msg.cls) && msg.opcode > OpcodeWidth'(last_opcode(msg.cls))) ||
+      size_refused(msg.cls, sz) || be_refused(msg, be);
+  endfunction
+
+  // Pick a be that the message passes with, random where it does not matter
+  function automatic logic legal_be(msg_t msg);
+    if (Role == ROLE_DEVICE && msg.cls == MC_MEM_DATA && msg.opcode <= OpcodeWidth'(1)) begin
+      return msg.opcode[0];
+    end
+    return 1'($urandom);
+  endfunction
+
   // A legal message with random values in the fields it uses
   function automatic msg_t legal_msg(msg_class_e cls, logic sz);
     msg_t msg;
@@ -191,39 +211,38 @@ module tb_llctl_fields
     absent = class_absent;
   endtask
 
+  // One chunk value, with the upper half of a byte-enable chunk at zero
+  function automatic logic [SlotWidth-1:0] chunk_value(bit is_be);
+    if (is_be) return {64'd0, $urandom, $urandom};
+    return {$urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  // Queue the chunks of one data header, the byte-enable chunk last
+  function automatic void add_chunks(ref bit owed_be[$], input logic sz, input logic be);
+    for (int k = 0; k < (sz ? 4 : 2); k++) owed_be.push_back(1'b0);
+    if (be) owed_be.push_back(1'b1);
+  endfunction
+
   // Finish the chunks that a passed flit left owed
-  task automatic finish_owed();
+  task automatic finish_owed(bit owed_be[$]);
     uncorr_event_t event_seen;
     logic passed_on;
     logic absent;
-    while (u_rx.owed_q != '0) begin
+    while (owed_be.size() != 0) begin
       logic [PayloadWidth-1:0] payload;
-      payload = {
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom,
-        $urandom
-      };
-      if (u_rx.owed_q < OwedWidth'(SlotsPerFlit)) begin
+      payload = '0;
+      if (owed_be.size() >= SlotsPerFlit) begin
+        for (int s = 0; s < SlotsPerFlit; s++) begin
+          payload[s*SlotWidth+:SlotWidth] = chunk_value(owed_be.pop_front());
+        end
+      end else begin
         flit_hdr_t header;
         header = '0;
-        for (int s = 1; s < SlotsPerFlit; s++) begin
-          header.fmt[s] = (s <= int'(u_rx.owed_q)) ? SF_DATA : SF_EMPTY;
-          if (s > int'(u_rx.owed_q)) payload[s*SlotWidth+:SlotWidth] = '0;
+        for (int s = 1; s < SlotsPerFlit && owed_be.size() != 0; s++) begin
+          header.fmt[s] = owed_be[0] ? SF_BE : SF_DATA;
+          payload[s*SlotWidth+:SlotWidth] = chunk_value(owed_be.pop_front());
         end
-        payload[SlotWidth-1:0] = SlotWidth'(header);
+        payload[FlitHdrWidth-1:0] = header;
       end
       send(payload, event_seen, passed_on, absent);
       if (event_seen.valid) begin
@@ -236,30 +255,30 @@ module tb_llctl_fields
 
   // Place messages at positions of a protocol flit, with the chunks of any data message after it
   function automatic logic [PayloadWidth-1:0] build_flit(
-    msg_t msgs[MsgPositions], logic [MsgPositions-1:0] present, logic sz);
+    msg_t msgs[MsgPositions], logic [MsgPositions-1:0] present, logic sz, logic be,
+    output bit owed_be[$]);
     logic [PayloadWidth-1:0] payload;
     flit_hdr_t header;
-    int unsigned owed;
+    owed_be.delete();
     payload = '0;
     header = '0;
     header.sz = sz;
-    owed = 0;
+    header.be = be;
     if (present[0]) begin
       header.fmt[0] = SF_MSG;
       payload[SlotWidth-1:FlitHdrWidth] = msgs[0];
-      if (class_has_data(msgs[0].cls)) owed += sz ? 4 : 2;
+      if (class_has_data(msgs[0].cls)) add_chunks(owed_be, sz, be);
     end
     for (int s = 1; s < SlotsPerFlit; s++) begin
-      if (owed != 0) begin
-        header.fmt[s] = SF_DATA;
-        payload[s*SlotWidth+:SlotWidth] = {$urandom, $urandom, $urandom, $urandom};
-        owed--;
+      if (owed_be.size() != 0) begin
+        header.fmt[s] = owed_be[0] ? SF_BE : SF_DATA;
+        payload[s*SlotWidth+:SlotWidth] = chunk_value(owed_be.pop_front());
       end else if (present[2*s-1] || present[2*s]) begin
         header.fmt[s] = SF_MSG;
         for (int h = 0; h < MsgsPerSlot; h++) begin
           if (present[2*s-1+h]) begin
             payload[s*SlotWidth+h*MsgWidth+:MsgWidth] = msgs[2*s-1+h];
-            if (class_has_data(msgs[2*s-1+h].cls)) owed += sz ? 4 : 2;
+            if (class_has_data(msgs[2*s-1+h].cls)) add_chunks(owed_be, sz, be);
           end
         end
       end
@@ -268,19 +287,59 @@ module tb_llctl_fields
     return payload;
   endfunction
 
+  // Place messages in message order, skipping the slots that carry their chunks
+  function automatic logic [PayloadWidth-1:0] build_ordered(msg_t list[$], logic sz, logic be,
+                                                            output msg_t placed[$],
+                                                            output bit owed_be[$]);
+    logic [PayloadWidth-1:0] payload;
+    flit_hdr_t header;
+    int unsigned next;
+    placed.delete();
+    owed_be.delete();
+    payload = '0;
+    header = '0;
+    header.sz = sz;
+    header.be = be;
+    next = 0;
+    if (list.size() != 0) begin
+      header.fmt[0] = SF_MSG;
+      payload[SlotWidth-1:FlitHdrWidth] = list[0];
+      placed.push_back(list[0]);
+      if (class_has_data(list[0].cls)) add_chunks(owed_be, sz, be);
+      next = 1;
+    end
+    for (int s = 1; s < SlotsPerFlit; s++) begin
+      if (owed_be.size() != 0) begin
+        header.fmt[s] = owed_be[0] ? SF_BE : SF_DATA;
+        payload[s*SlotWidth+:SlotWidth] = chunk_value(owed_be.pop_front());
+      end else if (next < list.size()) begin
+        header.fmt[s] = SF_MSG;
+        for (int h = 0; h < MsgsPerSlot && next < list.size(); h++) begin
+          payload[s*SlotWidth+h*MsgWidth+:MsgWidth] = list[next];
+          placed.push_back(list[next]);
+          if (class_has_data(list[next].cls)) add_chunks(owed_be, sz, be);
+          next++;
+        end
+      end
+    end
+    payload[FlitHdrWidth-1:0] = header;
+    return payload;
+  endfunction
+
   // Send one message alone and check its outcome
-  task automatic check_one(msg_t msg, int unsigned position, logic sz, bit expect_refused,
-                           string what);
+  task automatic check_one(msg_t msg, int unsigned position, logic sz, logic be,
+                           bit expect_refused, string what);
     msg_t msgs[MsgPositions];
     logic [MsgPositions-1:0] present;
     uncorr_event_t event_seen;
     logic passed_on;
     logic absent;
     bit expect_absent;
+    bit owed_be[$];
     foreach (msgs[p]) msgs[p] = '0;
     msgs[position] = msg;
     present = MsgPositions'(1) << position;
-    send(build_flit(msgs, present, sz), event_seen, passed_on, absent);
+    send(build_flit(msgs, present, sz, be, owed_be), event_seen, passed_on, absent);
     expect_absent = !CacheEn && (msg.cls <= MC_CACHE_DATA) && !expect_refused;
     if (expect_refused) begin
       refused_count++;
@@ -301,7 +360,7 @@ module tb_llctl_fields
           class_name(msg.cls), what, position, event_seen.valid, event_seen.cause, passed_on,
           absent);
       end
-      finish_owed();
+      finish_owed(owed_be);
     end
   endtask
 
@@ -320,7 +379,7 @@ module tb_llctl_fields
         msg = legal_msg(cls, sz);
         msg.opcode = OpcodeWidth'(op);
         refused = opcode_checked(cls) && (op > int'(last_opcode(cls)));
-        check_one(msg, position, sz, refused, $sformatf("opcode %0d", op));
+        check_one(msg, position, sz, legal_be(msg), refused, $sformatf("opcode %0d", op));
         position = (position + 1) % MsgPositions;
       end
     end
@@ -340,9 +399,9 @@ module tb_llctl_fields
             field_e field;
             field = field_e'(f);
             msg   = set_field(legal_msg(cls, 1'(sz)), field, variant);
-            check_one(msg, position, 1'(sz), field_zero(cls, field, 1'(sz)) || size_refused(
-                      cls, 1'(sz)), $sformatf("field %s sz %0d value %0d", field.name(), sz, variant
-                      ));
+            check_one(msg, position, 1'(sz), legal_be(msg), field_zero(cls, field, 1'(sz)) ||
+                      size_refused(cls, 1'(sz)), $sformatf("field %s sz %0d value %0d",
+                                                           field.name(), sz, variant));
             position = (position + 1) % MsgPositions;
           end
         end
@@ -355,8 +414,10 @@ module tb_llctl_fields
     for (int c = 1; c <= NumClasses; c++) begin
       for (int sz = 0; sz < 2; sz++) begin
         for (int position = 0; position < MsgPositions; position++) begin
-          check_one(legal_msg(msg_class_e'(c), 1'(sz)), position, 1'(sz), size_refused(
-                    msg_class_e'(c), 1'(sz)), $sformatf("sz %0d", sz));
+          msg_t msg;
+          msg = legal_msg(msg_class_e'(c), 1'(sz));
+          check_one(msg, position, 1'(sz), legal_be(msg), size_refused(msg_class_e'(c), 1'(sz)),
+                    $sformatf("sz %0d", sz));
         end
       end
     end
@@ -370,6 +431,7 @@ module tb_llctl_fields
     logic passed_on;
     logic absent;
     int unsigned first;
+    bit owed_be[$];
     if (Role == ROLE_HOST || !CacheEn) return;
     for (int trial = 0; trial < 40; trial++) begin
       present = '0;
@@ -383,7 +445,7 @@ module tb_llctl_fields
           msgs[p].opcode = OpcodeWidth'($urandom_range(15, last_opcode(msgs[p].cls) + 1));
         end
       end
-      send(build_flit(msgs, present, 1'b0), event_seen, passed_on, absent);
+      send(build_flit(msgs, present, 1'b0, 1'b0, owed_be), event_seen, passed_on, absent);
       refused_count++;
       if (!event_seen.valid || event_seen.cause != UE_MSG_FIELD ||
           event_seen.info != msgs[first][31:0] || passed_on) begin
@@ -402,17 +464,140 @@ module tb_llctl_fields
     uncorr_event_t event_seen;
     logic passed_on;
     logic absent;
+    bit owed_be[$];
     if (Role == ROLE_HOST || !CacheEn) return;
     foreach (msgs[p]) msgs[p] = '0;
     msgs[1] = legal_msg(MC_CACHE_DATA, 1'b0);
     msgs[1].opcode = OpcodeWidth'(5);
-    payload = build_flit(msgs, MsgPositions'(2), 1'b0);
+    payload = build_flit(msgs, MsgPositions'(2), 1'b0, 1'b0, owed_be);
     payload[63] = 1'b1;
     send(payload, event_seen, passed_on, absent);
     if (!event_seen.valid || event_seen.cause != UE_MALFORMED || passed_on) begin
       failures++;
       $error("tb_llctl_fields: malformed flit with a refused message gave cause %0d",
              event_seen.cause);
+    end
+  endtask
+
+  // Both write opcodes against both be values, at every position and size
+  task automatic check_byte_enables();
+    for (int op = 0; op < 2; op++) begin
+      for (int be = 0; be < 2; be++) begin
+        for (int sz = 0; sz < 2; sz++) begin
+          for (int position = 0; position < MsgPositions; position++) begin
+            msg_t msg;
+            msg = legal_msg(MC_MEM_DATA, 1'(sz));
+            msg.opcode = OpcodeWidth'(op);
+            check_one(msg, position, 1'(sz), 1'(be), msg_refused(msg, 1'(sz), 1'(be)),
+                      $sformatf("opcode %0d be %0d sz %0d", op, be, sz));
+          end
+        end
+      end
+    end
+
+    // Leave the unassigned opcodes to the memory tracker with either be
+    for (int op = 2; op < (1 << OpcodeWidth); op++) begin
+      for (int be = 0; be < 2; be++) begin
+        msg_t msg;
+        logic sz;
+        sz = 1'($urandom);
+        msg = legal_msg(MC_MEM_DATA, sz);
+        msg.opcode = OpcodeWidth'(op);
+        check_one(msg, $urandom_range(MsgPositions - 1), sz, 1'(be), msg_refused(msg, sz, 1'(be)),
+                  $sformatf("opcode %0d be %0d sz %0d", op, be, sz));
+      end
+    end
+  endtask
+
+  // Mixed flits of write and other headers log the first refused message in message order
+  task automatic check_be_first_logged();
+    uncorr_event_t event_seen;
+    logic passed_on;
+    logic absent;
+    if (Role == ROLE_HOST) return;
+    for (int trial = 0; trial < 200; trial++) begin
+      msg_t list[$];
+      msg_t placed[$];
+      bit owed_be[$];
+      int unsigned per_class[NumClasses];
+      int first;
+      logic sz;
+      logic be;
+      sz = 1'($urandom);
+      be = 1'($urandom);
+      foreach (per_class[c]) per_class[c] = 0;
+
+      // Draw up to seven headers, at most four of a class
+      for (int n = $urandom_range(MsgPositions, 1); n > 0; n--) begin
+        msg_class_e cls;
+        msg_t msg;
+        do begin
+          unique case ($urandom_range(CacheEn ? 3 : 1))
+            0: cls = MC_MEM_DATA;
+            1: cls = MC_MEM_REQ_RSP;
+            2: cls = MC_CACHE_REQ;
+            default: cls = MC_CACHE_RSP;
+          endcase
+        end while (per_class[cls-1] == 4);
+        per_class[cls-1]++;
+        msg = legal_msg(cls, sz);
+        if (cls <= MC_CACHE_DATA && $urandom_range(3) == 0) begin
+          msg.opcode = OpcodeWidth'($urandom_range(15, last_opcode(cls) + 1));
+        end
+        list.push_back(msg);
+      end
+
+      // Find the first refused message among those that fit
+      send(build_ordered(list, sz, be, placed, owed_be), event_seen, passed_on, absent);
+      first = -1;
+      foreach (placed[i]) begin
+        if (first < 0 && msg_refused(placed[i], sz, be)) first = i;
+      end
+      if (first >= 0) begin
+        refused_count++;
+        if (!event_seen.valid || event_seen.cause != UE_MSG_FIELD ||
+            event_seen.info != placed[first][31:0] || passed_on) begin
+          failures++;
+          $error(
+            "tb_llctl_fields: flit of %0d headers, be %0b sz %0b, refused from header %0d gave event %0b cause %0d info %h passed %0b, expected info %h",
+            placed.size(), be, sz, first, event_seen.valid, event_seen.cause, event_seen.info,
+            passed_on, placed[first][31:0]);
+        end
+      end else begin
+        passed_count++;
+        if (event_seen.valid || !passed_on) begin
+          failures++;
+          $error(
+            "tb_llctl_fields: flit of %0d legal headers, be %0b sz %0b, gave event %0b cause %0d passed %0b, expected it to pass",
+            placed.size(), be, sz, event_seen.valid, event_seen.cause, passed_on);
+        end
+        finish_owed(owed_be);
+      end
+    end
+  endtask
+
+  // A malformed flit keeps its own cause when a write also disagrees with be
+  task automatic check_be_malformed_first();
+    msg_t msgs[MsgPositions];
+    logic [PayloadWidth-1:0] payload;
+    uncorr_event_t event_seen;
+    logic passed_on;
+    logic absent;
+    bit owed_be[$];
+    if (Role == ROLE_HOST) return;
+    for (int op = 0; op < 2; op++) begin
+      foreach (msgs[p]) msgs[p] = '0;
+      msgs[3] = legal_msg(MC_MEM_DATA, 1'b1);
+      msgs[3].opcode = OpcodeWidth'(op);
+      payload = build_flit(msgs, MsgPositions'(8), 1'b1, 1'(!op), owed_be);
+      payload[40] = 1'b1;
+      send(payload, event_seen, passed_on, absent);
+      refused_count++;
+      if (!event_seen.valid || event_seen.cause != UE_MALFORMED || passed_on) begin
+        failures++;
+        $error("tb_llctl_fields: malformed flit with opcode %0d against be %0b gave cause %0d",
+               op, !op, event_seen.cause);
+      end
     end
   endtask
 
@@ -446,8 +631,13 @@ module tb_llctl_fields
              passed_count);
     check_sizes();
     $display("tb_llctl_fields: sizes done, %0d refused, %0d passed", refused_count, passed_count);
+    check_byte_enables();
+    $display("tb_llctl_fields: write opcodes against be done, %0d refused, %0d passed",
+             refused_count, passed_count);
     check_first_logged();
+    check_be_first_logged();
     check_malformed_first();
+    check_be_malformed_first();
     $display("tb_llctl_fields: %0d flits refused, %0d passed", refused_count, passed_count);
     if (failures != 0) $fatal(1, "tb_llctl_fields: %0d failures", failures);
     $display("TEST PASSED");
