@@ -110,8 +110,10 @@ Testbench
        decodes every flit. The monitors also run the planned faults: when
        the chosen flit of one kind leaves a transmitter, they flip a CRC
        bit of it, make it malformed or set one of its fields with a
-       corrected CRC, or kill a lane.
-       They count the cover points that the tests below ask for.
+       corrected CRC, or kill a lane. They fail the test when the host end
+       sends a ``MEM_WR`` in a flit whose ``be`` is 1 or a ``MEM_WR_PTL`` in
+       one whose ``be`` is 0, and they count the cover points that the tests
+       below ask for.
    * - ``dv/model/jy_measure.c``
      - Latency and bandwidth figures, each printed with its target and a
        pass or fail.
@@ -276,10 +278,12 @@ Plusargs
        ``cachedata``, ``memreq`` and ``memdata`` are new protocol flits that
        carry a message of that class, and ``opcode``, ``tag``, ``id``,
        ``poison``, ``flag`` and ``addr`` (address bits 6 to 0) set that field
-       of the first such message. ``toack=D`` turns a ``req`` into a Retry.Ack
-       with Wr_Ptr at the host end's next sequence number, Num_Free_Buf and
-       Num_Retry 0, and Echo_Eseq D flits back, so that the device's discard
-       count is D.
+       of the first such message that the value changes. A flit without one
+       is not counted, so ``memdata`` with ``opcode=0`` finds a
+       ``MEM_WR_PTL`` and with ``opcode=1`` a ``MEM_WR``. ``toack=D`` turns
+       a ``req`` into a Retry.Ack with Wr_Ptr at the host end's next sequence
+       number, Num_Free_Buf and Num_Retry 0, and Echo_Eseq D flits back, so
+       that the device's discard count is D.
    * - ``+far_credits_C=N``
      - Credits that the host end advertises for class index C
    * - ``+ack_timer=V``, ``+far_ack_timer=V``
@@ -880,6 +884,15 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        and the ``flag`` of a Mem Data message set in a flit whose ``sz`` is
        1 (no 32-byte writes in the traffic)
      - Unused fields that must be zero
+   * - ``c2c_wire_be_mem_wr``, ``c2c_wire_be_mem_wr_ptl``
+     - As ``c2c_wire_opcode_cache_req``, with the opcode of the first
+       ``MEM_WR_PTL`` of the next host flit that carries one set to
+       ``MEM_WR``, so that ``be`` stays 1, and the opcode of the first
+       ``MEM_WR`` of the second host flit that carries one set to
+       ``MEM_WR_PTL`` in a flit whose ``be`` is 0. The write's AXI write is
+       withdrawn from the model as the flit is sent, so an AW of its tag
+       fails the test
+     - Write opcode against the flit's ``be``
    * - ``c2c_wire_echo_span``
      - After 3,000 cycles of traffic, with no retry in the session, a device
        flit is corrupted and the monitor turns the host end's Retry.Req into

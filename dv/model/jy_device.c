@@ -155,10 +155,11 @@ void device_link_up(void) {
 }
 
 /* Outcome of a host message's fields at the device's receive decode: the uncorrectable cause, or 0 when the
-   flit is accepted. sz is the flit's, which decides whether a Mem Data flag is used. */
+   flit is accepted. sz and be are the flit's: sz decides whether a Mem Data flag is used, and be which write
+   opcode the flit may carry. */
 #define UE_MSG_FIELD 13
 
-unsigned device_message_cause(int index, uint64_t hdr, int sz) {
+unsigned device_message_cause(int index, uint64_t hdr, int sz, int be) {
   static const unsigned opcodes[NUM_CLASSES] = {2, 5, 1, 16, 16};
   uint64_t id = 255ull << 15;
   uint64_t poison = 1ull << 23;
@@ -169,6 +170,9 @@ unsigned device_message_cause(int index, uint64_t hdr, int sz) {
   if (index <= CI_CACHE_DATA && !model_setting("cache_en", 1)) return 0;
   if (index == CI_MEM_DATA && sz) zero[index] |= flag;
   if (msg_op(hdr) >= opcodes[index] || (hdr & zero[index])) return UE_MSG_FIELD;
+  if (index == CI_MEM_DATA && ((msg_op(hdr) == OP_MEM_WR && be) || (msg_op(hdr) == OP_MEM_WR_PTL && !be))) {
+    return UE_MSG_FIELD;
+  }
   return 0;
 }
 
@@ -187,6 +191,17 @@ void device_refuse_axi(int is_write, unsigned tag) {
   while (take_by_id(queue, tag, &expect) || take_by_id(stale, tag, &expect)) {
     model_note("device: %s of tag %u refused with its flit", is_write ? "write" : "read", tag);
   }
+}
+
+/* An AXI read or write of this tag is still expected, before or after a link down */
+int device_axi_expected(int is_write, unsigned tag) {
+  fifo_t *queues[2] = {is_write ? &dev.aw : &dev.ar, is_write ? &dev.stale_aw : &dev.stale_ar};
+  for (int q = 0; q < 2; q++) {
+    for (size_t i = 0; i < queues[q]->count; i++) {
+      if (((axi_expect_t *)fifo_at(queues[q], i))->id == tag) return 1;
+    }
+  }
+  return 0;
 }
 
 static int snoop_matches(const snoop_expect_t *expect, unsigned op, unsigned tag, uint64_t line) {

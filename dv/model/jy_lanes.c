@@ -234,6 +234,9 @@ static void take_header(int side, uint64_t hdr, unsigned bit, int be, int sz, in
     model_error("lanes: side %d message %016llx has class %u", side, (unsigned long long)hdr, cls);
     return;
   }
+  if (side == 1 && cls == CI_MEM_DATA + 1 && msg_op(hdr) <= OP_MEM_WR_PTL && (msg_op(hdr) == OP_MEM_WR_PTL) != be) {
+    model_error("lanes: side 1 sent Mem Data opcode %u in a flit whose be is %d", msg_op(hdr), be);
+  }
   if (cls == CI_CACHE_DATA + 1 || cls == CI_MEM_DATA + 1) {
     owed_t *owed;
     if (self->owed_count == MAX_OWED) {
@@ -933,33 +936,57 @@ static void refuse_flit(int side) {
   }
 }
 
-/* Rewrite a field of the first message of the planned class, and predict the device's outcome */
-static void rewrite_message(int side, const fault_t *fault) {
+/* First message of the planned class in this flit that the planned value changes, or -1. A flit without one
+   is not counted, so that opcode=0 of memdata finds a MEM_WR_PTL and opcode=1 a MEM_WR. */
+static int message_to_rewrite(const fault_t *fault) {
   const field_t *field = &fields[fault->field];
   unsigned cls = (unsigned)(fault->kind - FK_CACHEREQ + 1);
   uint64_t mask = ((1ull << field->width) - 1) << field->low;
   for (int i = 0; i < flit_messages.count; i++) {
     uint64_t hdr = flit_messages.hdr[i];
-    uint64_t faulty = (hdr & ~mask) | ((uint64_t)fault->value << field->low);
-    unsigned cause;
     if (flit_messages.bit[i] < 0 || msg_cls(hdr) != cls) continue;
-    if (faulty == hdr) model_error("lanes: planned %s=%u leaves message %016llx as it is", field->name, fault->value,
-                                   (unsigned long long)hdr);
-    rewrite_bits(side, (unsigned)flit_messages.bit[i] + field->low, field->width, fault->value);
-    cause = device_message_cause((int)cls - 1, faulty, (int)flit_bits(planned_flit, 3, 1));
-    model_note("lanes: side %d message %016llx sent as %016llx, expected outcome cause %u", side,
-               (unsigned long long)hdr, (unsigned long long)faulty, cause);
-    jy_model_set("fault_cause", cause);
-    jy_model_set("fault_info", cause ? (int64_t)(faulty & 0xffffffffu) : 0);
-    if (cause) {
-      refuse_flit(side);
-    } else if (device_drops_memory((int)cls - 1, faulty)) {
-      host_dropped((int)cls - 1, hdr);
-      jy_model_set("fault_proto", PROTO_MEM_UNKNOWN_OPCODE);
-    }
+    if ((hdr & mask) != ((uint64_t)fault->value << field->low)) return i;
+  }
+  return -1;
+}
+
+/* Rewrite a field of the first message of the planned class that it changes, and predict the device's outcome */
+static void rewrite_message(int side, const fault_t *fault) {
+  const field_t *field = &fields[fault->field];
+  unsigned cls = (unsigned)(fault->kind - FK_CACHEREQ + 1);
+  uint64_t mask = ((1ull << field->width) - 1) << field->low;
+  int i = message_to_rewrite(fault);
+  uint64_t hdr;
+  uint64_t faulty;
+  int be = (int)flit_bits(planned_flit, 2, 1);
+  int sz = (int)flit_bits(planned_flit, 3, 1);
+  unsigned cause;
+  if (i < 0) {
+    model_error("lanes: side %d flit has no class %u message for the planned %s", side, cls, field->name);
     return;
   }
-  model_error("lanes: side %d flit has no class %u message for the planned %s", side, cls, field->name);
+  hdr = flit_messages.hdr[i];
+  faulty = (hdr & ~mask) | ((uint64_t)fault->value << field->low);
+  rewrite_bits(side, (unsigned)flit_messages.bit[i] + field->low, field->width, fault->value);
+  cause = device_message_cause((int)cls - 1, faulty, sz, be);
+  model_note("lanes: side %d message %016llx sent as %016llx in a flit with be %d sz %d, expected outcome cause %u",
+             side, (unsigned long long)hdr, (unsigned long long)faulty, be, sz, cause);
+  jy_model_set("fault_cause", cause);
+  jy_model_set("fault_info", cause ? (int64_t)(faulty & 0xffffffffu) : 0);
+  if (cause) {
+    /* A refused write must lose an AXI write that was still expected, so that its AW fails the test */
+    int write = (int)cls - 1 == CI_MEM_DATA;
+    if (write && !device_axi_expected(1, msg_tag(hdr))) {
+      model_error("lanes: refused write of tag %u had no AXI write expected", msg_tag(hdr));
+    }
+    refuse_flit(side);
+    if (write && device_axi_expected(1, msg_tag(hdr))) {
+      model_error("lanes: refused write of tag %u is still expected at AXI", msg_tag(hdr));
+    }
+  } else if (device_drops_memory((int)cls - 1, faulty)) {
+    host_dropped((int)cls - 1, hdr);
+    jy_model_set("fault_proto", PROTO_MEM_UNKNOWN_OPCODE);
+  }
 }
 
 /* Turn a Retry.Req into a Retry.Ack that sets the far receiver's discard count to the planned value. The
@@ -1011,6 +1038,9 @@ static void plan_flit(int side, unsigned kinds) {
   for (int i = 0; i < fault_count; i++) {
     fault_t *fault = &faults[i];
     if (fault->side != side || fault->fired_cycle >= 0 || !((kinds >> fault->kind) & 1)) continue;
+    if (fault->action == ACT_FIELD && fields[fault->field].kind == MESSAGE_FIELD && message_to_rewrite(fault) < 0) {
+      continue;
+    }
     if (++fault->seen < fault->occurrence) continue;
     fault->fired_cycle = current_arrival[32];
     model_note("lanes: fault on side %d at %s %lld, flit ending at cycle %lld", side, kind_names[fault->kind],

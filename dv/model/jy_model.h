@@ -132,10 +132,11 @@ void device_link_down(void);
 void device_host_down(void);
 void device_link_up(void);
 int device_final(void);
-unsigned device_message_cause(int index, uint64_t hdr, int sz);
+unsigned device_message_cause(int index, uint64_t hdr, int sz, int be);
 int device_drops_memory(int index, uint64_t hdr);
 void device_refuse_completion(int index, unsigned tag);
 void device_refuse_axi(int is_write, unsigned tag);
+int device_axi_expected(int is_write, unsigned tag);
 void device_refuse_snoop(unsigned op, unsigned tag, uint64_t line);
 void device_refuse_line(uint64_t line);
 
