@@ -281,3 +281,16 @@ the test or run that covers it.
        the replay buffer proofs
      - Passed in ``make test``: llctl_retry_ack_stale, c2c_wire_echo_span,
        c2c_wire_echo; passed in ``make formal`` (jy_llr)
+   * - DR18
+     - A ``MEM_WR`` in a flit with a byte-enable chunk, or a ``MEM_WR_PTL``
+       in a flit without one, is written with the byte enables that the flit
+       gives, whatever its opcode says, and nothing is logged.
+     - high
+     - The link layer refuses the flit as ``UE_MSG_FIELD`` (cause 13) with
+       the message's low 32 bits in ERR_INFO, and the link goes down, so no
+       such write reaches AXI4.
+     - Unit test of both write opcodes against both ``be`` values at every
+       message position and size; one top-level test per case with a lane
+       fault that rewrites the opcode with the CRC kept good
+     - Passed in ``make test``: llctl_fields, llctl_fields_nocache,
+       c2c_wire_be_mem_wr, c2c_wire_be_mem_wr_ptl
