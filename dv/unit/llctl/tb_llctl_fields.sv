@@ -586,17 +586,19 @@ module tb_llctl_fields
     bit owed_be[$];
     if (Role == ROLE_HOST) return;
     for (int op = 0; op < 2; op++) begin
+      logic be;
+      be = (op == 0);
       foreach (msgs[p]) msgs[p] = '0;
       msgs[3] = legal_msg(MC_MEM_DATA, 1'b1);
       msgs[3].opcode = OpcodeWidth'(op);
-      payload = build_flit(msgs, MsgPositions'(8), 1'b1, 1'(!op), owed_be);
+      payload = build_flit(msgs, MsgPositions'(8), 1'b1, be, owed_be);
       payload[40] = 1'b1;
       send(payload, event_seen, passed_on, absent);
       refused_count++;
       if (!event_seen.valid || event_seen.cause != UE_MALFORMED || passed_on) begin
         failures++;
         $error("tb_llctl_fields: malformed flit with opcode %0d against be %0b gave cause %0d",
-               op, !op, event_seen.cause);
+               op, be, event_seen.cause);
       end
     end
   endtask
