@@ -443,10 +443,13 @@ logged with its cause, passes nothing on and changes no counter.
      - 1 only when the room for acknowledgments is at least 8
      - Refused, ``UE_ACK_RANGE``
    * - Flit header ``be``, ``sz``
-     - Any, but ``sz`` 1 in a flit that holds a Cache Data message
-     - A Cache Data message in a flit whose ``sz`` is 0 is refused,
-       ``UE_MSG_FIELD``. Otherwise none other, and they apply only to data
-       headers.
+     - Any, but ``sz`` 1 in a flit that holds a Cache Data message, ``be`` 0
+       in a flit that holds a ``MEM_WR`` and ``be`` 1 in a flit that holds a
+       ``MEM_WR_PTL``
+     - A Cache Data message in a flit whose ``sz`` is 0, a ``MEM_WR`` in a
+       flit whose ``be`` is 1 and a ``MEM_WR_PTL`` in a flit whose ``be`` is
+       0 are refused, ``UE_MSG_FIELD``. Otherwise none other, and they apply
+       only to data headers.
    * - Slot format codes
      - 0 to 3, as the owed rules of :ref:`flits-and-messages`
        allow
@@ -555,7 +558,9 @@ PROTO_STATUS, and the link stays up. An unassigned memory opcode is left to
 the memory tracker for the same reason, because ``mem_unknown_opcode`` names
 that fault and a memory request with no meaning leaves no transaction
 waiting. The three cache opcodes and the size of Cache Data are checked here
-instead. A dropped snoop would leave the host waiting for its response, the
+instead, and so is the pairing of a Mem Data opcode with the flit's ``be``,
+because a write whose byte enables disagree with its opcode would reach
+memory with the wrong bytes. A dropped snoop would leave the host waiting for its response, the
 cache tracker would take any Cache Data opcode as ``DATA`` and any Cache Data
 message as a whole line, and it would log an unassigned GO opcode as an
 unknown tag.
@@ -605,7 +610,8 @@ The unit testbench in ``dv/unit/llctl`` connects two ends, each made of
 ``jy_llctl``, ``jy_llr`` and ``jy_credit`` with a behavioural packer and
 unpacker, through a channel of 44 cycles with the 32-of-33 gearbox take
 pattern. The packer sends random mixes of header-only and data messages with
-random ``sz`` and ``be``, and keeps the replay reserve. The unpacker checks
+random ``sz`` and ``be``, gives each Mem Data message the write opcode that
+its flit's ``be`` calls for, and keeps the replay reserve. The unpacker checks
 every message and chunk, once and in order per class, and the chunks owed at
 each flit. Every test also checks that both ends are active at the end and
 that at most one flit per direction is left unacknowledged. Except where the
@@ -680,9 +686,16 @@ field in the Zero column with three values that are not zero (lowest bit,
 highest bit, random) and both sizes of every class go at each message
 position in turn. A refused flit must raise ``UE_MSG_FIELD`` with the low 32
 bits of the message and pass on no payload, acknowledgment or credit, and
-every other flit must pass on without an event. It also checks that a flit
-with several refused messages logs the first in message order, and that a
-malformed flit keeps ``UE_MALFORMED``.
+every other flit must pass on without an event. Each of these flits gets a
+``be`` that its message allows, drawn at random where any will do. Then
+``MEM_WR`` and ``MEM_WR_PTL`` go with both ``be`` values and both sizes at
+each position, and each unassigned Mem Data opcode with both ``be`` values.
+The chunks that a passed flit leaves owed, byte-enable chunks included,
+follow in further flits. It also checks that a flit with several refused
+messages logs the first in message order, also in random flits of write,
+memory request and cache headers under one ``be`` and ``sz``, and that a
+malformed flit keeps ``UE_MALFORMED``, also when a write disagrees with
+``be``.
 
 .. list-table::
    :header-rows: 1
@@ -691,7 +704,7 @@ malformed flit keeps ``UE_MALFORMED``.
    * - Test
      - Build
    * - ``llctl_fields``
-     - Device role with the cache classes, 171 flits refused and 139 passed
+     - Device role with the cache classes, 307 flits refused and 289 passed
        in ``make test``
    * - ``llctl_fields_nocache``
      - Device role without the cache classes, where every cache-class message
