@@ -94,6 +94,9 @@ module jy_pack
   logic [1:0][TxDepth-1:0] head_be_en_q;
 
   // Assign slots from registered state
+  logic [NumClasses-1:0][MaxHdrPerClass-1:0] ready_q;
+  logic header_open;
+  logic data_open;
   logic build;
   logic all_data;
   logic be;
@@ -129,6 +132,7 @@ module jy_pack
       .credit_ge_i      (credit_ge_i),
       .llr_free_i       (llr_free_i),
       .avail_i          (avail_q),
+      .ready_i          (ready_q),
       .head_i           (head_q),
       .older_i          (older_q),
       .starve_i         (starve_q),
@@ -141,6 +145,8 @@ module jy_pack
       .owed_full_i      (owed_full_q),
       .owed_be_en_i     (owed_be_en_q),
       .owed_sent_i      (owed_sent_q),
+      .header_open_o    (header_open),
+      .data_open_o      (data_open),
       .build_o          (build),
       .all_data_o       (all_data),
       .be_o             (be),
@@ -212,6 +218,38 @@ module jy_pack
   end
 
   assign credit_take_o = sent;
+
+  // Flag the messages ready for the next flit, as thermometer codes of the unsent count with
+  // the replay reserve applied. They are formed for every take and picked by it, so the next
+  // assignment starts from registers.
+  logic [NumClasses-1:0][MaxHdrPerClass-1:0] ready_d;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      logic open;
+      open = present[c] && header_open && (!index_has_data(c) || data_open);
+      ready_d[c] = '0;
+      for (int t = 0; t <= MaxHdrPerClass; t++) begin
+        for (int k = 0; k < MaxHdrPerClass; k++) begin
+          logic kept;
+          logic added;
+          kept = {1'b0, avail_q[c]} > (CountWidth + 1)'(k + t);
+          added = {1'b0, avail_q[c]} >= (CountWidth + 1)'(k + t);
+          ready_d[c][k] = ready_d[c][k] || (sent_hot[c][t] && open && (push[c] ? added : kept));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else if (ll_clear_i) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= ready_d;
+    end
+  end
 
   // Advance queue pointers and counts
   // Freed entries return to the count a cycle late, to keep the release decode off the path

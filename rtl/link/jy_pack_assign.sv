@@ -21,6 +21,7 @@ module jy_pack_assign
     input  logic      [    NumClasses-1:0][              3:0] credit_ge_i,
     input  logic      [ SeqCountWidth-1:0]                    llr_free_i,
     input  logic      [    NumClasses-1:0][   CountWidth-1:0] avail_i,
+    input  logic      [    NumClasses-1:0][MaxHdrPerClass-1:0] ready_i,
     input  logic      [    NumClasses-1:0][     PtrWidth-1:0] head_i,
     input  logic      [    NumClasses-1:0][   NumClasses-1:0] older_i,
     input  logic      [    NumClasses-1:0]                    starve_i,
@@ -33,6 +34,8 @@ module jy_pack_assign
     input  logic      [     OwedItems-1:0]                    owed_full_i,
     input  logic      [     OwedItems-1:0]                    owed_be_en_i,
     input  logic      [ ChunkNumWidth-1:0]                    owed_sent_i,
+    output logic                                              header_open_o,
+    output logic                                              data_open_o,
     output logic                                              build_o,
     output logic                                              all_data_o,
     output logic                                              be_o,
@@ -83,10 +86,13 @@ module jy_pack_assign
       data_ok   <= 1'b0;
     end else begin
       finish_ok <= llr_free_i >= SeqCountWidth'(FinishFree + 1);
-      header_ok <= llr_free_i >= SeqCountWidth'(HeaderFree + 1);
-      data_ok   <= llr_free_i >= SeqCountWidth'(DataFree + 1);
+      header_ok <= header_open_o;
+      data_ok   <= data_open_o;
     end
   end
+
+  assign header_open_o = llr_free_i >= SeqCountWidth'(HeaderFree + 1);
+  assign data_open_o   = llr_free_i >= SeqCountWidth'(DataFree + 1);
 
   // Count the chunks of one data message
   function automatic logic [ChunkNumWidth-1:0] chunk_count(logic full, logic be_en);
@@ -113,19 +119,15 @@ module jy_pack_assign
     return sum;
   endfunction
 
-  // Find eligible classes and their caps. The message reserve gates only the final takes,
-  // to keep it off the sums.
+  // Find eligible classes and their caps. The ready flags come registered with the replay
+  // reserve applied.
   logic [NumClasses-1:0] eligible;
   logic [NumClasses-1:0][MaxHdrPerClass-1:0] cap_gt;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      logic open;
-      open = (CacheEn || !index_is_cache(c)) && (!index_has_data(c) || data_ok);
-      for (int k = 0; k < MaxHdrPerClass; k++) begin
-        cap_gt[c][k] = open && (avail_i[c] > CountWidth'(k)) && credit_ge_i[c][k];
-      end
-      eligible[c] = header_ok && cap_gt[c][0];
+      cap_gt[c] = ready_i[c] & credit_ge_i[c];
+      eligible[c] = cap_gt[c][0];
     end
   end
 
@@ -148,7 +150,6 @@ module jy_pack_assign
   logic lead_mem;
   logic group_full;
   logic group_be;
-  logic group_short;
   logic [ChunkNumWidth-1:0] group_chunks;
 
   assign any_data = cap_gt[CiMemData][0] || cap_gt[CiCacheData][0];
@@ -156,7 +157,6 @@ module jy_pack_assign
                     (!cap_gt[CiCacheData][0] || order[CiMemData][CiCacheData]);
   assign group_full = pend_full_i[lead_mem][0];
   assign group_be = pend_be_en_i[lead_mem][0];
-  assign group_short = !group_full && !group_be;
   assign group_chunks = chunk_count(group_full, group_be);
 
   // Measure matching data runs
@@ -275,9 +275,11 @@ module jy_pack_assign
   assign data_by_2 = any_data && !data_pos_gt[2];
   assign data_by_4 = any_data && !data_pos_gt[4];
 
-  // Count generic message slots
+  // Count generic message slots for either lead
   logic all_data;
   logic [1:0] owed_low;
+  logic [1:0][SlotCountWidth-1:0] slots_by_lead;
+  logic [1:0][GenericSlots:0] slots_hot_by_lead;
   logic [SlotCountWidth-1:0] msg_slots;
   logic [GenericSlots:0] msg_slots_hot;
   logic data_placed;
@@ -287,43 +289,64 @@ module jy_pack_assign
   assign owed_low = owed_i[1:0];
 
   always_comb begin
-    unique case (owed_low)
-      2'd0: begin
-        if (data_first) msg_slots = group_short ? 2'd1 : 2'd0;
-        else if (data_by_2) msg_slots = 2'd1;
-        else if (data_by_4) msg_slots = 2'd2;
-        else msg_slots = 2'd3;
+    for (int l = 0; l < 2; l++) begin
+      logic first;
+      logic by_2;
+      logic by_4;
+      logic short;
+      first = any_data && !data_start_gt[l][0];
+      by_2 = any_data && !data_start_gt[l][2];
+      by_4 = any_data && !data_start_gt[l][4];
+      short = !pend_full_i[l][0] && !pend_be_en_i[l][0];
+      unique case (owed_low)
+        2'd0: begin
+          if (first) slots_by_lead[l] = short ? 2'd1 : 2'd0;
+          else if (by_2) slots_by_lead[l] = 2'd1;
+          else if (by_4) slots_by_lead[l] = 2'd2;
+          else slots_by_lead[l] = 2'd3;
+        end
+        2'd1: begin
+          if (first) slots_by_lead[l] = 2'd0;
+          else if (by_2) slots_by_lead[l] = 2'd1;
+          else slots_by_lead[l] = 2'd2;
+        end
+        2'd2: slots_by_lead[l] = first ? 2'd0 : 2'd1;
+        default: slots_by_lead[l] = 2'd0;
+      endcase
+      for (int m = 0; m <= GenericSlots; m++) begin
+        slots_hot_by_lead[l][m] = (slots_by_lead[l] == SlotCountWidth'(m));
       end
-      2'd1: begin
-        if (data_first) msg_slots = 2'd0;
-        else if (data_by_2) msg_slots = 2'd1;
-        else msg_slots = 2'd2;
-      end
-      2'd2: msg_slots = data_first ? 2'd0 : 2'd1;
-      default: msg_slots = 2'd0;
-    endcase
-    for (int m = 0; m <= GenericSlots; m++) begin
-      msg_slots_hot[m] = (msg_slots == SlotCountWidth'(m));
     end
   end
+
+  assign msg_slots = slots_by_lead[lead_mem];
+  assign msg_slots_hot = slots_hot_by_lead[lead_mem];
 
   // Find the last open position
   assign open_end = PosWidth'({msg_slots, 1'b0});
   assign data_placed = header_ok && !all_data && any_data && !data_pos_gt[2*msg_slots];
 
-  // Count messages placed per class
+  // Count messages placed per class for either lead, then let the lead pick
+  logic [1:0][NumClasses-1:0][MaxHdrPerClass-1:0] take_gt_by_lead;
   logic [NumClasses-1:0][MaxHdrPerClass-1:0] take_gt;
 
   always_comb begin
-    for (int c = 0; c < NumClasses; c++) begin
-      for (int t = 0; t < MaxHdrPerClass; t++) begin
-        logic fits;
-        fits = 1'b0;
-        for (int m = 0; m <= GenericSlots; m++) begin
-          if (2 * m >= t) fits = fits || (msg_slots_hot[m] && start_le[c][2*m-t]);
+    for (int l = 0; l < 2; l++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        for (int t = 0; t < MaxHdrPerClass; t++) begin
+          logic fits;
+          fits = 1'b0;
+          for (int m = 0; m <= GenericSlots; m++) begin
+            if (2 * m >= t) begin
+              fits = fits || (slots_hot_by_lead[l][m] && start_le_by_lead[l][c][2*m-t]);
+            end
+          end
+          take_gt_by_lead[l][c][t] = !all_data && limit_gt_by_lead[l][c][t] && fits;
         end
-        take_gt[c][t] = header_ok && !all_data && limit_gt[c][t] && fits;
       end
+    end
+    take_gt = take_gt_by_lead[lead_mem];
+    for (int c = 0; c < NumClasses; c++) begin
       take_hot_o[c][0] = !take_gt[c][0];
       for (int t = 1; t < MaxHdrPerClass; t++) begin
         take_hot_o[c][t] = take_gt[c][t-1] && !take_gt[c][t];
@@ -334,18 +357,35 @@ module jy_pack_assign
   end
 
   // Count data messages and first chunks
+  logic [MaxHdrPerClass-1:0] lead_gt;
+  logic [MaxHdrPerClass-1:0] other_gt;
+  logic [MaxHdrPerClass:0] lead_hot;
   logic [TakeWidth-1:0] lead_taken;
   logic [TakeWidth-1:0] other_taken;
   logic [2:0] new_count;
   logic [ChunkNumWidth-1:0] new_chunks;
+  logic [GenericSlots:0] done_by_slots;
   logic first_done;
 
-  assign lead_taken = lead_mem ? taken_o[CiMemData] : taken_o[CiCacheData];
-  assign other_taken = lead_mem ? taken_o[CiCacheData] : taken_o[CiMemData];
+  assign lead_gt = lead_mem ? take_gt_by_lead[1][CiMemData] : take_gt_by_lead[0][CiCacheData];
+  assign other_gt = lead_mem ? take_gt_by_lead[1][CiCacheData] : take_gt_by_lead[0][CiMemData];
+  assign lead_taken = thermo_count(lead_gt);
+  assign other_taken = thermo_count(other_gt);
   assign new_count = 3'(lead_taken + other_taken);
   assign new_chunks = data_placed ?
       ChunkNumWidth'(GenericSlots) - ChunkNumWidth'(msg_slots) - ChunkNumWidth'(owed_low) : '0;
-  assign first_done = data_placed && (new_chunks == group_chunks);
+
+  always_comb begin
+    lead_hot[0] = !lead_gt[0];
+    for (int t = 1; t < MaxHdrPerClass; t++) lead_hot[t] = lead_gt[t-1] && !lead_gt[t];
+    lead_hot[MaxHdrPerClass] = lead_gt[MaxHdrPerClass-1];
+    first_done = 1'b0;
+    for (int m = 0; m <= GenericSlots; m++) begin
+      done_by_slots[m] = (ChunkNumWidth'(GenericSlots - m) - ChunkNumWidth'(owed_low)) ==
+                         group_chunks;
+      first_done = first_done || (data_placed && msg_slots_hot[m] && done_by_slots[m]);
+    end
+  end
 
   // Map positions to entries
   logic [MaxMsgsPerFlit-1:0] seq_valid;
@@ -494,38 +534,53 @@ module jy_pack_assign
     end
   end
 
-  // Count chunks owed after the flit
+  // Count chunks owed after the flit. The count is formed for every number of new data
+  // messages and every slot count, and the takes pick one, because they arrive last.
   logic [NewDataMax:1] new_ge;
-  logic [NewDataMax:0][OwedWidth-1:0] owed_by_count;
+  logic [NewDataMax:1] new_hot;
+  logic [NewDataMax:1][GenericSlots:0][OwedWidth-1:0] owed_by_count;
 
   always_comb begin
-    logic [MaxHdrPerClass:0] lead_gt;
-    logic [MaxHdrPerClass:0] other_gt;
+    logic [MaxHdrPerClass:0] lead_ge;
+    logic [MaxHdrPerClass:0] other_ge;
     logic [OwedWidth-1:0] added;
-    lead_gt  = {lead_mem ? take_gt[CiMemData] : take_gt[CiCacheData], 1'b1};
-    other_gt = {lead_mem ? take_gt[CiCacheData] : take_gt[CiMemData], 1'b1};
+    lead_ge  = {lead_gt, 1'b1};
+    other_ge = {other_gt, 1'b1};
     for (int n = 1; n <= NewDataMax; n++) begin
       new_ge[n] = 1'b0;
       for (int l = 0; l <= n; l++) begin
-        new_ge[n] = new_ge[n] || (lead_gt[l] && other_gt[n-l]);
+        new_ge[n] = new_ge[n] || (lead_ge[l] && other_ge[n-l]);
       end
     end
-    added = '0;
-    for (int n = 0; n <= NewDataMax; n++) begin
-      owed_by_count[n] = added - OwedWidth'(new_chunks);
+    for (int n = 1; n <= NewDataMax; n++) begin
+      new_hot[n] = new_ge[n] && ((n == NewDataMax) || !new_ge[n%NewDataMax+1]);
+    end
+    added = OwedWidth'(owed_low) - OwedWidth'(GenericSlots);
+    for (int n = 1; n <= NewDataMax; n++) begin
       added = added + OwedWidth'(group_chunks);
+      for (int m = 0; m <= GenericSlots; m++) begin
+        owed_by_count[n][m] = added + OwedWidth'(m);
+      end
     end
     if (all_data) begin
       owed_after = owed_i - OwedWidth'(SlotsPerFlit);
     end else begin
-      owed_after = owed_by_count[0];
+      owed_after = '0;
       for (int n = 1; n <= NewDataMax; n++) begin
-        if (new_ge[n]) owed_after = owed_by_count[n];
+        for (int m = 0; m <= GenericSlots; m++) begin
+          if (new_hot[n] && msg_slots_hot[m]) owed_after = owed_after | owed_by_count[n][m];
+        end
       end
     end
   end
 
   // Update the owed list
+  logic [PtrWidth-1:0] lead_head;
+  logic [PtrWidth-1:0] other_head;
+
+  assign lead_head = lead_mem ? head_i[CiMemData] : head_i[CiCacheData];
+  assign other_head = lead_mem ? head_i[CiCacheData] : head_i[CiMemData];
+
   always_comb begin
     logic [ChunkNumWidth-1:0] second_left;
     logic [TakeWidth-1:0] skip;
@@ -573,20 +628,27 @@ module jy_pack_assign
         skip = TakeWidth'(1);
       end
       owed_items_next_o = ItemCountWidth'(new_count - skip);
+
+      // Pick each item from entries formed for every lead take
       for (int i = 0; i < OwedItems; i++) begin
-        index = TakeWidth'(i) + skip;
-        if (index < new_count) begin
-          if (index < lead_taken) begin
-            owed_mem_next_o[i] = lead_mem;
-            owed_entry_next_o[i] = head_i[lead_mem ? CiMemData : CiCacheData] +
-                                   PtrWidth'(index);
-          end else begin
-            owed_mem_next_o[i] = !lead_mem;
-            owed_entry_next_o[i] = head_i[lead_mem ? CiCacheData : CiMemData] +
-                                   PtrWidth'(index - lead_taken);
+        for (int s = 0; s < 2; s++) begin
+          index = TakeWidth'(i + s);
+          if (first_done == (s == 1) && new_ge[i+s+1]) begin
+            if (lead_gt[i+s]) begin
+              owed_mem_next_o[i] = lead_mem;
+              owed_entry_next_o[i] = lead_head + PtrWidth'(index);
+            end else begin
+              owed_mem_next_o[i] = !lead_mem;
+              owed_entry_next_o[i] = '0;
+              for (int t = 0; t <= i + s; t++) begin
+                if (lead_hot[t]) begin
+                  owed_entry_next_o[i] = owed_entry_next_o[i] | (other_head + PtrWidth'(i + s - t));
+                end
+              end
+            end
+            owed_full_next_o[i]  = group_full;
+            owed_be_en_next_o[i] = group_be;
           end
-          owed_full_next_o[i]  = group_full;
-          owed_be_en_next_o[i] = group_be;
         end
       end
     end
@@ -649,5 +711,34 @@ module jy_pack_assign
   `JY_ASSERT(new_count_a, !all_data |-> (new_ge == {new_count >= 3'd3, new_count >= 3'd2,
                                                      new_count >= 3'd1}))
   `JY_ASSERT(lead_first_a, !all_data && data_placed |-> (lead_taken != '0))
+
+  // Check the registered ready flags against the counts
+  for (genvar c = 0; c < NumClasses; c++) begin : g_ready_checks
+    localparam bit Open = CacheEn || !index_is_cache(c);
+    for (genvar k = 0; k < MaxHdrPerClass; k++) begin : g_level
+      `JY_ASSERT(ready_a, ready_i[c][k] == (Open && header_ok && (!index_has_data(c) || data_ok) &&
+                                            (avail_i[c] > CountWidth'(k))))
+    end
+  end
+
+  // Check the picks against the direct forms
+  `JY_ASSERT(slots_pick_a, msg_slots == ((owed_low == 2'd0) ?
+             (data_first ? (group_full || group_be ? 2'd0 : 2'd1) :
+              data_by_2 ? 2'd1 : data_by_4 ? 2'd2 : 2'd3) :
+             (owed_low == 2'd1) ? (data_first ? 2'd0 : data_by_2 ? 2'd1 : 2'd2) :
+             (owed_low == 2'd2) ? (data_first ? 2'd0 : 2'd1) : 2'd0))
+  `JY_ASSERT(lead_take_pick_a, lead_taken == taken_o[lead_mem ? CiMemData : CiCacheData] &&
+             other_taken == taken_o[lead_mem ? CiCacheData : CiMemData])
+  `JY_ASSERT(first_done_pick_a, first_done == (data_placed && (new_chunks == group_chunks)))
+  `JY_ASSERT(owed_pick_a, !all_data |-> (owed_after == ((new_count == '0) ? '0 :
+             OwedWidth'(new_count) * OwedWidth'(group_chunks) - OwedWidth'(new_chunks))))
+  for (genvar i = 0; i < OwedItems; i++) begin : g_owed_item_checks
+    `JY_ASSERT(owed_entry_pick_a, !all_data && (TakeWidth'(i) + TakeWidth'(first_done) <
+               new_count) |-> ((TakeWidth'(i) + TakeWidth'(first_done) < lead_taken) ?
+               (owed_mem_next_o[i] == lead_mem && owed_entry_next_o[i] == lead_head +
+                PtrWidth'(i) + PtrWidth'(first_done)) :
+               (owed_mem_next_o[i] == !lead_mem && owed_entry_next_o[i] == other_head +
+                PtrWidth'(i) + PtrWidth'(first_done) - PtrWidth'(lead_taken))))
+  end
 
 endmodule
