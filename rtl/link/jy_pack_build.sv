@@ -41,23 +41,29 @@ module jy_pack_build
     end
   end
 
-  // Select chunks by slot
+  // Select chunks by slot. Each entry finds its own chunk from its own size and half, and the
+  // entry select comes last, to keep the size lookup out of series with the wide mux.
   logic [SlotsPerFlit-1:0][ChunkWidth-1:0] chunk;
 
   always_comb begin
     for (int s = 0; s < SlotsPerFlit; s++) begin
-      logic [1:0] position;
-      logic [2:0] data_class;
-      logic full;
-      logic flag;
-      data_class = chunk_mem_i[s] ? 3'(CiMemData) : 3'(CiCacheData);
-      full = full_i[chunk_mem_i[s]][chunk_entry_i[s]];
-      flag = hdr_i[data_class][chunk_entry_i[s]].flag;
-      position = full ? chunk_num_i[s][1:0] : {flag, chunk_num_i[s][0]};
-      if (fmt_i[s] == SF_BE) begin
-        chunk[s] = {{(ChunkWidth - LineBytes) {1'b0}}, be_mask_i[chunk_mem_i[s]][chunk_entry_i[s]]};
-      end else begin
-        chunk[s] = line_i[chunk_mem_i[s]][chunk_entry_i[s]][ChunkWidth*position+:ChunkWidth];
+      chunk[s] = '0;
+      for (int d = 0; d < 2; d++) begin
+        for (int e = 0; e < TxDepth; e++) begin
+          logic [1:0] position;
+          logic [ChunkWidth-1:0] entry_chunk;
+          int unsigned cls;
+          cls = (d == 1) ? CiMemData : CiCacheData;
+          position = full_i[d][e] ? chunk_num_i[s][1:0] : {hdr_i[cls][e].flag, chunk_num_i[s][0]};
+          if (fmt_i[s] == SF_BE) begin
+            entry_chunk = {{(ChunkWidth - LineBytes) {1'b0}}, be_mask_i[d][e]};
+          end else begin
+            entry_chunk = line_i[d][e][ChunkWidth*position+:ChunkWidth];
+          end
+          if (chunk_mem_i[s] == 1'(d) && chunk_entry_i[s] == PtrWidth'(e)) begin
+            chunk[s] = chunk[s] | entry_chunk;
+          end
+        end
       end
     end
   end
