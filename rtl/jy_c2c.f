@@ -22,6 +22,7 @@ ${JY_ROOT}/rtl/link/jy_llctl_rx.sv
 ${JY_ROOT}/rtl/link/jy_llctl.sv
 ${JY_ROOT}/rtl/link/jy_llr.sv
 ${JY_ROOT}/rtl/link/jy_credit.sv
+${JY_ROOT}/rtl/link/jy_pack_owed.sv
 ${JY_ROOT}/rtl/link/jy_pack_assign.sv
 ${JY_ROOT}/rtl/link/jy_pack_build.sv
 ${JY_ROOT}/rtl/link/jy_pack.sv

@@ -63,7 +63,6 @@ module jy_pack_assign
   localparam int unsigned PosWidth = 5;
   localparam int unsigned GenericSlots = SlotsPerFlit - 1;
   localparam int unsigned SlotCountWidth = 2;
-  localparam int unsigned NewDataMax = 3;
   localparam int unsigned FinishFree = 3;
   localparam int unsigned HeaderFree = 5;
   // Five plus ceil(10 / 4), for the most chunks a flit can leave owed
@@ -356,36 +355,12 @@ module jy_pack_assign
     end
   end
 
-  // Count data messages and first chunks
+  // Take the data takes straight from either lead
   logic [MaxHdrPerClass-1:0] lead_gt;
   logic [MaxHdrPerClass-1:0] other_gt;
-  logic [MaxHdrPerClass:0] lead_hot;
-  logic [TakeWidth-1:0] lead_taken;
-  logic [TakeWidth-1:0] other_taken;
-  logic [2:0] new_count;
-  logic [ChunkNumWidth-1:0] new_chunks;
-  logic [GenericSlots:0] done_by_slots;
-  logic first_done;
 
   assign lead_gt = lead_mem ? take_gt_by_lead[1][CiMemData] : take_gt_by_lead[0][CiCacheData];
   assign other_gt = lead_mem ? take_gt_by_lead[1][CiCacheData] : take_gt_by_lead[0][CiMemData];
-  assign lead_taken = thermo_count(lead_gt);
-  assign other_taken = thermo_count(other_gt);
-  assign new_count = 3'(lead_taken + other_taken);
-  assign new_chunks = data_placed ?
-      ChunkNumWidth'(GenericSlots) - ChunkNumWidth'(msg_slots) - ChunkNumWidth'(owed_low) : '0;
-
-  always_comb begin
-    lead_hot[0] = !lead_gt[0];
-    for (int t = 1; t < MaxHdrPerClass; t++) lead_hot[t] = lead_gt[t-1] && !lead_gt[t];
-    lead_hot[MaxHdrPerClass] = lead_gt[MaxHdrPerClass-1];
-    first_done = 1'b0;
-    for (int m = 0; m <= GenericSlots; m++) begin
-      done_by_slots[m] = (ChunkNumWidth'(GenericSlots - m) - ChunkNumWidth'(owed_low)) ==
-                         group_chunks;
-      first_done = first_done || (data_placed && msg_slots_hot[m] && done_by_slots[m]);
-    end
-  end
 
   // Map positions to entries
   logic [MaxMsgsPerFlit-1:0] seq_valid;
@@ -443,7 +418,6 @@ module jy_pack_assign
   logic [SlotsPerFlit-1:0] chunk_mem;
   logic [SlotsPerFlit-1:0][PtrWidth-1:0] chunk_entry;
   logic [SlotsPerFlit-1:0][ChunkNumWidth-1:0] chunk_num;
-  logic [OwedWidth-1:0] owed_after;
 
   assign msg_after = (data_placed && data_first) ? 2'd2 : owed_low;
   assign new_after = data_first ? owed_low : owed_low + msg_slots;
@@ -534,125 +508,41 @@ module jy_pack_assign
     end
   end
 
-  // Count chunks owed after the flit. The count is formed for every number of new data
-  // messages and every slot count, and the takes pick one, because they arrive last.
-  logic [NewDataMax:1] new_ge;
-  logic [NewDataMax:1] new_hot;
-  logic [NewDataMax:1][GenericSlots:0][OwedWidth-1:0] owed_by_count;
-
-  always_comb begin
-    logic [MaxHdrPerClass:0] lead_ge;
-    logic [MaxHdrPerClass:0] other_ge;
-    logic [OwedWidth-1:0] added;
-    lead_ge  = {lead_gt, 1'b1};
-    other_ge = {other_gt, 1'b1};
-    for (int n = 1; n <= NewDataMax; n++) begin
-      new_ge[n] = 1'b0;
-      for (int l = 0; l <= n; l++) begin
-        new_ge[n] = new_ge[n] || (lead_ge[l] && other_ge[n-l]);
-      end
-    end
-    for (int n = 1; n <= NewDataMax; n++) begin
-      new_hot[n] = new_ge[n] && ((n == NewDataMax) || !new_ge[n%NewDataMax+1]);
-    end
-    added = OwedWidth'(owed_low) - OwedWidth'(GenericSlots);
-    for (int n = 1; n <= NewDataMax; n++) begin
-      added = added + OwedWidth'(group_chunks);
-      for (int m = 0; m <= GenericSlots; m++) begin
-        owed_by_count[n][m] = added + OwedWidth'(m);
-      end
-    end
-    if (all_data) begin
-      owed_after = owed_i - OwedWidth'(SlotsPerFlit);
-    end else begin
-      owed_after = '0;
-      for (int n = 1; n <= NewDataMax; n++) begin
-        for (int m = 0; m <= GenericSlots; m++) begin
-          if (new_hot[n] && msg_slots_hot[m]) owed_after = owed_after | owed_by_count[n][m];
-        end
-      end
-    end
-  end
-
-  // Update the owed list
-  logic [PtrWidth-1:0] lead_head;
-  logic [PtrWidth-1:0] other_head;
-
-  assign lead_head = lead_mem ? head_i[CiMemData] : head_i[CiCacheData];
-  assign other_head = lead_mem ? head_i[CiCacheData] : head_i[CiMemData];
-
-  always_comb begin
-    logic [ChunkNumWidth-1:0] second_left;
-    logic [TakeWidth-1:0] skip;
-    logic [TakeWidth-1:0] index;
-    index = '0;
-    owed_items_next_o = owed_items_i;
-    owed_mem_next_o = owed_mem_i;
-    owed_entry_next_o = owed_entry_i;
-    owed_full_next_o = owed_full_i;
-    owed_be_en_next_o = owed_be_en_i;
-    owed_sent_next_o = owed_sent_i;
-    release_o = '0;
-    second_left = chunk_count(owed_full_i[1], owed_be_en_i[1]);
-    skip = '0;
-
-    if (all_data) begin
-      if (front_left > ChunkNumWidth'(SlotsPerFlit)) begin
-        owed_sent_next_o = owed_sent_i + ChunkNumWidth'(SlotsPerFlit);
-      end else begin
-        release_o[owed_mem_i[0]] = release_o[owed_mem_i[0]] + 1'b1;
-        owed_items_next_o = owed_items_i - 1'b1;
-        owed_mem_next_o[0] = owed_mem_i[1];
-        owed_entry_next_o[0] = owed_entry_i[1];
-        owed_full_next_o[0] = owed_full_i[1];
-        owed_be_en_next_o[0] = owed_be_en_i[1];
-        owed_sent_next_o = ChunkNumWidth'(SlotsPerFlit) - front_left;
-        if (owed_items_i == ItemCountWidth'(2) && owed_sent_next_o == second_left) begin
-          release_o[owed_mem_i[1]] = release_o[owed_mem_i[1]] + 1'b1;
-          owed_items_next_o = '0;
-          owed_sent_next_o = '0;
-        end
-      end
-    end else begin
-      // Release chunks owed at start
-      for (int i = 0; i < OwedItems; i++) begin
-        if (ItemCountWidth'(i) < owed_items_i) begin
-          release_o[owed_mem_i[i]] = release_o[owed_mem_i[i]] + 1'b1;
-        end
-      end
-
-      // Queue the new data messages
-      owed_sent_next_o = first_done ? '0 : new_chunks;
-      if (first_done) begin
-        release_o[lead_mem] = release_o[lead_mem] + 1'b1;
-        skip = TakeWidth'(1);
-      end
-      owed_items_next_o = ItemCountWidth'(new_count - skip);
-
-      // Pick each item from entries formed for every lead take
-      for (int i = 0; i < OwedItems; i++) begin
-        for (int s = 0; s < 2; s++) begin
-          index = TakeWidth'(i + s);
-          if (first_done == (s == 1) && new_ge[i+s+1]) begin
-            if (lead_gt[i+s]) begin
-              owed_mem_next_o[i] = lead_mem;
-              owed_entry_next_o[i] = lead_head + PtrWidth'(index);
-            end else begin
-              owed_mem_next_o[i] = !lead_mem;
-              owed_entry_next_o[i] = '0;
-              for (int t = 0; t <= i + s; t++) begin
-                if (lead_hot[t]) begin
-                  owed_entry_next_o[i] = owed_entry_next_o[i] | (other_head + PtrWidth'(i + s - t));
-                end
-              end
-            end
-            owed_full_next_o[i]  = group_full;
-            owed_be_en_next_o[i] = group_be;
-          end
-        end
-      end
-    end
-  end
+  // Update the owed stream
+  jy_pack_owed #(
+      .TxDepth  (TxDepth),
+      .OwedItems(OwedItems)
+  ) u_owed (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .build_i          (build_o),
+      .all_data_i       (all_data),
+      .owed_i           (owed_i),
+      .owed_items_i     (owed_items_i),
+      .owed_mem_i       (owed_mem_i),
+      .owed_entry_i     (owed_entry_i),
+      .owed_full_i      (owed_full_i),
+      .owed_be_en_i     (owed_be_en_i),
+      .owed_sent_i      (owed_sent_i),
+      .lead_mem_i       (lead_mem),
+      .lead_head_i      (head_i[lead_mem ? CiMemData : CiCacheData]),
+      .other_head_i     (head_i[lead_mem ? CiCacheData : CiMemData]),
+      .lead_gt_i        (lead_gt),
+      .other_gt_i       (other_gt),
+      .data_placed_i    (data_placed),
+      .msg_slots_i      (msg_slots),
+      .msg_slots_hot_i  (msg_slots_hot),
+      .group_full_i     (group_full),
+      .group_be_i       (group_be),
+      .release_o        (release_o),
+      .owed_next_o      (owed_next_o),
+      .owed_items_next_o(owed_items_next_o),
+      .owed_mem_next_o  (owed_mem_next_o),
+      .owed_entry_next_o(owed_entry_next_o),
+      .owed_full_next_o (owed_full_next_o),
+      .owed_be_en_next_o(owed_be_en_next_o),
+      .owed_sent_next_o (owed_sent_next_o)
+  );
 
   // Decide whether to build
   logic carry;
@@ -668,16 +558,10 @@ module jy_pack_assign
   assign chunk_mem_o = chunk_mem;
   assign chunk_entry_o = chunk_entry;
   assign eligible_o = eligible;
-  assign owed_next_o = owed_after;
 
   `JY_ASSERT(finish_reserve_a, finish_ok |-> llr_free_i >= SeqCountWidth'(FinishFree))
   `JY_ASSERT(header_reserve_a, header_ok |-> llr_free_i >= SeqCountWidth'(HeaderFree))
   `JY_ASSERT(data_reserve_a, data_ok |-> llr_free_i >= SeqCountWidth'(DataFree))
-  `JY_ASSERT(owed_items_bound_a, build_o |-> (owed_items_next_o <= ItemCountWidth'(OwedItems)))
-  `JY_ASSERT(new_data_bound_a, build_o && !all_data |-> (new_count <= 3'(NewDataMax)))
-  `JY_ASSERT(new_items_bound_a, build_o && !all_data && !first_done |->
-             (new_count <= 3'(OwedItems)))
-  `JY_ASSERT(owed_after_bound_a, build_o && (new_count != '0) |-> (owed_after <= OwedWidth'(10)))
   `JY_ASSERT(
       protocol_owed_paid_a,
       build_o && !all_data |-> (owed_i == '0) || (fmt_o[owed_i[1:0]] inside {SF_DATA, SF_BE}))
@@ -707,10 +591,6 @@ module jy_pack_assign
   for (genvar v = 0; v < MaxMsgsPerFlit; v++) begin : g_data_pos
     `JY_ASSERT(data_pos_a, data_pos_gt[v] == (data_pos > PosWidth'(v)))
   end
-  `JY_ASSERT(data_placed_a, !all_data |-> (data_placed == (new_count != '0)))
-  `JY_ASSERT(new_count_a, !all_data |-> (new_ge == {new_count >= 3'd3, new_count >= 3'd2,
-                                                     new_count >= 3'd1}))
-  `JY_ASSERT(lead_first_a, !all_data && data_placed |-> (lead_taken != '0))
 
   // Check the registered ready flags against the counts
   for (genvar c = 0; c < NumClasses; c++) begin : g_ready_checks
@@ -727,18 +607,7 @@ module jy_pack_assign
               data_by_2 ? 2'd1 : data_by_4 ? 2'd2 : 2'd3) :
              (owed_low == 2'd1) ? (data_first ? 2'd0 : data_by_2 ? 2'd1 : 2'd2) :
              (owed_low == 2'd2) ? (data_first ? 2'd0 : 2'd1) : 2'd0))
-  `JY_ASSERT(lead_take_pick_a, lead_taken == taken_o[lead_mem ? CiMemData : CiCacheData] &&
-             other_taken == taken_o[lead_mem ? CiCacheData : CiMemData])
-  `JY_ASSERT(first_done_pick_a, first_done == (data_placed && (new_chunks == group_chunks)))
-  `JY_ASSERT(owed_pick_a, !all_data |-> (owed_after == ((new_count == '0) ? '0 :
-             OwedWidth'(new_count) * OwedWidth'(group_chunks) - OwedWidth'(new_chunks))))
-  for (genvar i = 0; i < OwedItems; i++) begin : g_owed_item_checks
-    `JY_ASSERT(owed_entry_pick_a, !all_data && (TakeWidth'(i) + TakeWidth'(first_done) <
-               new_count) |-> ((TakeWidth'(i) + TakeWidth'(first_done) < lead_taken) ?
-               (owed_mem_next_o[i] == lead_mem && owed_entry_next_o[i] == lead_head +
-                PtrWidth'(i) + PtrWidth'(first_done)) :
-               (owed_mem_next_o[i] == !lead_mem && owed_entry_next_o[i] == other_head +
-                PtrWidth'(i) + PtrWidth'(first_done) - PtrWidth'(lead_taken))))
-  end
+  `JY_ASSERT(lead_take_pick_a, lead_gt == take_gt[lead_mem ? CiMemData : CiCacheData] &&
+             other_gt == take_gt[lead_mem ? CiCacheData : CiMemData])
 
 endmodule
