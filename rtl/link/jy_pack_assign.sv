@@ -149,14 +149,12 @@ module jy_pack_assign
   logic lead_mem;
   logic group_full;
   logic group_be;
-  logic [ChunkNumWidth-1:0] group_chunks;
 
   assign any_data = cap_gt[CiMemData][0] || cap_gt[CiCacheData][0];
   assign lead_mem = cap_gt[CiMemData][0] &&
                     (!cap_gt[CiCacheData][0] || order[CiMemData][CiCacheData]);
   assign group_full = pend_full_i[lead_mem][0];
   assign group_be = pend_be_en_i[lead_mem][0];
-  assign group_chunks = chunk_count(group_full, group_be);
 
   // Measure matching data runs
   logic [1:0][MaxHdrPerClass-1:0] run_own;

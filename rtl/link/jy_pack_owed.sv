@@ -133,8 +133,6 @@ module jy_pack_owed
   always_comb begin
     logic [ChunkNumWidth-1:0] second_left;
     logic [TakeWidth-1:0] skip;
-    logic [TakeWidth-1:0] index;
-    index = '0;
     owed_items_next_o = owed_items_i;
     owed_mem_next_o = owed_mem_i;
     owed_entry_next_o = owed_entry_i;
@@ -181,11 +179,10 @@ module jy_pack_owed
       // Pick each item from entries formed for every lead take
       for (int i = 0; i < OwedItems; i++) begin
         for (int s = 0; s < 2; s++) begin
-          index = TakeWidth'(i + s);
           if (first_done == (s == 1) && new_ge[i+s+1]) begin
             if (lead_gt_i[i+s]) begin
               owed_mem_next_o[i] = lead_mem_i;
-              owed_entry_next_o[i] = lead_head_i + PtrWidth'(index);
+              owed_entry_next_o[i] = lead_head_i + PtrWidth'(i + s);
             end else begin
               owed_mem_next_o[i] = !lead_mem_i;
               owed_entry_next_o[i] = '0;
