@@ -478,8 +478,9 @@ can cost that frame as well. Two errors cost at most three frames. Three
 errors can pass the framing checks, two that move the read two bits and one
 that clears its last fault, and such a frame rests on the CRC alone.
 
-The unit test ``sideband_errors`` (``make test``) checks the receiver against
-an encoder of its own. It places one error at every bit position from the stop
+The sideband error sweep (``sideband_errors`` and its ten further parts, run
+by ``make test`` and ``make coverage``) checks the receiver against an encoder
+of its own. It places one error at every bit position from the stop
 bit before a frame to the end of that frame, 2, 4, 5 and 8 cycles long at every
 cycle offset, over 17 message values. It then places two 8-cycle errors at
 every pair of those positions, at four pairs of cycle offsets, over 4 of the
@@ -891,12 +892,20 @@ Verilator, on fixed seeds.
        no frame that A did not send and lose at most two frames to each
        error, and the link must stay up without a retrain. The last 13 bit
        times of the 61-bit frame are left to ``sideband_errors``.
-   * - ``sideband_errors``
+   * - ``sideband_errors``, ``sideband_errors_p1`` to
+       ``sideband_errors_p10``
      - 80 receivers of ``jy_sideband`` in parallel, driven by the test's own
        encoder. Single errors of 2, 4, 5 and 8 cycles at every cycle from the
        stop bit before a frame to its end, over 17 message values, and every
        pair of error positions at 4 offset pairs over 4 values. No wrong
-       frame may be taken, and every error-free frame must be.
+       frame may be taken, and every error-free frame must be. The sweep is
+       split into eleven parts by ``+part``, so that each part finishes well
+       inside the test time limit in the coverage build. Part 0
+       (``sideband_errors``) checks the transmitter, the error-free and
+       late-edge frames and the single errors of values 0 to 5, parts 1 and
+       2 the single errors of values 6 to 11 and 12 to 16, and parts 3 to 10
+       the pairs of one value at two offset pairs each. Without ``+part``
+       the testbench runs every part in turn.
    * - ``lphy_rx_align_s1``, ``lphy_rx_align_s2``
      - Word alignment under a bit error in every cycle, 15 and 16 missed lock
        words, a moved bit offset, and lanes stuck at 0 or 1 or dead.

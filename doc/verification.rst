@@ -1563,11 +1563,20 @@ Coverage results
 
 The figures below are from the ``make coverage`` step of one run of
 ``.ci/run`` on the release tree: 160 tests in 25 builds, all passing under
-Verilator except ``sideband_errors``, which does not finish in the coverage
-build and is listed in the known issues, with eight jobs in 18.4 minutes on a
+Verilator except ``sideband_errors``, with eight jobs in 18.4 minutes on a
 machine shared with other jobs. The C host end is the far end of every
 top-level test except those of ``tb_far_rtl.f``, which with the unit tests
 reach the host-role code of ``jy_c2c_link``.
+
+In that run the sideband error sweep was one test, which did not finish
+within the 600 s test limit in the coverage build. The sweep now runs as
+eleven parts, ``sideband_errors`` and ``sideband_errors_p1`` to
+``sideband_errors_p10`` (:ref:`lane-phy`). Run alone with
+``make coverage TESTS='^sideband_errors'`` and four jobs on a shared machine,
+every part passed in 29 to 46 s, after a 45 s build, and the parts reached
+81 of 81 lines and 26 of 26 branches of ``jy_sideband.sv``. The figures below
+do not include them, because the whole coverage run has not been repeated
+since.
 
 .. list-table::
    :header-rows: 1

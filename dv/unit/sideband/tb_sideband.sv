@@ -48,6 +48,14 @@ module tb_sideband;
   localparam int unsigned SingleLengths[4] = '{2, 4, 5, 8};
   localparam int unsigned PairValues = 4;
 
+  // Parts of the sweep, each short enough for the coverage build: the single errors of a few
+  // values each, then the pairs of two offset pairs of one value each
+  localparam int unsigned SingleValuesPerPart = 6;
+  localparam int unsigned SingleParts = (Values + SingleValuesPerPart - 1) / SingleValuesPerPart;
+  localparam int unsigned ShapesPerPart = 2;
+  localparam int unsigned PairParts = PairValues * Shapes / ShapesPerPart;
+  localparam int unsigned Parts = SingleParts + PairParts;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int unsigned cycle = 0;
@@ -145,15 +153,15 @@ module tb_sideband;
     end
 
     jy_sideband u_dut (
-        .clk_i     (clk),
-        .rst_ni    (rst_n),
-        .tx_body_i ('0),
-        .tx_load_o (load_unused),
-        .sb_tx_o   (tx_unused),
-        .sb_rx_i   (line_q),
-        .rx_valid_o(rx_valid[p]),
-        .rx_error_o(rx_error[p]),
-        .rx_body_o (body)
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .tx_body_i ('0),
+      .tx_load_o (load_unused),
+      .sb_tx_o   (tx_unused),
+      .sb_rx_i   (line_q),
+      .rx_valid_o(rx_valid[p]),
+      .rx_error_o(rx_error[p]),
+      .rx_body_o (body)
     );
 
     assign rx_body[p] = body;
@@ -181,10 +189,10 @@ module tb_sideband;
             wrong++;
             if (wrong <= 10)
               $error(
-                  "wrong frame %06h at cycle %0d, first error at bit %0d",
-                  rx_body[p],
-                  cycle,
-                  p - Before
+                "wrong frame %06h at cycle %0d, first error at bit %0d",
+                rx_body[p],
+                cycle,
+                p - Before
               );
           end
         end
@@ -193,15 +201,15 @@ module tb_sideband;
   end
 
   jy_sideband u_tx (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .tx_body_i (tx_body),
-      .tx_load_o (tx_load),
-      .sb_tx_o   (sb_tx),
-      .sb_rx_i   (1'b1),
-      .rx_valid_o(tx_valid_unused),
-      .rx_error_o(tx_error_unused),
-      .rx_body_o (tx_rx_body_unused)
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .tx_body_i (tx_body),
+    .tx_load_o (tx_load),
+    .sb_tx_o   (sb_tx),
+    .sb_rx_i   (1'b1),
+    .rx_valid_o(tx_valid_unused),
+    .rx_error_o(tx_error_unused),
+    .rx_body_o (tx_rx_body_unused)
   );
 
   // Run one trial from reset and keep the most frames lost by one receiver
@@ -249,11 +257,98 @@ module tb_sideband;
     $display("transmitter: %0d frames match the encoder", Values);
   endtask
 
-  initial begin
-    int seed_value;
+  // Run the checks without errors and the single errors of values first to last
+  task automatic sweep_single(int unsigned first, int unsigned last, bit clean);
     int unsigned worst;
     int unsigned worst_single;
+
+    // Check that every frame is taken without errors
+    if (clean) begin
+      check_transmit();
+      first_length = 0;
+      first_offset = 0;
+      second_on = 1'b0;
+      for (int v = 0; v < Values; v++) begin
+        load_stream(v);
+        worst = 0;
+        run_trial(worst);
+        if (worst != 0) `TB_ERROR(("value %06h: %0d frames lost without errors", values[v], worst));
+      end
+      $display("error-free: all %0d frames of %0d values taken by %0d receivers", Frames, Values,
+               Positions);
+
+      // Check again with random edges a cycle late
+      for (int v = 0; v < Values; v++) begin
+        load_stream(v);
+        for (int b = 0; b < StreamBits; b++) late_edge[b] = 1'($urandom);
+        worst = 0;
+        run_trial(worst);
+        if (worst != 0) `TB_ERROR(("value %06h: %0d frames lost to late edges", values[v], worst));
+      end
+      late_edge = '0;
+      $display("late edges: all %0d frames of %0d values taken by %0d receivers", Frames, Values,
+               Positions);
+    end
+
+    // Sweep single errors at every offset
+    worst_single = 0;
+    trials = 0;
+    second_on = 1'b0;
+    for (int v = first; v <= last; v++) begin
+      load_stream(v);
+      foreach (SingleLengths[l]) begin
+        for (int offset = 0; offset < BitCycles; offset++) begin
+          first_length = SingleLengths[l];
+          first_offset = offset;
+          run_trial(worst_single);
+        end
+      end
+      $display("single errors, value %06h: %0d trials, %0d wrong frames, at most %0d frames lost",
+               values[v], trials, wrong, worst_single);
+    end
+    if (worst_single > LostOne) `TB_ERROR(("one error lost %0d frames", worst_single));
+  endtask
+
+  // Sweep every pair of positions at the offset pairs first to last of one value
+  task automatic sweep_pairs(int unsigned value, int unsigned first, int unsigned last);
     int unsigned worst_pair;
+    worst_pair = 0;
+    trials = 0;
+    load_stream(value);
+    for (int shape = first; shape <= last; shape++) begin
+      first_length = BitCycles;
+      second_length = BitCycles;
+      first_offset = PairOffsets[shape][0];
+      second_on = 1'b1;
+      for (int second = 0; second < Positions; second++) begin
+        second_cycle = position_cycle(second) + PairOffsets[shape][1];
+        run_trial(worst_pair);
+      end
+    end
+    $display("error pairs, value %06h, shapes %0d to %0d: %0d trials, %0d wrong, at most %0d lost",
+             values[value], first, last, trials, wrong, worst_pair);
+    if (worst_pair > LostTwo) `TB_ERROR(("two errors lost %0d frames", worst_pair));
+  endtask
+
+  // Run one part of the sweep
+  task automatic run_part(int unsigned part);
+    int unsigned first;
+    int unsigned last;
+    $display("part %0d of %0d", part, Parts);
+    if (part < SingleParts) begin
+      first = part * SingleValuesPerPart;
+      last  = first + SingleValuesPerPart - 1;
+      if (last >= Values) last = Values - 1;
+      sweep_single(first, last, part == 0);
+    end else begin
+      first = (part - SingleParts) * ShapesPerPart;
+      sweep_pairs(first / Shapes, first % Shapes, first % Shapes + ShapesPerPart - 1);
+    end
+  endtask
+
+  initial begin
+    int seed_value;
+    int part;
     if ($value$plusargs("seed=%d", seed_value)) process::self().srandom(seed_value);
 
     // Values: zeros, ones, one that a single start bit let through after two errors, random, and
@@ -267,69 +362,14 @@ module tb_sideband;
     values[6] = 24'h7FFFFE;
     for (int v = 7; v < Values; v++) values[v] = BodyWidth'($urandom);
 
-    check_transmit();
-
-    // Check that every frame is taken without errors
-    first_length = 0;
-    first_offset = 0;
-    second_on = 1'b0;
-    for (int v = 0; v < Values; v++) begin
-      load_stream(v);
-      worst = 0;
-      run_trial(worst);
-      if (worst != 0) `TB_ERROR(("value %06h: %0d frames lost without errors", values[v], worst));
+    // Run the part that +part names, or every part in turn without it
+    if ($value$plusargs("part=%d", part)) begin
+      if (part < 0 || part >= Parts)
+        $fatal(1, "+part=%0d is not a part from 0 to %0d", part, Parts - 1);
+      run_part(part);
+    end else begin
+      for (int p = 0; p < Parts; p++) run_part(p);
     end
-    $display("error-free: all %0d frames of %0d values taken by %0d receivers", Frames, Values,
-             Positions);
-
-    // Check again with random edges a cycle late
-    for (int v = 0; v < Values; v++) begin
-      load_stream(v);
-      for (int b = 0; b < StreamBits; b++) late_edge[b] = 1'($urandom);
-      worst = 0;
-      run_trial(worst);
-      if (worst != 0) `TB_ERROR(("value %06h: %0d frames lost to late edges", values[v], worst));
-    end
-    late_edge = '0;
-    $display("late edges: all %0d frames of %0d values taken by %0d receivers", Frames, Values,
-             Positions);
-
-    // Sweep single errors at every offset
-    worst_single = 0;
-    trials = 0;
-    for (int v = 0; v < Values; v++) begin
-      load_stream(v);
-      foreach (SingleLengths[l]) begin
-        for (int offset = 0; offset < BitCycles; offset++) begin
-          first_length = SingleLengths[l];
-          first_offset = offset;
-          run_trial(worst_single);
-        end
-      end
-      $display("single errors, value %06h: %0d trials, %0d wrong frames, at most %0d frames lost",
-               values[v], trials, wrong, worst_single);
-    end
-    if (worst_single > LostOne) `TB_ERROR(("one error lost %0d frames", worst_single));
-
-    // Sweep every pair of positions at a few offset pairs
-    worst_pair = 0;
-    trials = 0;
-    for (int v = 0; v < PairValues; v++) begin
-      load_stream(v);
-      for (int shape = 0; shape < Shapes; shape++) begin
-        first_length = BitCycles;
-        second_length = BitCycles;
-        first_offset = PairOffsets[shape][0];
-        second_on = 1'b1;
-        for (int second = 0; second < Positions; second++) begin
-          second_cycle = position_cycle(second) + PairOffsets[shape][1];
-          run_trial(worst_pair);
-        end
-      end
-      $display("error pairs, value %06h: %0d trials, %0d wrong frames, at most %0d frames lost",
-               values[v], trials, wrong, worst_pair);
-    end
-    if (worst_pair > LostTwo) `TB_ERROR(("two errors lost %0d frames", worst_pair));
 
     if (wrong != 0) `TB_ERROR(("%0d wrong frames taken", wrong));
     if (errors != 0) $fatal(1, "%0d errors", errors);
