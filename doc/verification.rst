@@ -768,6 +768,12 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        within 4 entries of its limit is corrupted and the device's
        Retry.Req is lost. The device must time out and recover
      - DR3
+   * - ``c2c_llrb64_lost_host_req``
+     - The same case the other way round. A device flit sent with the
+       device buffer within 4 entries of its limit is corrupted and the host
+       end's Retry.Req is lost, so the device must take the second Retry.Req
+       and replay from its nearly full buffer
+     - DR3
    * - ``c2c_replay_sweep``
      - 70 single bit errors at least 304 cycles apart at 6 cycles of skew,
        alternating in direction. Each one is placed on a gearbox phase of
