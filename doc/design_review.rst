@@ -49,9 +49,12 @@ the test or run that covers it.
      - high
      - At most W flits are unacknowledged, so one entry is always empty, and
        the counters hold W + 1.
-     - Retry model in rumur, SVA, test that fills the buffer while a
-       Retry.Req is lost
-     - Passed in ``make model``, ``make formal`` (jy_llr) and ``make test``: c2c_llrb64_lost_req
+     - Retry model in rumur, SVA, tests that fill the buffer of either end
+       while the other end's Retry.Req is lost
+     - Passed in ``make formal`` (jy_llr) and ``make test``:
+       c2c_llrb64_lost_req, c2c_llrb64_lost_host_req. Passed in
+       ``make model`` (retry model), which at the sizes that finish does not
+       catch the removal of the rule (known issues)
    * - DR4
      - A Retry.Frame corrupted while the receiver waits for Retry.Ack causes a
        second Retry.Req. The second replay of the same flits is taken as new
@@ -64,7 +67,9 @@ the test or run that covers it.
        flits. A Retry.Req outside the unacknowledged range is uncorrectable.
      - Retry model in rumur, directed tests with a corrupted Retry.Frame, a
        corrupted Retry.Ack and a late Retry.Ack
-     - Passed in ``make model`` and ``make test``: c2c_frame_wait, c2c_frame_last, c2c_late_ack, llctl_late_retry_ack
+     - Passed in ``make model`` (retry model) and ``make test``:
+       c2c_frame_wait, c2c_frame_last, c2c_ack_crc, c2c_late_ack,
+       llctl_late_retry_ack
    * - DR5
      - Decoding the kind of flit N + 1 needs the data still owed after flit N,
        which slot decode produced a cycle too late. An all-data flit was then
@@ -117,7 +122,8 @@ the test or run that covers it.
        and the far end clears its own link layer and reinitializes instead of
        retraining with its state kept.
      - Device reset and LL_Reset tests in mid-traffic
-     - Passed in ``make test``: c2c_reset_far, c2c_ll_reset
+     - Passed in ``make test``: c2c_reset_rst, c2c_reset_por,
+       c2c_reset_far, c2c_ll_reset
    * - DR10
      - During link down the cache holds a snoop response and the subordinate
        holds an R beat because ready is low. After LL_Reset both are taken
@@ -176,7 +182,10 @@ the test or run that covers it.
        protocol flit. The retry model includes such LLCRDs and outages in
        both directions.
      - Retry model with credit-only LLCRDs and two-way outages, directed test
-     - Passed in ``make test``: c2c_llrb64_outage. The retry model carries credit-only LLCRDs, but its check with the rule removed did not finish within the time limit
+     - Passed in ``make test``: c2c_llrb64_outage, which reaches
+       credit-only LLCRDs from the device only. Passed in ``make model``
+       (retry model), which carries credit-only LLCRDs but at the sizes that
+       finish does not catch the removal of the rule (known issues)
    * - SR4
      - 64 Mem Data credits over a credit loop of about 102 to 114 cycles carry
        only 0.56 to 0.63 lines per cycle, below the 0.684 target.
@@ -247,7 +256,8 @@ the test or run that covers it.
      - Sideband unit test over every one-bit error and every pair of error
        positions at several cycle offsets and frame values; top-level
        sideband fault tests
-     - Passed in ``make test``: sideband_errors, c2c_sb_frame_bits,
+     - Passed in ``make test``: sideband_errors, sideband_errors_p1 to
+       sideband_errors_p10, c2c_sb_frame_bits,
        c2c_sb_train, c2c_sb_burst, c2c_sb_retry, c2c_sb_traffic,
        train_sideband
    * - DR16
