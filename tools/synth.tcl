@@ -23,6 +23,7 @@ set dont_use [setting SYNTH_DONT_USE " "]
 set threads [setting SYNTH_THREADS 1]
 set out [setting SYNTH_OUT]
 set stages [setting SYNTH_STAGES " "]
+set derate [setting SYNTH_DERATE 0]
 
 # Expand a file list into sources and include folders
 proc expand_list {path sources_var includes_var} {
@@ -88,6 +89,11 @@ foreach box $boxes {
 }
 read_rtl {*}$options {*}$sources
 read_sdc $sdc
+
+# Aim at paths this much longer than the constraints give, as margin for the ideal-clock report
+if {$derate > 0} {
+  set_layout_estimate -figures [list derate $derate]
+}
 
 # Build and report
 synthesize {*}$synth_options
