@@ -224,6 +224,10 @@ ASAP7_LEFS = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
   $(foreach macro,$(RAM_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
 ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Late derate on synthesis's own estimate of the layout, as margin. The clock, uncertainty and
+# port budgets of syn/jy_c2c.sdc are unchanged; doc/timing.rst gives the reason.
+SYNTH_DERATE ?= 0.10
+
 # synth_run(output folder, parameters, threads)
 synth_run = \
   SYNTH_TOP='$(TOP)' \
@@ -234,6 +238,7 @@ synth_run = \
   SYNTH_LEFS='$(ASAP7_LEFS)' \
   SYNTH_DONT_USE='$(ASAP7_DONT_USE)' \
   SYNTH_SDC='$(JY_ROOT)/syn/jy_c2c.sdc' \
+  SYNTH_DERATE='$(SYNTH_DERATE)' \
   SYNTH_THREADS='$(or $(3),$(JOBS))' \
   $(call synth_cmd,$(1))
 
