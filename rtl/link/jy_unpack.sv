@@ -37,6 +37,7 @@ module jy_unpack
   logic [Pending-1:0] pend_sz_q;
   logic [Pending-1:0] pend_be_en_q;
   logic [Pending-1:0][ChunkNumWidth-1:0] pend_got_q;
+  logic [Pending-1:0][ChunkNumWidth-1:0] pend_left_q;
   logic [Pending-1:0][LineWidth-1:0] pend_line_q;
   logic [Pending-1:0][LineBytes-1:0] pend_be_q;
 
@@ -45,6 +46,7 @@ module jy_unpack
   logic [Pending-1:0] pend_sz_d;
   logic [Pending-1:0] pend_be_en_d;
   logic [Pending-1:0][ChunkNumWidth-1:0] pend_got_d;
+  logic [Pending-1:0][ChunkNumWidth-1:0] pend_left_d;
   logic [Pending-1:0][LineWidth-1:0] pend_line_d;
   logic [Pending-1:0][LineBytes-1:0] pend_be_d;
   logic [NumClasses-1:0][HdrCountWidth-1:0] hdr_count;
@@ -80,6 +82,7 @@ module jy_unpack
     .pend_sz_i      (pend_sz_q),
     .pend_be_en_i   (pend_be_en_q),
     .pend_got_i     (pend_got_q),
+    .pend_left_i    (pend_left_q),
     .pend_line_i    (pend_line_q),
     .pend_be_i      (pend_be_q),
     .pend_valid_o   (pend_valid_d),
@@ -87,6 +90,7 @@ module jy_unpack
     .pend_sz_o      (pend_sz_d),
     .pend_be_en_o   (pend_be_en_d),
     .pend_got_o     (pend_got_d),
+    .pend_left_o    (pend_left_d),
     .pend_line_o    (pend_line_d),
     .pend_be_o      (pend_be_d),
     .hdr_count_o    (hdr_count),
@@ -102,26 +106,31 @@ module jy_unpack
       pend_sz_q <= '0;
       pend_be_en_q <= '0;
       pend_got_q <= '0;
+      pend_left_q <= '0;
     end else if (ll_clear_i) begin
       pend_valid_q <= '0;
       pend_sz_q <= '0;
       pend_be_en_q <= '0;
       pend_got_q <= '0;
+      pend_left_q <= '0;
     end else if (flit_valid_i) begin
       pend_valid_q <= pend_valid_d;
       pend_sz_q <= pend_sz_d;
       pend_be_en_q <= pend_be_en_d;
       pend_got_q <= pend_got_d;
+      pend_left_q <= pend_left_d;
     end
   end
 
-  // Load pending line contents in every cycle.
-  // Without a flit the decode passes waiting lines through unchanged, so these wide registers
-  // need no enable from the late flit valid.
+  // Register pending line contents.
+  // The flit valid comes from link layer registers and the state compare, so it can drive these
+  // enables. The decode no longer sees it and would change waiting lines without a flit.
   always_ff @(posedge clk_i) begin
-    pend_hdr_q  <= pend_hdr_d;
-    pend_line_q <= pend_line_d;
-    pend_be_q   <= pend_be_d;
+    if (flit_valid_i) begin
+      pend_hdr_q  <= pend_hdr_d;
+      pend_line_q <= pend_line_d;
+      pend_be_q   <= pend_be_d;
+    end
   end
 
   // Queue each class
@@ -231,10 +240,8 @@ module jy_unpack
   // Check the open register and waiting lines
   `JY_ASSERT(open_covers_a, decode_valid |-> open_q)
   for (genvar i = 0; i < Pending; i++) begin : g_pend_checks
-    `JY_ASSERT(pend_hold_a,
-               !decode_valid && pend_valid_q[i] |->
-                            (pend_hdr_d[i] == pend_hdr_q[i]) && (pend_line_d[i] == pend_line_q[i]) &&
-                            (pend_be_d[i] == pend_be_q[i]))
+    `JY_ASSERT(pend_hold_a, !flit_valid_i && pend_valid_q[i] |=> $stable(
+               {pend_hdr_q[i], pend_line_q[i], pend_be_q[i]}))
   end
   `JY_ASSERT(data_two_a, (data_count[0] <= 2'(Pending)) && (data_count[1] <= 2'(Pending)))
   `JY_ASSERT_KNOWN(rx_valid_known_a, rx_valid_o)

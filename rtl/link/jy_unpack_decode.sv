@@ -21,6 +21,7 @@ module jy_unpack_decode
     input  logic      [     Pending-1:0]                     pend_sz_i,
     input  logic      [     Pending-1:0]                     pend_be_en_i,
     input  logic      [     Pending-1:0][ ChunkNumWidth-1:0] pend_got_i,
+    input  logic      [     Pending-1:0][ ChunkNumWidth-1:0] pend_left_i,
     input  logic      [     Pending-1:0][     LineWidth-1:0] pend_line_i,
     input  logic      [     Pending-1:0][     LineBytes-1:0] pend_be_i,
     output logic      [     Pending-1:0]                     pend_valid_o,
@@ -28,6 +29,7 @@ module jy_unpack_decode
     output logic      [     Pending-1:0]                     pend_sz_o,
     output logic      [     Pending-1:0]                     pend_be_en_o,
     output logic      [     Pending-1:0][ ChunkNumWidth-1:0] pend_got_o,
+    output logic      [     Pending-1:0][ ChunkNumWidth-1:0] pend_left_o,
     output logic      [     Pending-1:0][     LineWidth-1:0] pend_line_o,
     output logic      [     Pending-1:0][     LineBytes-1:0] pend_be_o,
     output logic      [  NumClasses-1:0][ HdrCountWidth-1:0] hdr_count_o,
@@ -58,25 +60,26 @@ module jy_unpack_decode
   logic unused_header;
   assign unused_header = ^{header.rsvd, header.crd, header.ak, header.ftype};
 
+  // Decode as if the flit were valid.
+  // The flit valid carries the link layer state, so it is applied only to the message counts
+  // and to the enables of the pending line registers, after the whole decode.
   always_comb begin
     pos_valid = '0;
     pos_msg   = '0;
     is_chunk  = '0;
-    if (flit_valid_i) begin
-      if (flit_all_data_i) begin
-        is_chunk = '1;
-      end else begin
-        pos_msg[0]   = msg_t'(flit_payload_i[SlotWidth-1:MsgWidth]);
-        pos_valid[0] = (header.fmt[0] == SF_MSG);
-        for (int s = 1; s < SlotsPerFlit; s++) begin
-          pos_msg[2*s-1] = msg_t'(flit_payload_i[SlotWidth*s+:MsgWidth]);
-          pos_msg[2*s]   = msg_t'(flit_payload_i[SlotWidth*s+MsgWidth+:MsgWidth]);
-          if (header.fmt[s] == SF_MSG) begin
-            pos_valid[2*s-1] = (pos_msg[2*s-1].cls != MC_NONE);
-            pos_valid[2*s]   = (pos_msg[2*s].cls != MC_NONE);
-          end
-          is_chunk[s] = (header.fmt[s] == SF_DATA) || (header.fmt[s] == SF_BE);
+    if (flit_all_data_i) begin
+      is_chunk = '1;
+    end else begin
+      pos_msg[0]   = msg_t'(flit_payload_i[SlotWidth-1:MsgWidth]);
+      pos_valid[0] = (header.fmt[0] == SF_MSG);
+      for (int s = 1; s < SlotsPerFlit; s++) begin
+        pos_msg[2*s-1] = msg_t'(flit_payload_i[SlotWidth*s+:MsgWidth]);
+        pos_msg[2*s]   = msg_t'(flit_payload_i[SlotWidth*s+MsgWidth+:MsgWidth]);
+        if (header.fmt[s] == SF_MSG) begin
+          pos_valid[2*s-1] = (pos_msg[2*s-1].cls != MC_NONE);
+          pos_valid[2*s]   = (pos_msg[2*s].cls != MC_NONE);
         end
+        is_chunk[s] = (header.fmt[s] == SF_DATA) || (header.fmt[s] == SF_BE);
       end
     end
   end
@@ -126,8 +129,9 @@ module jy_unpack_decode
   logic [SlotsPerFlit-1:0][1:0] chunk_item;
   logic [SlotsPerFlit-1:0][ChunkNumWidth-1:0] chunk_num;
 
-  assign left0 = pend_valid_i[0] ? chunk_count(pend_sz_i[0], pend_be_en_i[0]) - pend_got_i[0] : '0;
-  assign left1 = pend_valid_i[1] ? chunk_count(pend_sz_i[1], pend_be_en_i[1]) - pend_got_i[1] : '0;
+  // Take the chunks still owed from their registers
+  assign left0 = pend_left_i[0];
+  assign left1 = pend_left_i[1];
 
   always_comb begin
     logic [ChunkNumWidth-1:0] ordinal;
@@ -173,8 +177,31 @@ module jy_unpack_decode
         end
       end
     end
+  end
+
+  // Find the finished lines from the chunk total.
+  // A pending line finishes once the chunks cover what it and the lines ahead of it still owe,
+  // and the first new line only when exactly its own chunks follow. This keeps the slot walk and
+  // the chunk sums off the data selects.
+  logic [ChunkNumWidth:0] chunk_total;
+  logic [ChunkNumWidth:0] owed_ahead;
+  logic [Items-1:0] complete_merged;
+
+  assign chunk_total = flit_all_data_i ? (ChunkNumWidth + 1)'(SlotsPerFlit) :
+                       (ChunkNumWidth + 1)'(is_chunk[1]) + (ChunkNumWidth + 1)'(is_chunk[2]) +
+                       (ChunkNumWidth + 1)'(is_chunk[3]);
+  assign owed_ahead = (ChunkNumWidth + 1)'(left0) + (ChunkNumWidth + 1)'(left1);
+
+  always_comb begin
+    complete = '0;
+    complete[0] = pend_valid_i[0] && (chunk_total >= (ChunkNumWidth + 1)'(left0));
+    complete[1] = pend_valid_i[1] && (chunk_total >= owed_ahead);
+    complete[Pending] = item_valid[Pending] &&
+                        (chunk_total == owed_ahead + (ChunkNumWidth + 1)'(chunk_count(
+                            header.sz, header.be)));
     for (int x = 0; x < Items; x++) begin
-      complete[x] = item_valid[x] && (merged_got[x] == chunk_count(item_sz[x], item_be_en[x]));
+      complete_merged[x] = item_valid[x] &&
+                           (merged_got[x] == chunk_count(item_sz[x], item_be_en[x]));
     end
   end
 
@@ -210,8 +237,10 @@ module jy_unpack_decode
         end
       end
       total = count_bits(hdr_at[c]);
-      hdr_count_o[c] = (total > RankWidth'(MaxHdrPerClass)) ? HdrCountWidth'(MaxHdrPerClass)
-                                                             : HdrCountWidth'(total);
+      if (flit_valid_i) begin
+        hdr_count_o[c] = (total > RankWidth'(MaxHdrPerClass)) ? HdrCountWidth'(MaxHdrPerClass)
+                                                               : HdrCountWidth'(total);
+      end
     end
   end
 
@@ -232,6 +261,8 @@ module jy_unpack_decode
   endfunction
 
   // Gather finished data messages per class
+  logic [1:0][DataCountWidth-1:0] data_count;
+
   always_comb begin
     link_msg_t m;
     logic [LineBytes-1:0] carried;
@@ -239,7 +270,7 @@ module jy_unpack_decode
     m = '0;
     carried = '0;
     d = 1'b0;
-    data_count_o = '0;
+    data_count = '0;
     data_msg_o = '0;
     for (int x = 0; x < ChunkItems; x++) begin
       if (complete[x]) begin
@@ -251,13 +282,15 @@ module jy_unpack_decode
         m.be = item_be_en[x] ? (merged_be[x] & carried) : carried;
         m.data = merged_line[x];
         d = (item_hdr[x].cls == MC_MEM_DATA);
-        if (data_count_o[d] < DataCountWidth'(Pending)) begin
-          data_msg_o[d][data_count_o[d]] = m;
-          data_count_o[d] = data_count_o[d] + 1'b1;
+        if (data_count[d] < DataCountWidth'(Pending)) begin
+          data_msg_o[d][data_count[d]] = m;
+          data_count[d] = data_count[d] + 1'b1;
         end
       end
     end
   end
+
+  assign data_count_o = flit_valid_i ? data_count : '0;
 
   // Keep lines still waiting for chunks
   always_comb begin
@@ -268,6 +301,7 @@ module jy_unpack_decode
     pend_sz_o = '0;
     pend_be_en_o = '0;
     pend_got_o = '0;
+    pend_left_o = '0;
     pend_line_o = '0;
     pend_be_o = '0;
     for (int x = 0; x < Items; x++) begin
@@ -277,6 +311,7 @@ module jy_unpack_decode
         pend_sz_o[next] = item_sz[x];
         pend_be_en_o[next] = item_be_en[x];
         pend_got_o[next] = merged_got[x];
+        pend_left_o[next] = chunk_count(item_sz[x], item_be_en[x]) - merged_got[x];
         pend_line_o[next] = merged_line[x];
         pend_be_o[next] = merged_be[x];
         next++;
@@ -294,7 +329,13 @@ module jy_unpack_decode
     end
   end
 
-  `JY_ASSERT(hdr_gather_a, hdr_count_o == walk_counts(pos_valid, pos_msg))
+  `JY_ASSERT(hdr_gather_a, hdr_count_o == (flit_valid_i ? walk_counts(pos_valid, pos_msg) : '0))
+  // Check the registered owed chunks and the finished lines
+  for (genvar i = 0; i < Pending; i++) begin : g_left_checks
+    `JY_ASSERT(left_pick_a, pend_left_i[i] == (pend_valid_i[i] ? chunk_count(
+               pend_sz_i[i], pend_be_en_i[i]) - pend_got_i[i] : '0))
+  end
+  `JY_ASSERT(complete_pick_a, flit_valid_i |-> (complete == complete_merged))
   `JY_ASSERT(owed_match_a, flit_valid_i |-> (flit_owed_i == OwedWidth'(left0) + OwedWidth'(left1)))
   `JY_ASSERT(all_data_owed_a, flit_valid_i && flit_all_data_i |-> (flit_owed_i >= OwedWidth'(4)))
   `JY_ASSERT(pending_bound_a, flit_valid_i |-> (waiting <= 3'(Pending)))
