@@ -84,6 +84,17 @@ module jy_unpack_decode
     end
   end
 
+  // Count the set bits of a position vector by a tree of sums
+  function automatic logic [RankWidth-1:0] count_bits(logic [MaxMsgsPerFlit-1:0] bits);
+    logic [CountLeaves-1:0][RankWidth-1:0] level;
+    level = '0;
+    for (int i = 0; i < MaxMsgsPerFlit; i++) level[i] = RankWidth'(bits[i]);
+    for (int width = CountLeaves / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) level[i] = level[2*i] + level[2*i+1];
+    end
+    return level[0];
+  endfunction
+
   // List pending lines, then new data headers in order
   logic [Items-1:0] item_valid;
   msg_t [Items-1:0] item_hdr;
@@ -93,9 +104,25 @@ module jy_unpack_decode
   logic [Items-1:0][LineWidth-1:0] item_line;
   logic [Items-1:0][LineBytes-1:0] item_be;
 
+  localparam int unsigned NewItems = Items - Pending;
+
+  logic [MaxMsgsPerFlit-1:0] is_data;
+  logic [NewItems-1:0][MaxMsgsPerFlit-1:0] new_pick;
+
+  // Pick the new data headers by their rank in the flit.
+  // Ranks from a tree of sums keep a running index, and its adders, off the item fields.
   always_comb begin
-    int unsigned next;
-    next = Pending;
+    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+      is_data[p] = pos_valid[p] && class_has_data(pos_msg[p].cls);
+    end
+    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+      logic [RankWidth-1:0] rank;
+      rank = count_bits(is_data & ((MaxMsgsPerFlit'(1) << p) - 1'b1));
+      for (int k = 0; k < NewItems; k++) new_pick[k][p] = is_data[p] && (rank == RankWidth'(k));
+    end
+  end
+
+  always_comb begin
     item_valid = '0;
     item_hdr = '0;
     item_sz = '0;
@@ -112,14 +139,13 @@ module jy_unpack_decode
       item_line[i] = pend_line_i[i];
       item_be[i] = pend_be_i[i];
     end
-    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
-      if (pos_valid[p] && class_has_data(pos_msg[p].cls) && next < Items) begin
-        item_valid[next] = 1'b1;
-        item_hdr[next] = pos_msg[p];
-        item_sz[next] = header.sz;
-        item_be_en[next] = header.be;
-        next++;
+    for (int k = 0; k < NewItems; k++) begin
+      item_valid[Pending+k] = |new_pick[k];
+      for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+        item_hdr[Pending+k] = item_hdr[Pending+k] | ({MsgWidth{new_pick[k][p]}} & pos_msg[p]);
       end
+      item_sz[Pending+k] = item_valid[Pending+k] && header.sz;
+      item_be_en[Pending+k] = item_valid[Pending+k] && header.be;
     end
   end
 
@@ -205,17 +231,6 @@ module jy_unpack_decode
     end
   end
 
-  // Count the set bits of a position vector by a tree of sums
-  function automatic logic [RankWidth-1:0] count_bits(logic [MaxMsgsPerFlit-1:0] bits);
-    logic [CountLeaves-1:0][RankWidth-1:0] level;
-    level = '0;
-    for (int i = 0; i < MaxMsgsPerFlit; i++) level[i] = RankWidth'(bits[i]);
-    for (int width = CountLeaves / 2; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) level[i] = level[2*i] + level[2*i+1];
-    end
-    return level[0];
-  endfunction
-
   // Gather header messages per class in flit order
   logic [NumClasses-1:0][MaxMsgsPerFlit-1:0] hdr_at;
 
@@ -260,31 +275,44 @@ module jy_unpack_decode
     return counts;
   endfunction
 
-  // Gather finished data messages per class
+  // Gather finished data messages per class, by rank among the finished lines of the class
+  localparam int unsigned MsgBits = $bits(link_msg_t);
+
   logic [1:0][DataCountWidth-1:0] data_count;
+  logic [1:0][Pending-1:0][ChunkItems-1:0] data_pick;
+  link_msg_t [ChunkItems-1:0] item_msg;
 
   always_comb begin
-    link_msg_t m;
-    logic [LineBytes-1:0] carried;
-    logic d;
-    m = '0;
-    carried = '0;
-    d = 1'b0;
+    for (int x = 0; x < ChunkItems; x++) begin
+      logic [LineBytes-1:0] carried;
+      carried = item_sz[x] ? '1 : item_hdr[x].flag ? {{(LineBytes / 2) {1'b1}}, {(LineBytes / 2) {1'b0}}} :
+                {{(LineBytes / 2) {1'b0}}, {(LineBytes / 2) {1'b1}}};
+      item_msg[x] = '0;
+      item_msg[x].hdr = item_hdr[x];
+      item_msg[x].full = item_sz[x];
+      item_msg[x].be_en = item_be_en[x];
+      item_msg[x].be = item_be_en[x] ? (merged_be[x] & carried) : carried;
+      item_msg[x].data = merged_line[x];
+    end
+    data_pick = '0;
     data_count = '0;
     data_msg_o = '0;
-    for (int x = 0; x < ChunkItems; x++) begin
-      if (complete[x]) begin
-        carried = item_sz[x] ? '1 : item_hdr[x].flag ? {{(LineBytes / 2) {1'b1}}, {(LineBytes / 2) {1'b0}}} :
-                  {{(LineBytes / 2) {1'b0}}, {(LineBytes / 2) {1'b1}}};
-        m.hdr = item_hdr[x];
-        m.full = item_sz[x];
-        m.be_en = item_be_en[x];
-        m.be = item_be_en[x] ? (merged_be[x] & carried) : carried;
-        m.data = merged_line[x];
-        d = (item_hdr[x].cls == MC_MEM_DATA);
-        if (data_count[d] < DataCountWidth'(Pending)) begin
-          data_msg_o[d][data_count[d]] = m;
-          data_count[d] = data_count[d] + 1'b1;
+    for (int d = 0; d < 2; d++) begin
+      logic [ChunkItems-1:0] finished;
+      for (int x = 0; x < ChunkItems; x++) begin
+        finished[x] = complete[x] && ((item_hdr[x].cls == MC_MEM_DATA) == (d == 1));
+      end
+      for (int x = 0; x < ChunkItems; x++) begin
+        int unsigned rank;
+        rank = 0;
+        for (int y = 0; y < x; y++) rank = rank + 32'(finished[y]);
+        for (int k = 0; k < Pending; k++) data_pick[d][k][x] = finished[x] && (rank == k);
+      end
+      for (int k = 0; k < Pending; k++) begin
+        data_count[d] = data_count[d] + DataCountWidth'(|data_pick[d][k]);
+        for (int x = 0; x < ChunkItems; x++) begin
+          data_msg_o[d][k] = link_msg_t'(data_msg_o[d][k] |
+                                         ({MsgBits{data_pick[d][k][x]}} & item_msg[x]));
         end
       end
     end
@@ -292,10 +320,18 @@ module jy_unpack_decode
 
   assign data_count_o = flit_valid_i ? data_count : '0;
 
-  // Keep lines still waiting for chunks
+  // Keep lines still waiting for chunks, by rank among the waiting lines
+  logic [Items-1:0] waiting_item;
+  logic [Pending-1:0][Items-1:0] keep_pick;
+
   always_comb begin
-    int unsigned next;
-    next = 0;
+    for (int x = 0; x < Items; x++) waiting_item[x] = item_valid[x] && !complete[x];
+    for (int x = 0; x < Items; x++) begin
+      int unsigned rank;
+      rank = 0;
+      for (int y = 0; y < x; y++) rank = rank + 32'(waiting_item[y]);
+      for (int k = 0; k < Pending; k++) keep_pick[k][x] = waiting_item[x] && (rank == k);
+    end
     pend_valid_o = '0;
     pend_hdr_o = '0;
     pend_sz_o = '0;
@@ -304,28 +340,55 @@ module jy_unpack_decode
     pend_left_o = '0;
     pend_line_o = '0;
     pend_be_o = '0;
-    for (int x = 0; x < Items; x++) begin
-      if (item_valid[x] && !complete[x] && next < Pending) begin
-        pend_valid_o[next] = 1'b1;
-        pend_hdr_o[next] = item_hdr[x];
-        pend_sz_o[next] = item_sz[x];
-        pend_be_en_o[next] = item_be_en[x];
-        pend_got_o[next] = merged_got[x];
-        pend_left_o[next] = chunk_count(item_sz[x], item_be_en[x]) - merged_got[x];
-        pend_line_o[next] = merged_line[x];
-        pend_be_o[next] = merged_be[x];
-        next++;
+    for (int k = 0; k < Pending; k++) begin
+      pend_valid_o[k] = |keep_pick[k];
+      for (int x = 0; x < Items; x++) begin
+        pend_hdr_o[k] = pend_hdr_o[k] | ({MsgWidth{keep_pick[k][x]}} & item_hdr[x]);
+        pend_sz_o[k] = pend_sz_o[k] | (keep_pick[k][x] & item_sz[x]);
+        pend_be_en_o[k] = pend_be_en_o[k] | (keep_pick[k][x] & item_be_en[x]);
+        pend_got_o[k] = pend_got_o[k] | ({ChunkNumWidth{keep_pick[k][x]}} & merged_got[x]);
+        pend_left_o[k] = pend_left_o[k] | ({ChunkNumWidth{keep_pick[k][x]}} &
+                                           (chunk_count(item_sz[x], item_be_en[x]) - merged_got[x]));
+        pend_line_o[k] = pend_line_o[k] | ({LineWidth{keep_pick[k][x]}} & merged_line[x]);
+        pend_be_o[k] = pend_be_o[k] | ({LineBytes{keep_pick[k][x]}} & merged_be[x]);
       end
     end
   end
 
-  // Count waiting lines for the checks
+  // Walk the items for the pick checks
   logic [2:0] waiting;
+  logic [NewItems-1:0][MaxMsgsPerFlit-1:0] new_reference;
+  logic [1:0][Pending-1:0][ChunkItems-1:0] data_reference;
+  logic [Pending-1:0][Items-1:0] keep_reference;
 
   always_comb begin
+    int unsigned next;
+    logic [1:0][DataCountWidth-1:0] taken;
+    new_reference = '0;
+    next = 0;
+    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+      if (pos_valid[p] && class_has_data(pos_msg[p].cls) && next < NewItems) begin
+        new_reference[next][p] = 1'b1;
+        next++;
+      end
+    end
+    data_reference = '0;
+    taken = '0;
+    for (int x = 0; x < ChunkItems; x++) begin
+      logic d;
+      d = (item_hdr[x].cls == MC_MEM_DATA);
+      if (complete[x] && taken[d] < DataCountWidth'(Pending)) begin
+        data_reference[d][taken[d]][x] = 1'b1;
+        taken[d] = taken[d] + 1'b1;
+      end
+    end
+    keep_reference = '0;
     waiting = '0;
     for (int x = 0; x < Items; x++) begin
-      if (item_valid[x] && !complete[x]) waiting = waiting + 1'b1;
+      if (item_valid[x] && !complete[x]) begin
+        if (32'(waiting) < Pending) keep_reference[waiting][x] = 1'b1;
+        waiting = waiting + 1'b1;
+      end
     end
   end
 
@@ -336,6 +399,9 @@ module jy_unpack_decode
                pend_sz_i[i], pend_be_en_i[i]) - pend_got_i[i] : '0))
   end
   `JY_ASSERT(complete_pick_a, flit_valid_i |-> (complete == complete_merged))
+  `JY_ASSERT(new_pick_a, flit_valid_i |-> (new_pick == new_reference))
+  `JY_ASSERT(data_pick_a, flit_valid_i |-> (data_pick == data_reference))
+  `JY_ASSERT(keep_pick_a, flit_valid_i |-> (keep_pick == keep_reference))
   `JY_ASSERT(owed_match_a, flit_valid_i |-> (flit_owed_i == OwedWidth'(left0) + OwedWidth'(left1)))
   `JY_ASSERT(all_data_owed_a, flit_valid_i && flit_all_data_i |-> (flit_owed_i >= OwedWidth'(4)))
   `JY_ASSERT(pending_bound_a, flit_valid_i |-> (waiting <= 3'(Pending)))
