@@ -385,10 +385,10 @@ module jy_unpack_decode
     keep_reference = '0;
     waiting = '0;
     for (int x = 0; x < Items; x++) begin
-      if (item_valid[x] && !complete[x]) begin
-        if (32'(waiting) < Pending) keep_reference[waiting][x] = 1'b1;
-        waiting = waiting + 1'b1;
+      if (item_valid[x] && !complete[x] && 32'(waiting) < Pending) begin
+        keep_reference[waiting][x] = 1'b1;
       end
+      if (item_valid[x] && !complete[x]) waiting = waiting + 1'b1;
     end
   end
 
