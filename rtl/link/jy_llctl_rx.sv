@@ -96,6 +96,7 @@ module jy_llctl_rx
   logic                                          is_init;
   logic                                          is_llcrd;
   logic                                          ctl_unknown;
+  logic                                          ctl_malformed;
   logic                                          malformed;
   logic                                          proto_malformed;
   logic                                          absent_seen;
@@ -137,7 +138,8 @@ module jy_llctl_rx
       end
       default: ctl_unknown = 1'b1;
     endcase
-    malformed = !common_ok || (owed_q != '0) || (llcrd.ctype == CT_RETRY);
+    ctl_malformed = !common_ok || (owed_q != '0) || (llcrd.ctype == CT_RETRY);
+    malformed = ctl_malformed;
     if (!is_control) malformed = proto_malformed;
     if (!is_control) ctl_unknown = 1'b0;
     if (is_all_data) malformed = 1'b0;
@@ -333,8 +335,10 @@ module jy_llctl_rx
   // Classify the flit for the retry logic
   assign good_o = enable_i && flit_valid_i && (crc_good || (retry_crc_good && retry_fixed_ok));
   // Take only INIT.Param while down
+  // The check reads the control fields alone. The slot walk only decides a protocol flit, which
+  // is never INIT.Param, and keeping it off this term keeps it off every accept.
   logic init_flit;
-  assign init_flit = is_control && is_init && !malformed && !ctl_unknown;
+  assign init_flit = is_control && is_init && !ctl_malformed && !ctl_unknown;
   assign retryable_good_o = enable_i && flit_valid_i && crc_good && (!init_only_i || init_flit);
   assign retry_valid_o = enable_i && flit_valid_i && retry_crc_good && retry_fixed_ok;
   assign crc_error_o = enable_i && flit_valid_i && !crc_good && !(retry_crc_good && retry_fixed_ok);
@@ -401,6 +405,10 @@ module jy_llctl_rx
     end
   end
 
+  // Take INIT.Param on the control fields alone, which decide every refusal of a control flit
+  logic init_take;
+  assign init_take = accept_o && init_flit && !init_rcvd_q && !wrap_low;
+
   assign take_data = accept_o && !is_control && init_rcvd_q;
   assign take_control = accept_o && is_control && is_llcrd && init_rcvd_q;
 
@@ -437,8 +445,6 @@ module jy_llctl_rx
       ack_valid_q <= 1'b0;
       credit_valid_q <= 1'b0;
       up_valid_q <= 1'b0;
-      up_all_data_q <= 1'b0;
-      up_owed_q <= '0;
       class_absent_q <= 1'b0;
       crc_event_q <= 1'b0;
       uncorr_valid_q <= 1'b0;
@@ -467,14 +473,10 @@ module jy_llctl_rx
         owed_q <= '0;
         owed_be_q <= 1'b0;
       end else begin
-        if (accept_o && !uncorr_d.valid) begin
-          if (is_control && is_init) begin
-            init_rcvd_q <= 1'b1;
-            wrap_q <= init.wrap;
-            version_q <= init.version;
-          end
-          up_all_data_q <= is_all_data;
-          up_owed_q <= owed_q;
+        if (init_take) begin
+          init_rcvd_q <= 1'b1;
+          wrap_q <= init.wrap;
+          version_q <= init.version;
         end
 
         // Set the valid bits without the refusal, which masks them a cycle later
@@ -493,22 +495,26 @@ module jy_llctl_rx
     end
   end
 
-  // Load the acknowledgment and credit fields of every flit
+  // Load the acknowledgment, credit and payload fields of every flit
   // They are read only beside their valid bits, so a flit that is not taken may leave them
   // changed. This keeps the CRC and field checks off the enable of the whole field.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_count_q <= '0;
       credit_q <= '0;
+      up_all_data_q <= 1'b0;
+      up_owed_q <= '0;
     end else if (flit_valid_i) begin
       ack_count_q <= ack_count;
       credit_q <= credits;
+      up_all_data_q <= is_all_data;
+      up_owed_q <= owed_q;
     end
   end
 
   // Payload register without reset
   always_ff @(posedge clk_i) begin
-    if (accept_o) up_payload_q <= payload;
+    if (flit_valid_i) up_payload_q <= payload;
   end
 
   assign init_rcvd_o = init_rcvd_q;
@@ -566,6 +572,12 @@ module jy_llctl_rx
   `JY_ASSERT(credit_field_a, credit_valid_o |-> (credit_o == $past(credits)))
   `JY_ASSERT(uncorr_as_before_a, $past(rst_ni) |-> (uncorr_event_o === $past(uncorr_d)))
   `JY_ASSERT(refused_as_before_a, uncorr_d.valid == (accept_o && flit_refused))
+  `JY_ASSERT(init_take_as_before_a, init_take == (accept_o && !uncorr_d.valid && is_control &&
+                                                 is_init))
+  `JY_ASSERT(up_fields_as_before_a, up_valid_o |-> ({up_payload_o, up_all_data_o, up_owed_o} ==
+                                                   $past({payload, is_all_data, owed_q})))
+  `JY_ASSERT(init_flit_as_before_a, init_flit == (is_control && is_init && !malformed &&
+                                                 !ctl_unknown))
 
   // Check the owed count against its direct form
   logic [OwedWidth-1:0] owed_direct;
