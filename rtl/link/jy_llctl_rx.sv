@@ -145,9 +145,37 @@ module jy_llctl_rx
     if (is_all_data) malformed = 1'b0;
   end
 
-  // Walk the slots of a protocol flit in message order
+  // Count headers per class over every message slot
+  // A slot that the walk below reads as data but that is marked as a message makes the flit
+  // malformed anyway, so the count can take the format codes alone and stay off the walk.
+  logic                                       class_over;
+  logic [NumClasses-1:0][ClassCountWidth-1:0] class_count;
   always_comb begin
-    logic      [ NumClasses-1:0][ClassCountWidth-1:0] class_count;
+    // Only the class of each message is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    msg_t msg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    class_count = '0;
+    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+      msg = msg_t'(payload[(p+1)*MsgWidth+:MsgWidth]);
+      for (int c = 0; c < NumClasses; c++) begin
+        if (hdr.fmt[(p+1)/2] == SF_MSG && msg.cls == msg_class_e'(c + 1)) begin
+          class_count[c] = class_count[c] + 1'b1;
+        end
+      end
+    end
+    class_over = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (class_count[c] > ClassCountWidth'(MaxHdrPerClass)) class_over = 1'b1;
+    end
+  end
+
+  // Walk the slots of a protocol flit in message order
+  // The walk keeps its own count per class for the assertions.
+  logic walk_over;
+  logic walk_malformed;
+  always_comb begin
+    logic      [ NumClasses-1:0][ClassCountWidth-1:0] walk_count;
     logic      [  OwedWidth-1:0]                      old_left;
     logic      [  OwedWidth-1:0]                      new_left;
     logic      [MsgPosWidth-1:0]                      msg_pos;
@@ -163,7 +191,7 @@ module jy_llctl_rx
     expect_fmt = SF_DATA;
     any_half = 1'b0;
     slot = '0;
-    class_count = '0;
+    walk_count = '0;
     old_left = owed_q;
     new_left = '0;
     msg_pos = '0;
@@ -179,7 +207,7 @@ module jy_llctl_rx
         proto_malformed = 1'b1;
       end else begin
         for (int c = 0; c < NumClasses; c++) begin
-          if (msg.cls == msg_class_e'(c + 1)) class_count[c] = class_count[c] + 1'b1;
+          if (msg.cls == msg_class_e'(c + 1)) walk_count[c] = walk_count[c] + 1'b1;
         end
         if (class_has_data(msg.cls)) new_left = new_left + msg_chunks;
         if (!CacheEn && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
@@ -215,7 +243,7 @@ module jy_llctl_rx
           end else begin
             any_half = 1'b1;
             for (int c = 0; c < NumClasses; c++) begin
-              if (msg.cls == msg_class_e'(c + 1)) class_count[c] = class_count[c] + 1'b1;
+              if (msg.cls == msg_class_e'(c + 1)) walk_count[c] = walk_count[c] + 1'b1;
             end
             if (class_has_data(msg.cls)) new_left = new_left + msg_chunks;
             if (!CacheEn && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
@@ -227,10 +255,12 @@ module jy_llctl_rx
       end
     end
 
-    // Headers per class
+    walk_over = 1'b0;
     for (int c = 0; c < NumClasses; c++) begin
-      if (class_count[c] > ClassCountWidth'(MaxHdrPerClass)) proto_malformed = 1'b1;
+      if (walk_count[c] > ClassCountWidth'(MaxHdrPerClass)) walk_over = 1'b1;
     end
+    walk_malformed = proto_malformed || walk_over;
+    if (class_over) proto_malformed = 1'b1;
 
     owed_next = new_left;
     owed_be_next = hdr.be;
@@ -572,12 +602,14 @@ module jy_llctl_rx
   `JY_ASSERT(credit_field_a, credit_valid_o |-> (credit_o == $past(credits)))
   `JY_ASSERT(uncorr_as_before_a, $past(rst_ni) |-> (uncorr_event_o === $past(uncorr_d)))
   `JY_ASSERT(refused_as_before_a, uncorr_d.valid == (accept_o && flit_refused))
-  `JY_ASSERT(init_take_as_before_a, init_take == (accept_o && !uncorr_d.valid && is_control &&
-                                                 is_init))
-  `JY_ASSERT(up_fields_as_before_a, up_valid_o |-> ({up_payload_o, up_all_data_o, up_owed_o} ==
-                                                   $past({payload, is_all_data, owed_q})))
-  `JY_ASSERT(init_flit_as_before_a, init_flit == (is_control && is_init && !malformed &&
-                                                 !ctl_unknown))
+  `JY_ASSERT(init_take_as_before_a,
+             init_take == (accept_o && !uncorr_d.valid && is_control && is_init))
+  `JY_ASSERT(up_fields_as_before_a,
+             up_valid_o |-> ({up_payload_o, up_all_data_o, up_owed_o} == $past
+             ({payload, is_all_data, owed_q})))
+  `JY_ASSERT(class_count_as_before_a, proto_malformed == walk_malformed)
+  `JY_ASSERT(init_flit_as_before_a,
+             init_flit == (is_control && is_init && !malformed && !ctl_unknown))
 
   // Check the owed count against its direct form
   logic [OwedWidth-1:0] owed_direct;
