@@ -170,64 +170,58 @@ module jy_llctl_rx
     end
   end
 
-  // Walk the slots of a protocol flit in message order
-  // The walk keeps its own count per class for the assertions.
-  logic walk_over;
-  logic walk_malformed;
+  // Chunks of a number of data headers
+  function automatic logic [OwedWidth-1:0] owed_chunks(logic [OwedWidth-1:0] count, logic sz,
+                                                       logic be);
+    return (sz ? (count << 2) : (count << 1)) + (be ? count : '0);
+  endfunction
+
+  // Check every slot against the chunks owed ahead of it
+  // The chunks owed ahead of a slot are counted from the format codes and the data headers of the
+  // slots before it, so the slots are checked side by side instead of in a chain. Where a code
+  // is wrong, the first wrong slot sees the same count as in a walk in slot order, and the flit is
+  // malformed whatever the later slots see. The owed count is used only for a flit that passes.
   always_comb begin
-    logic      [ NumClasses-1:0][ClassCountWidth-1:0] walk_count;
-    logic      [  OwedWidth-1:0]                      old_left;
-    logic      [  OwedWidth-1:0]                      new_left;
-    logic      [MsgPosWidth-1:0]                      msg_pos;
-    logic      [MsgPosWidth-1:0]                      msg_last;
-    logic      [  OwedWidth-1:0]                      msg_chunks;
-    logic      [  SlotWidth-1:0]                      slot;
-    logic                                             any_half;
-    msg_t                                             msg;
-    slot_fmt_e                                        expect_fmt;
+    logic      [OwedWidth-1:0] msg_chunks;
+    logic      [OwedWidth-1:0] data_msgs;
+    logic      [OwedWidth-1:0] data_slots;
+    logic      [OwedWidth-1:0] left;
+    logic      [OwedWidth-1:0] new_chunk;
+    logic      [SlotWidth-1:0] slot;
+    logic                      any_half;
+    msg_t                      msg;
+    slot_fmt_e                 expect_fmt;
 
-    proto_malformed = (hdr.rsvd != '0);
+    proto_malformed = (hdr.rsvd != '0) || class_over;
     absent_seen = 1'b0;
-    expect_fmt = SF_DATA;
     any_half = 1'b0;
-    slot = '0;
-    walk_count = '0;
-    old_left = owed_q;
-    new_left = '0;
-    msg_pos = '0;
     msg_chunks = OwedWidth'(hdr.sz ? 4 : 2) + OwedWidth'(hdr.be);
-    msg_last = MsgPosWidth'(msg_chunks - 1'b1);
+    data_msgs = '0;
+    data_slots = '0;
 
-    // Slot 0 header
+    // Check slot 0
     msg = msg_t'(slot0[SlotWidth-1:FlitHdrWidth]);
     if (hdr.fmt[0] == SF_EMPTY) begin
       if (msg != '0) proto_malformed = 1'b1;
     end else if (hdr.fmt[0] == SF_MSG) begin
-      if (msg.cls == MC_NONE || int'(msg.cls) > NumClasses) begin
-        proto_malformed = 1'b1;
-      end else begin
-        for (int c = 0; c < NumClasses; c++) begin
-          if (msg.cls == msg_class_e'(c + 1)) walk_count[c] = walk_count[c] + 1'b1;
-        end
-        if (class_has_data(msg.cls)) new_left = new_left + msg_chunks;
-        if (!CacheEn && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
-      end
+      if (msg.cls == MC_NONE || int'(msg.cls) > NumClasses) proto_malformed = 1'b1;
+      if (class_has_data(msg.cls)) data_msgs = data_msgs + 1'b1;
+      if (!CacheEn && msg.cls != MC_NONE && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
     end else begin
       proto_malformed = 1'b1;
     end
 
-    // Generic slots
+    // Check the generic slots
     for (int i = 1; i < SlotsPerFlit; i++) begin
       slot = payload[i*SlotWidth+:SlotWidth];
-      if (old_left != '0) begin
-        expect_fmt = (owed_be_q && old_left == OwedWidth'(1)) ? SF_BE : SF_DATA;
-        old_left   = old_left - 1'b1;
-        if (hdr.fmt[i] != expect_fmt) proto_malformed = 1'b1;
-        if (expect_fmt == SF_BE && slot[SlotWidth-1:MsgWidth] != '0) proto_malformed = 1'b1;
-      end else if (new_left != '0) begin
-        expect_fmt = (hdr.be && msg_pos == msg_last) ? SF_BE : SF_DATA;
-        new_left = new_left - 1'b1;
-        msg_pos = (msg_pos == msg_last) ? '0 : msg_pos + 1'b1;
+      left = owed_q + owed_chunks(data_msgs, hdr.sz, hdr.be) - data_slots;
+      new_chunk = data_slots - owed_q;
+      if (OwedWidth'(i) <= owed_q) begin
+        expect_fmt = (owed_be_q && OwedWidth'(i) == owed_q) ? SF_BE : SF_DATA;
+      end else begin
+        expect_fmt = (hdr.be && new_chunk == msg_chunks - 1'b1) ? SF_BE : SF_DATA;
+      end
+      if (OwedWidth'(i) <= owed_q || left != '0) begin
         if (hdr.fmt[i] != expect_fmt) proto_malformed = 1'b1;
         if (expect_fmt == SF_BE && slot[SlotWidth-1:MsgWidth] != '0) proto_malformed = 1'b1;
       end else if (hdr.fmt[i] == SF_EMPTY) begin
@@ -242,33 +236,124 @@ module jy_llctl_rx
             proto_malformed = 1'b1;
           end else begin
             any_half = 1'b1;
-            for (int c = 0; c < NumClasses; c++) begin
-              if (msg.cls == msg_class_e'(c + 1)) walk_count[c] = walk_count[c] + 1'b1;
-            end
-            if (class_has_data(msg.cls)) new_left = new_left + msg_chunks;
-            if (!CacheEn && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
           end
         end
         if (!any_half) proto_malformed = 1'b1;
       end else begin
         proto_malformed = 1'b1;
       end
+
+      // Count the data headers and chunks of this slot for the slots after it
+      if (hdr.fmt[i] == SF_DATA || hdr.fmt[i] == SF_BE) data_slots = data_slots + 1'b1;
+      for (int h = 0; h < MsgsPerSlot; h++) begin
+        msg = msg_t'(slot[h*MsgWidth+:MsgWidth]);
+        if (hdr.fmt[i] == SF_MSG && class_has_data(msg.cls)) data_msgs = data_msgs + 1'b1;
+        if (!CacheEn && hdr.fmt[i] == SF_MSG && msg.cls != MC_NONE && msg.cls <= MC_CACHE_DATA) begin
+          absent_seen = 1'b1;
+        end
+      end
     end
 
-    walk_over = 1'b0;
-    for (int c = 0; c < NumClasses; c++) begin
-      if (walk_count[c] > ClassCountWidth'(MaxHdrPerClass)) walk_over = 1'b1;
-    end
-    walk_malformed = proto_malformed || walk_over;
-    if (class_over) proto_malformed = 1'b1;
-
-    owed_next = new_left;
+    owed_next = owed_q + owed_chunks(data_msgs, hdr.sz, hdr.be) - data_slots;
     owed_be_next = hdr.be;
     if (is_all_data) begin
       owed_next = owed_q - ChunksPerAllData;
       owed_be_next = owed_be_q;
       absent_seen = 1'b0;
     end
+  end
+
+  // Walk the slots of a protocol flit in message order
+  // This is the direct form of the slot checks above, kept for the assertions.
+  logic                 walk_malformed;
+  logic                 walk_absent;
+  logic [OwedWidth-1:0] walk_owed;
+  always_comb begin
+    logic      [ NumClasses-1:0][ClassCountWidth-1:0] walk_count;
+    logic      [  OwedWidth-1:0]                      old_left;
+    logic      [  OwedWidth-1:0]                      new_left;
+    logic      [MsgPosWidth-1:0]                      msg_pos;
+    logic      [MsgPosWidth-1:0]                      msg_last;
+    logic      [  OwedWidth-1:0]                      msg_chunks;
+    logic      [  SlotWidth-1:0]                      slot;
+    logic                                             any_half;
+    msg_t                                             msg;
+    slot_fmt_e                                        expect_fmt;
+
+    walk_malformed = (hdr.rsvd != '0);
+    walk_absent = 1'b0;
+    expect_fmt = SF_DATA;
+    any_half = 1'b0;
+    slot = '0;
+    walk_count = '0;
+    old_left = owed_q;
+    new_left = '0;
+    msg_pos = '0;
+    msg_chunks = OwedWidth'(hdr.sz ? 4 : 2) + OwedWidth'(hdr.be);
+    msg_last = MsgPosWidth'(msg_chunks - 1'b1);
+
+    // Slot 0 header
+    msg = msg_t'(slot0[SlotWidth-1:FlitHdrWidth]);
+    if (hdr.fmt[0] == SF_EMPTY) begin
+      if (msg != '0) walk_malformed = 1'b1;
+    end else if (hdr.fmt[0] == SF_MSG) begin
+      if (msg.cls == MC_NONE || int'(msg.cls) > NumClasses) begin
+        walk_malformed = 1'b1;
+      end else begin
+        for (int c = 0; c < NumClasses; c++) begin
+          if (msg.cls == msg_class_e'(c + 1)) walk_count[c] = walk_count[c] + 1'b1;
+        end
+        if (class_has_data(msg.cls)) new_left = new_left + msg_chunks;
+        if (!CacheEn && msg.cls <= MC_CACHE_DATA) walk_absent = 1'b1;
+      end
+    end else begin
+      walk_malformed = 1'b1;
+    end
+
+    // Generic slots
+    for (int i = 1; i < SlotsPerFlit; i++) begin
+      slot = payload[i*SlotWidth+:SlotWidth];
+      if (old_left != '0) begin
+        expect_fmt = (owed_be_q && old_left == OwedWidth'(1)) ? SF_BE : SF_DATA;
+        old_left   = old_left - 1'b1;
+        if (hdr.fmt[i] != expect_fmt) walk_malformed = 1'b1;
+        if (expect_fmt == SF_BE && slot[SlotWidth-1:MsgWidth] != '0) walk_malformed = 1'b1;
+      end else if (new_left != '0) begin
+        expect_fmt = (hdr.be && msg_pos == msg_last) ? SF_BE : SF_DATA;
+        new_left = new_left - 1'b1;
+        msg_pos = (msg_pos == msg_last) ? '0 : msg_pos + 1'b1;
+        if (hdr.fmt[i] != expect_fmt) walk_malformed = 1'b1;
+        if (expect_fmt == SF_BE && slot[SlotWidth-1:MsgWidth] != '0) walk_malformed = 1'b1;
+      end else if (hdr.fmt[i] == SF_EMPTY) begin
+        if (slot != '0) walk_malformed = 1'b1;
+      end else if (hdr.fmt[i] == SF_MSG) begin
+        any_half = 1'b0;
+        for (int h = 0; h < MsgsPerSlot; h++) begin
+          msg = msg_t'(slot[h*MsgWidth+:MsgWidth]);
+          if (msg.cls == MC_NONE) begin
+            if (msg != '0) walk_malformed = 1'b1;
+          end else if (int'(msg.cls) > NumClasses) begin
+            walk_malformed = 1'b1;
+          end else begin
+            any_half = 1'b1;
+            for (int c = 0; c < NumClasses; c++) begin
+              if (msg.cls == msg_class_e'(c + 1)) walk_count[c] = walk_count[c] + 1'b1;
+            end
+            if (class_has_data(msg.cls)) new_left = new_left + msg_chunks;
+            if (!CacheEn && msg.cls <= MC_CACHE_DATA) walk_absent = 1'b1;
+          end
+        end
+        if (!any_half) walk_malformed = 1'b1;
+      end else begin
+        walk_malformed = 1'b1;
+      end
+    end
+
+    // Headers per class
+    for (int c = 0; c < NumClasses; c++) begin
+      if (walk_count[c] > ClassCountWidth'(MaxHdrPerClass)) walk_malformed = 1'b1;
+    end
+    walk_owed = new_left;
   end
 
   // Check one message against its class. Tags and the rest of the flit header are checked
@@ -607,7 +692,10 @@ module jy_llctl_rx
   `JY_ASSERT(up_fields_as_before_a,
              up_valid_o |-> ({up_payload_o, up_all_data_o, up_owed_o} == $past
              ({payload, is_all_data, owed_q})))
-  `JY_ASSERT(class_count_as_before_a, proto_malformed == walk_malformed)
+  `JY_ASSERT(slot_checks_as_before_a, flit_valid_i |-> (proto_malformed == walk_malformed))
+  `JY_ASSERT(
+    slot_owed_as_before_a,
+    (flit_valid_i && !is_all_data && !walk_malformed) |-> ((owed_next == walk_owed) && (absent_seen == walk_absent)))
   `JY_ASSERT(init_flit_as_before_a,
              init_flit == (is_control && is_init && !malformed && !ctl_unknown))
 
