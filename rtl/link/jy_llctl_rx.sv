@@ -146,8 +146,8 @@ module jy_llctl_rx
   end
 
   // Count headers per class over every message slot
-  // A slot that the walk below reads as data but that is marked as a message makes the flit
-  // malformed anyway, so the count can take the format codes alone and stay off the walk.
+  // A slot that is owed data but whose code marks messages makes the flit malformed anyway, so the
+  // count can take the format codes alone and stay off the owed chunks.
   logic                                       class_over;
   logic [NumClasses-1:0][ClassCountWidth-1:0] class_count;
   always_comb begin
@@ -243,13 +243,13 @@ module jy_llctl_rx
         proto_malformed = 1'b1;
       end
 
-      // Count the data headers and chunks of this slot for the slots after it
+      // Count the data slots and data headers for the slots after this one
       if (hdr.fmt[i] == SF_DATA || hdr.fmt[i] == SF_BE) data_slots = data_slots + 1'b1;
-      for (int h = 0; h < MsgsPerSlot; h++) begin
-        msg = msg_t'(slot[h*MsgWidth+:MsgWidth]);
-        if (hdr.fmt[i] == SF_MSG && class_has_data(msg.cls)) data_msgs = data_msgs + 1'b1;
-        if (!CacheEn && hdr.fmt[i] == SF_MSG && msg.cls != MC_NONE && msg.cls <= MC_CACHE_DATA) begin
-          absent_seen = 1'b1;
+      if (hdr.fmt[i] == SF_MSG) begin
+        for (int h = 0; h < MsgsPerSlot; h++) begin
+          msg = msg_t'(slot[h*MsgWidth+:MsgWidth]);
+          if (class_has_data(msg.cls)) data_msgs = data_msgs + 1'b1;
+          if (!CacheEn && msg.cls != MC_NONE && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
         end
       end
     end
@@ -693,9 +693,10 @@ module jy_llctl_rx
              up_valid_o |-> ({up_payload_o, up_all_data_o, up_owed_o} == $past
              ({payload, is_all_data, owed_q})))
   `JY_ASSERT(slot_checks_as_before_a, flit_valid_i |-> (proto_malformed == walk_malformed))
-  `JY_ASSERT(
-    slot_owed_as_before_a,
-    (flit_valid_i && !is_all_data && !walk_malformed) |-> ((owed_next == walk_owed) && (absent_seen == walk_absent)))
+  logic slot_owed_checked;
+  assign slot_owed_checked = flit_valid_i && !is_all_data && !walk_malformed;
+  `JY_ASSERT(slot_owed_as_before_a,
+             slot_owed_checked |-> ((owed_next == walk_owed) && (absent_seen == walk_absent)))
   `JY_ASSERT(init_flit_as_before_a,
              init_flit == (is_control && is_init && !malformed && !ctl_unknown))
 
