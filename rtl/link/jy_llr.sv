@@ -149,11 +149,15 @@ module jy_llr
   logic            [RetryCountWidth-1:0] num_retry_rcvd_q;
   logic            [RetryCountWidth-1:0] num_reinit_rcvd_d;
   logic            [RetryCountWidth-1:0] num_reinit_rcvd_q;
-  logic            [       SeqWidth-1:0] wr_ptr_rcvd_d;
+  logic                                  ack_took_q;
+  logic            [       SeqWidth-1:0] ack_wr_ptr_q;
+  logic            [       SeqWidth-1:0] ack_echo_q;
+  logic            [       SeqWidth-1:0] ack_free_buf_q;
+  logic            [       SeqWidth-1:0] wr_ptr_rcvd;
   logic            [       SeqWidth-1:0] wr_ptr_rcvd_q;
-  logic            [       SeqWidth-1:0] echo_rcvd_d;
+  logic            [       SeqWidth-1:0] echo_rcvd;
   logic            [       SeqWidth-1:0] echo_rcvd_q;
-  logic            [       SeqWidth-1:0] free_buf_rcvd_d;
+  logic            [       SeqWidth-1:0] free_buf_rcvd;
   logic            [       SeqWidth-1:0] free_buf_rcvd_q;
 
   // Fixed bits of received retry flits were checked by the receive decode
@@ -279,27 +283,35 @@ module jy_llr
   end
 
   // Compare the fields with the bounds
+  // Every bound is compared in parallel and the order of the field against Eseq only picks a
+  // result. Written as a select of bounds, synthesis shared one comparator behind the order.
   always_comb begin
     ack_bound_t echo;
     ack_bound_t fill;
     logic echo_low;
     logic ptr_low;
     logic ptr_wrapped;
-    logic echo_out;
+    logic echo_out_low;
+    logic echo_out_high;
+    logic fill_out_low;
+    logic fill_out_high;
+    logic fill_out_wrapped;
     echo = ack_bound_t'(rx_ack.echo_eseq);
     fill = ack_bound_t'(rx_ack.num_free_buf) + ack_bound_t'(rx_ack.wr_ptr);
     echo_low = (rx_ack.echo_eseq <= eseq_q);
     ptr_low = (rx_ack.wr_ptr < eseq_q);
     ptr_wrapped = (ack_bound_t'(rx_ack.wr_ptr) < ptr_wrap_low);
-    if (echo_low) echo_out = (echo < echo_over_low) || (echo > echo_under_low);
-    else echo_out = (echo < echo_over_high) || (echo > echo_under_high);
-    ack_bad = (rx_ack.echo_eseq > rx_wrap_q) || echo_out;
-    if (wrap_known_q) begin
-      ack_bad = ack_bad || (rx_ack.wr_ptr > rx_wrap_q);
-      if (ptr_wrapped) ack_bad = ack_bad || (fill > fill_over_wrapped);
-      else if (ptr_low) ack_bad = ack_bad || (fill > fill_over_high);
-      else ack_bad = ack_bad || (fill > fill_over_low);
-    end
+    echo_out_low = (echo < echo_over_low) || (echo > echo_under_low);
+    echo_out_high = (echo < echo_over_high) || (echo > echo_under_high);
+    fill_out_low = (fill > fill_over_low);
+    fill_out_high = (fill > fill_over_high);
+    fill_out_wrapped = (fill > fill_over_wrapped);
+    ack_bad = (rx_ack.echo_eseq > rx_wrap_q) || (echo_low && echo_out_low) ||
+              (!echo_low && echo_out_high);
+    ack_bad = ack_bad || (wrap_known_q && (rx_ack.wr_ptr > rx_wrap_q)) ||
+              (wrap_known_q && ptr_wrapped && fill_out_wrapped) ||
+              (wrap_known_q && !ptr_wrapped && ptr_low && fill_out_high) ||
+              (wrap_known_q && !ptr_wrapped && !ptr_low && fill_out_low);
   end
   assign ack_taken = ack_valid && !ack_bad;
 
@@ -376,9 +388,6 @@ module jy_llr
     frame_count_d = frame_count_q;
     num_retry_rcvd_d = num_retry_rcvd_q;
     num_reinit_rcvd_d = num_reinit_rcvd_q;
-    wr_ptr_rcvd_d = wr_ptr_rcvd_q;
-    echo_rcvd_d = echo_rcvd_q;
-    free_buf_rcvd_d = free_buf_rcvd_q;
     corr_d = '0;
     uncorr_d = '0;
 
@@ -486,9 +495,6 @@ module jy_llr
 
     // Return to normal on Retry.Ack and skip what was already taken
     if (ack_taken) begin
-      wr_ptr_rcvd_d = rx_ack.wr_ptr;
-      echo_rcvd_d = rx_ack.echo_eseq;
-      free_buf_rcvd_d = rx_ack.num_free_buf;
       discard_d = ack_discard;
       if (local_q != LOCAL_NORMAL) begin
         local_d = LOCAL_NORMAL;
@@ -542,9 +548,6 @@ module jy_llr
       frame_count_q <= '0;
       num_retry_rcvd_q <= '0;
       num_reinit_rcvd_q <= '0;
-      wr_ptr_rcvd_q <= '0;
-      echo_rcvd_q <= '0;
-      free_buf_rcvd_q <= '0;
       corr_q <= '0;
       uncorr_q <= '0;
     end else if (ll_clear_i) begin
@@ -601,13 +604,37 @@ module jy_llr
       frame_count_q <= frame_count_d;
       num_retry_rcvd_q <= num_retry_rcvd_d;
       num_reinit_rcvd_q <= num_reinit_rcvd_d;
-      wr_ptr_rcvd_q <= wr_ptr_rcvd_d;
-      echo_rcvd_q <= echo_rcvd_d;
-      free_buf_rcvd_q <= free_buf_rcvd_d;
       corr_q <= corr_d;
       uncorr_q <= uncorr_d;
     end
   end
+
+  // Hold the received Retry.Ack values
+  // The fields of every flit are registered beside a taken bit and picked after the register, so
+  // the Retry.Ack check drives one register bit instead of the enables of 24.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_took_q <= 1'b0;
+      ack_wr_ptr_q <= '0;
+      ack_echo_q <= '0;
+      ack_free_buf_q <= '0;
+      wr_ptr_rcvd_q <= '0;
+      echo_rcvd_q <= '0;
+      free_buf_rcvd_q <= '0;
+    end else begin
+      ack_took_q <= ack_taken && !ll_clear_i;
+      ack_wr_ptr_q <= rx_ack.wr_ptr;
+      ack_echo_q <= rx_ack.echo_eseq;
+      ack_free_buf_q <= rx_ack.num_free_buf;
+      wr_ptr_rcvd_q <= wr_ptr_rcvd;
+      echo_rcvd_q <= echo_rcvd;
+      free_buf_rcvd_q <= free_buf_rcvd;
+    end
+  end
+
+  assign wr_ptr_rcvd = ack_took_q ? ack_wr_ptr_q : wr_ptr_rcvd_q;
+  assign echo_rcvd = ack_took_q ? ack_echo_q : echo_rcvd_q;
+  assign free_buf_rcvd = ack_took_q ? ack_free_buf_q : free_buf_rcvd_q;
 
   assign free_o = free_q;
   assign replay_valid_o = replaying_q && rdata_valid_q;
@@ -616,9 +643,9 @@ module jy_llr
   assign phy_reinit_req_o = reinit_req_q;
   assign num_retry_rcvd_o = num_retry_rcvd_q;
   assign num_phy_reinit_rcvd_o = num_reinit_rcvd_q;
-  assign wr_ptr_rcvd_o = wr_ptr_rcvd_q;
-  assign echo_eseq_rcvd_o = echo_rcvd_q;
-  assign num_free_buf_rcvd_o = free_buf_rcvd_q;
+  assign wr_ptr_rcvd_o = wr_ptr_rcvd;
+  assign echo_eseq_rcvd_o = echo_rcvd;
+  assign num_free_buf_rcvd_o = free_buf_rcvd;
   assign consumed_o = unacked_q[SeqWidth-1:0];
   assign ack_room_o = unacked_q - (ack_rcvd_valid_i ? SeqCountWidth'(ack_rcvd_count_i) : '0);
   assign corr_events_o = corr_q;
@@ -651,7 +678,14 @@ module jy_llr
   `JY_ASSERT(span_bound_a, (span_q <= SpanLimit) && (req_span_q <= SpanLimit))
   `JY_ASSERT(bad_ack_changes_nothing_a, (ack_valid && ack_bad && !ll_clear_i) |=> $stable
                                         ({discard_q, eseq_q, span_q, num_retry_q, num_reinit_q,
-                                          wr_ptr_rcvd_q, echo_rcvd_q, free_buf_rcvd_q}))
+                                          wr_ptr_rcvd, echo_rcvd, free_buf_rcvd}))
+  // Check the received Retry.Ack values against their direct form
+  logic [3*SeqWidth-1:0] ack_rcvd;
+  logic [3*SeqWidth-1:0] ack_rcvd_direct;
+  assign ack_rcvd = {wr_ptr_rcvd, echo_rcvd, free_buf_rcvd};
+  assign ack_rcvd_direct = (ack_taken && !ll_clear_i) ?
+      {rx_ack.wr_ptr, rx_ack.echo_eseq, rx_ack.num_free_buf} : ack_rcvd;
+  `JY_ASSERT(ack_rcvd_as_before_a, 1'b1 |=> (ack_rcvd == $past(ack_rcvd_direct)))
   `JY_ASSERT_KNOWN(free_known_a, free_o)
   `JY_ASSERT_KNOWN(retry_send_known_a, retry_send_o)
   `JY_ASSERT_KNOWN(replay_valid_known_a, replay_valid_o)
