@@ -282,12 +282,32 @@ module jy_llr
     fill_over_wrapped = eseq - owed - ack_bound_t'(SeqLimit + 1);
   end
 
+  // Sign of a three-term sum, with the terms reduced to two first so one carry chain is left
+  // One bit is added so that no bound can overflow the sum.
+  function automatic logic sum_negative(ack_bound_t a, ack_bound_t b, ack_bound_t c);
+    logic signed [SeqWidth+3:0] wide_a;
+    logic signed [SeqWidth+3:0] wide_b;
+    logic signed [SeqWidth+3:0] wide_c;
+    logic signed [SeqWidth+3:0] sum;
+    logic signed [SeqWidth+3:0] carry;
+    wide_a = (SeqWidth + 4)'(a);
+    wide_b = (SeqWidth + 4)'(b);
+    wide_c = (SeqWidth + 4)'(c);
+    sum = wide_a ^ wide_b ^ wide_c;
+    carry = ((wide_a & wide_b) | (wide_a & wide_c) | (wide_b & wide_c)) <<< 1;
+    sum = sum + carry;
+    return sum[SeqWidth+3];
+  endfunction
+
   // Compare the fields with the bounds
   // Every bound is compared in parallel and the order of the field against Eseq only picks a
-  // result. Written as a select of bounds, synthesis shared one comparator behind the order.
+  // result. Written as a select of bounds, synthesis shared one comparator behind the order. The
+  // fill test Num_Free_Buf + Wr_Ptr > bound is taken as the sign of Num_Free_Buf + Wr_Ptr + ~bound,
+  // so the sum of the two fields needs no carry chain of its own.
   always_comb begin
     ack_bound_t echo;
-    ack_bound_t fill;
+    ack_bound_t free;
+    ack_bound_t ptr;
     logic echo_low;
     logic ptr_low;
     logic ptr_wrapped;
@@ -297,15 +317,16 @@ module jy_llr
     logic fill_out_high;
     logic fill_out_wrapped;
     echo = ack_bound_t'(rx_ack.echo_eseq);
-    fill = ack_bound_t'(rx_ack.num_free_buf) + ack_bound_t'(rx_ack.wr_ptr);
+    free = ack_bound_t'(rx_ack.num_free_buf);
+    ptr = ack_bound_t'(rx_ack.wr_ptr);
     echo_low = (rx_ack.echo_eseq <= eseq_q);
     ptr_low = (rx_ack.wr_ptr < eseq_q);
     ptr_wrapped = (ack_bound_t'(rx_ack.wr_ptr) < ptr_wrap_low);
     echo_out_low = (echo < echo_over_low) || (echo > echo_under_low);
     echo_out_high = (echo < echo_over_high) || (echo > echo_under_high);
-    fill_out_low = (fill > fill_over_low);
-    fill_out_high = (fill > fill_over_high);
-    fill_out_wrapped = (fill > fill_over_wrapped);
+    fill_out_low = !sum_negative(free, ptr, ~fill_over_low);
+    fill_out_high = !sum_negative(free, ptr, ~fill_over_high);
+    fill_out_wrapped = !sum_negative(free, ptr, ~fill_over_wrapped);
     ack_bad = (rx_ack.echo_eseq > rx_wrap_q) || (echo_low && echo_out_low) ||
               (!echo_low && echo_out_high);
     ack_bad = ack_bad || (wrap_known_q && (rx_ack.wr_ptr > rx_wrap_q)) ||
