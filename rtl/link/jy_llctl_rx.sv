@@ -96,6 +96,7 @@ module jy_llctl_rx
   logic                                          is_init;
   logic                                          is_llcrd;
   logic                                          ctl_unknown;
+  logic                                          ctl_malformed;
   logic                                          malformed;
   logic                                          proto_malformed;
   logic                                          absent_seen;
@@ -137,67 +138,90 @@ module jy_llctl_rx
       end
       default: ctl_unknown = 1'b1;
     endcase
-    malformed = !common_ok || (owed_q != '0) || (llcrd.ctype == CT_RETRY);
+    ctl_malformed = !common_ok || (owed_q != '0) || (llcrd.ctype == CT_RETRY);
+    malformed = ctl_malformed;
     if (!is_control) malformed = proto_malformed;
     if (!is_control) ctl_unknown = 1'b0;
     if (is_all_data) malformed = 1'b0;
   end
 
-  // Walk the slots of a protocol flit in message order
+  // Count headers per class over every message slot
+  // A slot that is owed data but whose code marks messages makes the flit malformed anyway, so the
+  // count can take the format codes alone and stay off the owed chunks.
+  logic                                       class_over;
+  logic [NumClasses-1:0][ClassCountWidth-1:0] class_count;
   always_comb begin
-    logic      [ NumClasses-1:0][ClassCountWidth-1:0] class_count;
-    logic      [  OwedWidth-1:0]                      old_left;
-    logic      [  OwedWidth-1:0]                      new_left;
-    logic      [MsgPosWidth-1:0]                      msg_pos;
-    logic      [MsgPosWidth-1:0]                      msg_last;
-    logic      [  OwedWidth-1:0]                      msg_chunks;
-    logic      [  SlotWidth-1:0]                      slot;
-    logic                                             any_half;
-    msg_t                                             msg;
-    slot_fmt_e                                        expect_fmt;
-
-    proto_malformed = (hdr.rsvd != '0);
-    absent_seen = 1'b0;
-    expect_fmt = SF_DATA;
-    any_half = 1'b0;
-    slot = '0;
+    // Only the class of each message is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    msg_t msg;
+    /* verilator lint_on UNUSEDSIGNAL */
     class_count = '0;
-    old_left = owed_q;
-    new_left = '0;
-    msg_pos = '0;
-    msg_chunks = OwedWidth'(hdr.sz ? 4 : 2) + OwedWidth'(hdr.be);
-    msg_last = MsgPosWidth'(msg_chunks - 1'b1);
+    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+      msg = msg_t'(payload[(p+1)*MsgWidth+:MsgWidth]);
+      for (int c = 0; c < NumClasses; c++) begin
+        if (hdr.fmt[(p+1)/2] == SF_MSG && msg.cls == msg_class_e'(c + 1)) begin
+          class_count[c] = class_count[c] + 1'b1;
+        end
+      end
+    end
+    class_over = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (class_count[c] > ClassCountWidth'(MaxHdrPerClass)) class_over = 1'b1;
+    end
+  end
 
-    // Slot 0 header
+  // Chunks of a number of data headers
+  function automatic logic [OwedWidth-1:0] owed_chunks(logic [OwedWidth-1:0] count, logic sz,
+                                                       logic be);
+    return (sz ? (count << 2) : (count << 1)) + (be ? count : '0);
+  endfunction
+
+  // Check every slot against the chunks owed ahead of it
+  // The chunks owed ahead of a slot are counted from the format codes and the data headers of the
+  // slots before it, so the slots are checked side by side instead of in a chain. Where a code
+  // is wrong, the first wrong slot sees the same count as in a walk in slot order, and the flit is
+  // malformed whatever the later slots see. The owed count is used only for a flit that passes.
+  always_comb begin
+    logic      [OwedWidth-1:0] msg_chunks;
+    logic      [OwedWidth-1:0] data_msgs;
+    logic      [OwedWidth-1:0] data_slots;
+    logic      [OwedWidth-1:0] left;
+    logic      [OwedWidth-1:0] new_chunk;
+    logic      [SlotWidth-1:0] slot;
+    logic                      any_half;
+    msg_t                      msg;
+    slot_fmt_e                 expect_fmt;
+
+    proto_malformed = (hdr.rsvd != '0) || class_over;
+    absent_seen = 1'b0;
+    any_half = 1'b0;
+    msg_chunks = OwedWidth'(hdr.sz ? 4 : 2) + OwedWidth'(hdr.be);
+    data_msgs = '0;
+    data_slots = '0;
+
+    // Check slot 0
     msg = msg_t'(slot0[SlotWidth-1:FlitHdrWidth]);
     if (hdr.fmt[0] == SF_EMPTY) begin
       if (msg != '0) proto_malformed = 1'b1;
     end else if (hdr.fmt[0] == SF_MSG) begin
-      if (msg.cls == MC_NONE || int'(msg.cls) > NumClasses) begin
-        proto_malformed = 1'b1;
-      end else begin
-        for (int c = 0; c < NumClasses; c++) begin
-          if (msg.cls == msg_class_e'(c + 1)) class_count[c] = class_count[c] + 1'b1;
-        end
-        if (class_has_data(msg.cls)) new_left = new_left + msg_chunks;
-        if (!CacheEn && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
-      end
+      if (msg.cls == MC_NONE || int'(msg.cls) > NumClasses) proto_malformed = 1'b1;
+      if (class_has_data(msg.cls)) data_msgs = data_msgs + 1'b1;
+      if (!CacheEn && msg.cls != MC_NONE && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
     end else begin
       proto_malformed = 1'b1;
     end
 
-    // Generic slots
+    // Check the generic slots
     for (int i = 1; i < SlotsPerFlit; i++) begin
       slot = payload[i*SlotWidth+:SlotWidth];
-      if (old_left != '0) begin
-        expect_fmt = (owed_be_q && old_left == OwedWidth'(1)) ? SF_BE : SF_DATA;
-        old_left   = old_left - 1'b1;
-        if (hdr.fmt[i] != expect_fmt) proto_malformed = 1'b1;
-        if (expect_fmt == SF_BE && slot[SlotWidth-1:MsgWidth] != '0) proto_malformed = 1'b1;
-      end else if (new_left != '0) begin
-        expect_fmt = (hdr.be && msg_pos == msg_last) ? SF_BE : SF_DATA;
-        new_left = new_left - 1'b1;
-        msg_pos = (msg_pos == msg_last) ? '0 : msg_pos + 1'b1;
+      left = owed_q + owed_chunks(data_msgs, hdr.sz, hdr.be) - data_slots;
+      new_chunk = data_slots - owed_q;
+      if (OwedWidth'(i) <= owed_q) begin
+        expect_fmt = (owed_be_q && OwedWidth'(i) == owed_q) ? SF_BE : SF_DATA;
+      end else begin
+        expect_fmt = (hdr.be && new_chunk == msg_chunks - 1'b1) ? SF_BE : SF_DATA;
+      end
+      if (OwedWidth'(i) <= owed_q || left != '0) begin
         if (hdr.fmt[i] != expect_fmt) proto_malformed = 1'b1;
         if (expect_fmt == SF_BE && slot[SlotWidth-1:MsgWidth] != '0) proto_malformed = 1'b1;
       end else if (hdr.fmt[i] == SF_EMPTY) begin
@@ -212,31 +236,124 @@ module jy_llctl_rx
             proto_malformed = 1'b1;
           end else begin
             any_half = 1'b1;
-            for (int c = 0; c < NumClasses; c++) begin
-              if (msg.cls == msg_class_e'(c + 1)) class_count[c] = class_count[c] + 1'b1;
-            end
-            if (class_has_data(msg.cls)) new_left = new_left + msg_chunks;
-            if (!CacheEn && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
           end
         end
         if (!any_half) proto_malformed = 1'b1;
       end else begin
         proto_malformed = 1'b1;
       end
+
+      // Count the data slots and data headers for the slots after this one
+      if (hdr.fmt[i] == SF_DATA || hdr.fmt[i] == SF_BE) data_slots = data_slots + 1'b1;
+      if (hdr.fmt[i] == SF_MSG) begin
+        for (int h = 0; h < MsgsPerSlot; h++) begin
+          msg = msg_t'(slot[h*MsgWidth+:MsgWidth]);
+          if (class_has_data(msg.cls)) data_msgs = data_msgs + 1'b1;
+          if (!CacheEn && msg.cls != MC_NONE && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
+        end
+      end
     end
 
-    // Headers per class
-    for (int c = 0; c < NumClasses; c++) begin
-      if (class_count[c] > ClassCountWidth'(MaxHdrPerClass)) proto_malformed = 1'b1;
-    end
-
-    owed_next = new_left;
+    owed_next = owed_q + owed_chunks(data_msgs, hdr.sz, hdr.be) - data_slots;
     owed_be_next = hdr.be;
     if (is_all_data) begin
       owed_next = owed_q - ChunksPerAllData;
       owed_be_next = owed_be_q;
       absent_seen = 1'b0;
     end
+  end
+
+  // Walk the slots of a protocol flit in message order
+  // This is the direct form of the slot checks above, kept for the assertions.
+  logic                 walk_malformed;
+  logic                 walk_absent;
+  logic [OwedWidth-1:0] walk_owed;
+  always_comb begin
+    logic      [ NumClasses-1:0][ClassCountWidth-1:0] walk_count;
+    logic      [  OwedWidth-1:0]                      old_left;
+    logic      [  OwedWidth-1:0]                      new_left;
+    logic      [MsgPosWidth-1:0]                      msg_pos;
+    logic      [MsgPosWidth-1:0]                      msg_last;
+    logic      [  OwedWidth-1:0]                      msg_chunks;
+    logic      [  SlotWidth-1:0]                      slot;
+    logic                                             any_half;
+    msg_t                                             msg;
+    slot_fmt_e                                        expect_fmt;
+
+    walk_malformed = (hdr.rsvd != '0);
+    walk_absent = 1'b0;
+    expect_fmt = SF_DATA;
+    any_half = 1'b0;
+    slot = '0;
+    walk_count = '0;
+    old_left = owed_q;
+    new_left = '0;
+    msg_pos = '0;
+    msg_chunks = OwedWidth'(hdr.sz ? 4 : 2) + OwedWidth'(hdr.be);
+    msg_last = MsgPosWidth'(msg_chunks - 1'b1);
+
+    // Slot 0 header
+    msg = msg_t'(slot0[SlotWidth-1:FlitHdrWidth]);
+    if (hdr.fmt[0] == SF_EMPTY) begin
+      if (msg != '0) walk_malformed = 1'b1;
+    end else if (hdr.fmt[0] == SF_MSG) begin
+      if (msg.cls == MC_NONE || int'(msg.cls) > NumClasses) begin
+        walk_malformed = 1'b1;
+      end else begin
+        for (int c = 0; c < NumClasses; c++) begin
+          if (msg.cls == msg_class_e'(c + 1)) walk_count[c] = walk_count[c] + 1'b1;
+        end
+        if (class_has_data(msg.cls)) new_left = new_left + msg_chunks;
+        if (!CacheEn && msg.cls <= MC_CACHE_DATA) walk_absent = 1'b1;
+      end
+    end else begin
+      walk_malformed = 1'b1;
+    end
+
+    // Generic slots
+    for (int i = 1; i < SlotsPerFlit; i++) begin
+      slot = payload[i*SlotWidth+:SlotWidth];
+      if (old_left != '0) begin
+        expect_fmt = (owed_be_q && old_left == OwedWidth'(1)) ? SF_BE : SF_DATA;
+        old_left   = old_left - 1'b1;
+        if (hdr.fmt[i] != expect_fmt) walk_malformed = 1'b1;
+        if (expect_fmt == SF_BE && slot[SlotWidth-1:MsgWidth] != '0) walk_malformed = 1'b1;
+      end else if (new_left != '0) begin
+        expect_fmt = (hdr.be && msg_pos == msg_last) ? SF_BE : SF_DATA;
+        new_left = new_left - 1'b1;
+        msg_pos = (msg_pos == msg_last) ? '0 : msg_pos + 1'b1;
+        if (hdr.fmt[i] != expect_fmt) walk_malformed = 1'b1;
+        if (expect_fmt == SF_BE && slot[SlotWidth-1:MsgWidth] != '0) walk_malformed = 1'b1;
+      end else if (hdr.fmt[i] == SF_EMPTY) begin
+        if (slot != '0) walk_malformed = 1'b1;
+      end else if (hdr.fmt[i] == SF_MSG) begin
+        any_half = 1'b0;
+        for (int h = 0; h < MsgsPerSlot; h++) begin
+          msg = msg_t'(slot[h*MsgWidth+:MsgWidth]);
+          if (msg.cls == MC_NONE) begin
+            if (msg != '0) walk_malformed = 1'b1;
+          end else if (int'(msg.cls) > NumClasses) begin
+            walk_malformed = 1'b1;
+          end else begin
+            any_half = 1'b1;
+            for (int c = 0; c < NumClasses; c++) begin
+              if (msg.cls == msg_class_e'(c + 1)) walk_count[c] = walk_count[c] + 1'b1;
+            end
+            if (class_has_data(msg.cls)) new_left = new_left + msg_chunks;
+            if (!CacheEn && msg.cls <= MC_CACHE_DATA) walk_absent = 1'b1;
+          end
+        end
+        if (!any_half) walk_malformed = 1'b1;
+      end else begin
+        walk_malformed = 1'b1;
+      end
+    end
+
+    // Headers per class
+    for (int c = 0; c < NumClasses; c++) begin
+      if (walk_count[c] > ClassCountWidth'(MaxHdrPerClass)) walk_malformed = 1'b1;
+    end
+    walk_owed = new_left;
   end
 
   // Check one message against its class. Tags and the rest of the flit header are checked
@@ -333,8 +450,10 @@ module jy_llctl_rx
   // Classify the flit for the retry logic
   assign good_o = enable_i && flit_valid_i && (crc_good || (retry_crc_good && retry_fixed_ok));
   // Take only INIT.Param while down
+  // The check reads the control fields alone. The slot walk only decides a protocol flit, which
+  // is never INIT.Param, and keeping it off this term keeps it off every accept.
   logic init_flit;
-  assign init_flit = is_control && is_init && !malformed && !ctl_unknown;
+  assign init_flit = is_control && is_init && !ctl_malformed && !ctl_unknown;
   assign retryable_good_o = enable_i && flit_valid_i && crc_good && (!init_only_i || init_flit);
   assign retry_valid_o = enable_i && flit_valid_i && retry_crc_good && retry_fixed_ok;
   assign crc_error_o = enable_i && flit_valid_i && !crc_good && !(retry_crc_good && retry_fixed_ok);
@@ -401,6 +520,10 @@ module jy_llctl_rx
     end
   end
 
+  // Take INIT.Param on the control fields alone, which decide every refusal of a control flit
+  logic init_take;
+  assign init_take = accept_o && init_flit && !init_rcvd_q && !wrap_low;
+
   assign take_data = accept_o && !is_control && init_rcvd_q;
   assign take_control = accept_o && is_control && is_llcrd && init_rcvd_q;
 
@@ -437,8 +560,6 @@ module jy_llctl_rx
       ack_valid_q <= 1'b0;
       credit_valid_q <= 1'b0;
       up_valid_q <= 1'b0;
-      up_all_data_q <= 1'b0;
-      up_owed_q <= '0;
       class_absent_q <= 1'b0;
       crc_event_q <= 1'b0;
       uncorr_valid_q <= 1'b0;
@@ -467,14 +588,10 @@ module jy_llctl_rx
         owed_q <= '0;
         owed_be_q <= 1'b0;
       end else begin
-        if (accept_o && !uncorr_d.valid) begin
-          if (is_control && is_init) begin
-            init_rcvd_q <= 1'b1;
-            wrap_q <= init.wrap;
-            version_q <= init.version;
-          end
-          up_all_data_q <= is_all_data;
-          up_owed_q <= owed_q;
+        if (init_take) begin
+          init_rcvd_q <= 1'b1;
+          wrap_q <= init.wrap;
+          version_q <= init.version;
         end
 
         // Set the valid bits without the refusal, which masks them a cycle later
@@ -493,22 +610,26 @@ module jy_llctl_rx
     end
   end
 
-  // Load the acknowledgment and credit fields of every flit
+  // Load the acknowledgment, credit and payload fields of every flit
   // They are read only beside their valid bits, so a flit that is not taken may leave them
   // changed. This keeps the CRC and field checks off the enable of the whole field.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_count_q <= '0;
       credit_q <= '0;
+      up_all_data_q <= 1'b0;
+      up_owed_q <= '0;
     end else if (flit_valid_i) begin
       ack_count_q <= ack_count;
       credit_q <= credits;
+      up_all_data_q <= is_all_data;
+      up_owed_q <= owed_q;
     end
   end
 
   // Payload register without reset
   always_ff @(posedge clk_i) begin
-    if (accept_o) up_payload_q <= payload;
+    if (flit_valid_i) up_payload_q <= payload;
   end
 
   assign init_rcvd_o = init_rcvd_q;
@@ -566,6 +687,18 @@ module jy_llctl_rx
   `JY_ASSERT(credit_field_a, credit_valid_o |-> (credit_o == $past(credits)))
   `JY_ASSERT(uncorr_as_before_a, $past(rst_ni) |-> (uncorr_event_o === $past(uncorr_d)))
   `JY_ASSERT(refused_as_before_a, uncorr_d.valid == (accept_o && flit_refused))
+  `JY_ASSERT(init_take_as_before_a,
+             init_take == (accept_o && !uncorr_d.valid && is_control && is_init))
+  `JY_ASSERT(up_fields_as_before_a,
+             up_valid_o |-> ({up_payload_o, up_all_data_o, up_owed_o} == $past
+             ({payload, is_all_data, owed_q})))
+  `JY_ASSERT(slot_checks_as_before_a, flit_valid_i |-> (proto_malformed == walk_malformed))
+  logic slot_owed_checked;
+  assign slot_owed_checked = flit_valid_i && !is_all_data && !walk_malformed;
+  `JY_ASSERT(slot_owed_as_before_a,
+             slot_owed_checked |-> ((owed_next == walk_owed) && (absent_seen == walk_absent)))
+  `JY_ASSERT(init_flit_as_before_a,
+             init_flit == (is_control && is_init && !malformed && !ctl_unknown))
 
   // Check the owed count against its direct form
   logic [OwedWidth-1:0] owed_direct;

@@ -149,11 +149,15 @@ module jy_llr
   logic            [RetryCountWidth-1:0] num_retry_rcvd_q;
   logic            [RetryCountWidth-1:0] num_reinit_rcvd_d;
   logic            [RetryCountWidth-1:0] num_reinit_rcvd_q;
-  logic            [       SeqWidth-1:0] wr_ptr_rcvd_d;
+  logic                                  ack_took_q;
+  logic            [       SeqWidth-1:0] ack_wr_ptr_q;
+  logic            [       SeqWidth-1:0] ack_echo_q;
+  logic            [       SeqWidth-1:0] ack_free_buf_q;
+  logic            [       SeqWidth-1:0] wr_ptr_rcvd;
   logic            [       SeqWidth-1:0] wr_ptr_rcvd_q;
-  logic            [       SeqWidth-1:0] echo_rcvd_d;
+  logic            [       SeqWidth-1:0] echo_rcvd;
   logic            [       SeqWidth-1:0] echo_rcvd_q;
-  logic            [       SeqWidth-1:0] free_buf_rcvd_d;
+  logic            [       SeqWidth-1:0] free_buf_rcvd;
   logic            [       SeqWidth-1:0] free_buf_rcvd_q;
 
   // Fixed bits of received retry flits were checked by the receive decode
@@ -278,28 +282,57 @@ module jy_llr
     fill_over_wrapped = eseq - owed - ack_bound_t'(SeqLimit + 1);
   end
 
+  // Sign of a three-term sum, with the terms reduced to two first so one carry chain is left
+  // One bit is added so that no bound can overflow the sum.
+  function automatic logic sum_negative(ack_bound_t a, ack_bound_t b, ack_bound_t c);
+    logic signed [SeqWidth+3:0] wide_a;
+    logic signed [SeqWidth+3:0] wide_b;
+    logic signed [SeqWidth+3:0] wide_c;
+    logic signed [SeqWidth+3:0] sum;
+    logic signed [SeqWidth+3:0] carry;
+    wide_a = (SeqWidth + 4)'(a);
+    wide_b = (SeqWidth + 4)'(b);
+    wide_c = (SeqWidth + 4)'(c);
+    sum = wide_a ^ wide_b ^ wide_c;
+    carry = ((wide_a & wide_b) | (wide_a & wide_c) | (wide_b & wide_c)) <<< 1;
+    sum = sum + carry;
+    return sum[SeqWidth+3];
+  endfunction
+
   // Compare the fields with the bounds
+  // Every bound is compared in parallel and the order of the field against Eseq only picks a
+  // result. Written as a select of bounds, synthesis shared one comparator behind the order. The
+  // fill test Num_Free_Buf + Wr_Ptr > bound is taken as the sign of Num_Free_Buf + Wr_Ptr + ~bound,
+  // so the sum of the two fields needs no carry chain of its own.
   always_comb begin
     ack_bound_t echo;
-    ack_bound_t fill;
+    ack_bound_t free;
+    ack_bound_t ptr;
     logic echo_low;
     logic ptr_low;
     logic ptr_wrapped;
-    logic echo_out;
+    logic echo_out_low;
+    logic echo_out_high;
+    logic fill_out_low;
+    logic fill_out_high;
+    logic fill_out_wrapped;
     echo = ack_bound_t'(rx_ack.echo_eseq);
-    fill = ack_bound_t'(rx_ack.num_free_buf) + ack_bound_t'(rx_ack.wr_ptr);
+    free = ack_bound_t'(rx_ack.num_free_buf);
+    ptr = ack_bound_t'(rx_ack.wr_ptr);
     echo_low = (rx_ack.echo_eseq <= eseq_q);
     ptr_low = (rx_ack.wr_ptr < eseq_q);
     ptr_wrapped = (ack_bound_t'(rx_ack.wr_ptr) < ptr_wrap_low);
-    if (echo_low) echo_out = (echo < echo_over_low) || (echo > echo_under_low);
-    else echo_out = (echo < echo_over_high) || (echo > echo_under_high);
-    ack_bad = (rx_ack.echo_eseq > rx_wrap_q) || echo_out;
-    if (wrap_known_q) begin
-      ack_bad = ack_bad || (rx_ack.wr_ptr > rx_wrap_q);
-      if (ptr_wrapped) ack_bad = ack_bad || (fill > fill_over_wrapped);
-      else if (ptr_low) ack_bad = ack_bad || (fill > fill_over_high);
-      else ack_bad = ack_bad || (fill > fill_over_low);
-    end
+    echo_out_low = (echo < echo_over_low) || (echo > echo_under_low);
+    echo_out_high = (echo < echo_over_high) || (echo > echo_under_high);
+    fill_out_low = !sum_negative(free, ptr, ~fill_over_low);
+    fill_out_high = !sum_negative(free, ptr, ~fill_over_high);
+    fill_out_wrapped = !sum_negative(free, ptr, ~fill_over_wrapped);
+    ack_bad = (rx_ack.echo_eseq > rx_wrap_q) || (echo_low && echo_out_low) ||
+              (!echo_low && echo_out_high);
+    ack_bad = ack_bad || (wrap_known_q && (rx_ack.wr_ptr > rx_wrap_q)) ||
+              (wrap_known_q && ptr_wrapped && fill_out_wrapped) ||
+              (wrap_known_q && !ptr_wrapped && ptr_low && fill_out_high) ||
+              (wrap_known_q && !ptr_wrapped && !ptr_low && fill_out_low);
   end
   assign ack_taken = ack_valid && !ack_bad;
 
@@ -376,9 +409,6 @@ module jy_llr
     frame_count_d = frame_count_q;
     num_retry_rcvd_d = num_retry_rcvd_q;
     num_reinit_rcvd_d = num_reinit_rcvd_q;
-    wr_ptr_rcvd_d = wr_ptr_rcvd_q;
-    echo_rcvd_d = echo_rcvd_q;
-    free_buf_rcvd_d = free_buf_rcvd_q;
     corr_d = '0;
     uncorr_d = '0;
 
@@ -486,9 +516,6 @@ module jy_llr
 
     // Return to normal on Retry.Ack and skip what was already taken
     if (ack_taken) begin
-      wr_ptr_rcvd_d = rx_ack.wr_ptr;
-      echo_rcvd_d = rx_ack.echo_eseq;
-      free_buf_rcvd_d = rx_ack.num_free_buf;
       discard_d = ack_discard;
       if (local_q != LOCAL_NORMAL) begin
         local_d = LOCAL_NORMAL;
@@ -542,9 +569,6 @@ module jy_llr
       frame_count_q <= '0;
       num_retry_rcvd_q <= '0;
       num_reinit_rcvd_q <= '0;
-      wr_ptr_rcvd_q <= '0;
-      echo_rcvd_q <= '0;
-      free_buf_rcvd_q <= '0;
       corr_q <= '0;
       uncorr_q <= '0;
     end else if (ll_clear_i) begin
@@ -601,13 +625,37 @@ module jy_llr
       frame_count_q <= frame_count_d;
       num_retry_rcvd_q <= num_retry_rcvd_d;
       num_reinit_rcvd_q <= num_reinit_rcvd_d;
-      wr_ptr_rcvd_q <= wr_ptr_rcvd_d;
-      echo_rcvd_q <= echo_rcvd_d;
-      free_buf_rcvd_q <= free_buf_rcvd_d;
       corr_q <= corr_d;
       uncorr_q <= uncorr_d;
     end
   end
+
+  // Hold the received Retry.Ack values
+  // The fields of every flit are registered beside a taken bit and picked after the register, so
+  // the Retry.Ack check drives one register bit instead of the enables of 24.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_took_q <= 1'b0;
+      ack_wr_ptr_q <= '0;
+      ack_echo_q <= '0;
+      ack_free_buf_q <= '0;
+      wr_ptr_rcvd_q <= '0;
+      echo_rcvd_q <= '0;
+      free_buf_rcvd_q <= '0;
+    end else begin
+      ack_took_q <= ack_taken && !ll_clear_i;
+      ack_wr_ptr_q <= rx_ack.wr_ptr;
+      ack_echo_q <= rx_ack.echo_eseq;
+      ack_free_buf_q <= rx_ack.num_free_buf;
+      wr_ptr_rcvd_q <= wr_ptr_rcvd;
+      echo_rcvd_q <= echo_rcvd;
+      free_buf_rcvd_q <= free_buf_rcvd;
+    end
+  end
+
+  assign wr_ptr_rcvd = ack_took_q ? ack_wr_ptr_q : wr_ptr_rcvd_q;
+  assign echo_rcvd = ack_took_q ? ack_echo_q : echo_rcvd_q;
+  assign free_buf_rcvd = ack_took_q ? ack_free_buf_q : free_buf_rcvd_q;
 
   assign free_o = free_q;
   assign replay_valid_o = replaying_q && rdata_valid_q;
@@ -616,9 +664,9 @@ module jy_llr
   assign phy_reinit_req_o = reinit_req_q;
   assign num_retry_rcvd_o = num_retry_rcvd_q;
   assign num_phy_reinit_rcvd_o = num_reinit_rcvd_q;
-  assign wr_ptr_rcvd_o = wr_ptr_rcvd_q;
-  assign echo_eseq_rcvd_o = echo_rcvd_q;
-  assign num_free_buf_rcvd_o = free_buf_rcvd_q;
+  assign wr_ptr_rcvd_o = wr_ptr_rcvd;
+  assign echo_eseq_rcvd_o = echo_rcvd;
+  assign num_free_buf_rcvd_o = free_buf_rcvd;
   assign consumed_o = unacked_q[SeqWidth-1:0];
   assign ack_room_o = unacked_q - (ack_rcvd_valid_i ? SeqCountWidth'(ack_rcvd_count_i) : '0);
   assign corr_events_o = corr_q;
@@ -651,7 +699,14 @@ module jy_llr
   `JY_ASSERT(span_bound_a, (span_q <= SpanLimit) && (req_span_q <= SpanLimit))
   `JY_ASSERT(bad_ack_changes_nothing_a, (ack_valid && ack_bad && !ll_clear_i) |=> $stable
                                         ({discard_q, eseq_q, span_q, num_retry_q, num_reinit_q,
-                                          wr_ptr_rcvd_q, echo_rcvd_q, free_buf_rcvd_q}))
+                                          wr_ptr_rcvd, echo_rcvd, free_buf_rcvd}))
+  // Check the received Retry.Ack values against their direct form
+  logic [3*SeqWidth-1:0] ack_rcvd;
+  logic [3*SeqWidth-1:0] ack_rcvd_direct;
+  assign ack_rcvd = {wr_ptr_rcvd, echo_rcvd, free_buf_rcvd};
+  assign ack_rcvd_direct = (ack_taken && !ll_clear_i) ?
+      {rx_ack.wr_ptr, rx_ack.echo_eseq, rx_ack.num_free_buf} : ack_rcvd;
+  `JY_ASSERT(ack_rcvd_as_before_a, 1'b1 |=> (ack_rcvd == $past(ack_rcvd_direct)))
   `JY_ASSERT_KNOWN(free_known_a, free_o)
   `JY_ASSERT_KNOWN(retry_send_known_a, retry_send_o)
   `JY_ASSERT_KNOWN(replay_valid_known_a, replay_valid_o)
