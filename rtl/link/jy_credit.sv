@@ -30,6 +30,10 @@ module jy_credit
   localparam int unsigned TakeValues = 8;
   localparam logic [CreditWidth-1:0] CreditMax = '1;
   localparam logic [HdrCreditWidth-1:0] HdrMax = '1;
+  localparam int unsigned ReturnKinds = 3;
+  localparam int unsigned RetNone = 0;
+  localparam int unsigned RetHdr = 1;
+  localparam int unsigned RetLlcrd = 2;
 
   logic [NumClasses-1:0]                  class_present;
   logic [NumClasses-1:0][CreditWidth-1:0] tx_count_d;
@@ -58,11 +62,24 @@ module jy_credit
     end
   end
 
+  // Decode the return kind taken
+  logic [ReturnKinds-1:0] kind_hot;
+
+  always_comb begin
+    kind_hot = '0;
+    kind_hot[RetNone] = !ret_hdr_take_i && !ret_llcrd_take_i;
+    kind_hot[RetHdr] = ret_hdr_take_i && !ret_llcrd_take_i;
+    kind_hot[RetLlcrd] = ret_llcrd_take_i;
+  end
+
   // Update transmit counters and return accumulators
   always_comb begin
     logic [SumWidth-1:0] sum;
     logic [SumWidth-1:0] added;
-    logic [SumWidth-1:0] returned;
+    logic [SumWidth-1:0] granted;
+    logic [ReturnKinds-1:0][SumWidth-1:0] sum_by_kind;
+    logic [ReturnKinds-1:0][CreditWidth-1:0] kept_by_kind;
+    logic [ReturnKinds-1:0][CreditWidth-1:0] freed_by_kind;
     logic [TakeValues-1:0][CreditWidth-1:0] count_by_take;
     logic [SumWidth-1:0] sum_freed;
     logic [CreditWidth-1:0] pending_kept;
@@ -82,20 +99,35 @@ module jy_credit
       tx_count_d[c] = count_by_take[tx_take_i[c]];
       tx_ge_d[c] = ge_by_take[tx_take_i[c]];
 
-      returned = '0;
-      if (ret_hdr_take_i) returned = returned + SumWidth'(ret_hdr_o[c]);
-      if (ret_llcrd_take_i) returned = returned + SumWidth'(ret_llcrd_o[c]);
-      // A freed entry comes late from the receive queue, so the sum is formed with and
-      // without it and the free only picks one
-      sum = SumWidth'(pending_q[c]) - returned;
+      // The return takes and a freed entry come late from the transmit side and the receive
+      // queue, so the count is formed for every return kind, with and without the free, and they
+      // only pick one. An LLCRD returns the whole count, which leaves only the new grant.
+      sum = SumWidth'(pending_q[c]);
+      granted = '0;
       granted_d[c] = granted_q[c];
       if (grant_i && class_present[c]) begin
         sum = sum + SumWidth'(rx_credits_i[c]);
+        granted = SumWidth'(rx_credits_i[c]);
         granted_d[c] = rx_credits_i[c];
       end
-      sum_freed = sum + 1'b1;
-      pending_kept = (sum > SumWidth'(CreditMax)) ? CreditMax : sum[CreditWidth-1:0];
-      pending_freed = (sum_freed > SumWidth'(CreditMax)) ? CreditMax : sum_freed[CreditWidth-1:0];
+      sum_by_kind[RetNone] = sum;
+      sum_by_kind[RetHdr] = sum - SumWidth'(ret_hdr_o[c]);
+      sum_by_kind[RetLlcrd] = granted;
+      for (int k = 0; k < ReturnKinds; k++) begin
+        sum = sum_by_kind[k];
+        sum_freed = sum + 1'b1;
+        kept_by_kind[k] = (sum > SumWidth'(CreditMax)) ? CreditMax : sum[CreditWidth-1:0];
+        freed_by_kind[k] = (sum_freed > SumWidth'(CreditMax)) ? CreditMax :
+            sum_freed[CreditWidth-1:0];
+      end
+      pending_kept = '0;
+      pending_freed = '0;
+      for (int k = 0; k < ReturnKinds; k++) begin
+        if (kind_hot[k]) begin
+          pending_kept = pending_kept | kept_by_kind[k];
+          pending_freed = pending_freed | freed_by_kind[k];
+        end
+      end
       pending_d[c] = (free_i[c] && class_present[c]) ? pending_freed : pending_kept;
 
       if (ll_clear_i) begin
@@ -139,6 +171,17 @@ module jy_credit
                (rx_valid_i ? SumWidth'(rx_credit_i[c]) : '0)) > SumWidth'(CreditMax)) ?
                SumWidth'(CreditMax) : (SumWidth'(tx_count_q[c]) - SumWidth'(tx_take_i[c]) +
                (rx_valid_i ? SumWidth'(rx_credit_i[c]) : '0)))))
+  end
+  // Check the return pick against the direct sum
+  for (genvar c = 0; c < NumClasses; c++) begin : gen_return_check
+    logic [SumWidth-1:0] direct_sum;
+    assign direct_sum = SumWidth'(pending_q[c])
+                        - (ret_hdr_take_i ? SumWidth'(ret_hdr_o[c]) : '0)
+                        - (ret_llcrd_take_i ? SumWidth'(ret_llcrd_o[c]) : '0)
+                        + ((grant_i && class_present[c]) ? SumWidth'(rx_credits_i[c]) : '0)
+                        + ((free_i[c] && class_present[c]) ? SumWidth'(1) : '0);
+    `JY_ASSERT(return_pick_a, ll_clear_i || (pending_d[c] == ((direct_sum > SumWidth'(CreditMax)) ?
+               CreditMax : direct_sum[CreditWidth-1:0])))
   end
   `JY_ASSERT(one_take_kind_a, !(ret_hdr_take_i && ret_llcrd_take_i))
   `JY_ASSERT_KNOWN(tx_ge_known_a, tx_ge_o)
