@@ -76,6 +76,7 @@ module jy_pack
   logic [NumClasses-1:0] present;
   logic [NumClasses-1:0] push;
   logic [NumClasses-1:0] room;
+  logic [NumClasses-1:0] arrived;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
@@ -83,6 +84,7 @@ module jy_pack
       room[c] = present[c] && (used_q[c] < CountWidth'(TxDepth));
       tx_ready_o[c] = room[c] && !ll_clear_i;
       push[c] = tx_valid_i[c] && tx_ready_o[c];
+      arrived[c] = tx_valid_i[c] && room[c];
     end
   end
 
@@ -189,7 +191,8 @@ module jy_pack
   end
 
   // Move heads and unsent counts. The push arrives late from the port, so it only picks
-  // between the counts with and without it.
+  // between the counts with and without it. The pick leaves out the clear, which resets the
+  // counts anyway, so the port valid is its only late input.
   logic [NumClasses-1:0][PtrWidth-1:0] head_d;
   logic [NumClasses-1:0][CountWidth-1:0] avail_d;
   logic [NumClasses-1:0][CountWidth-1:0] used_d;
@@ -212,8 +215,8 @@ module jy_pack
       end
       used_kept = used_q[c] - CountWidth'(freed_q[c]);
       used_added = used_q[c] + 1'b1 - CountWidth'(freed_q[c]);
-      avail_d[c] = ({CountWidth{push[c]}} & added) | ({CountWidth{!push[c]}} & kept);
-      used_d[c] = ({CountWidth{push[c]}} & used_added) | ({CountWidth{!push[c]}} & used_kept);
+      avail_d[c] = ({CountWidth{arrived[c]}} & added) | ({CountWidth{!arrived[c]}} & kept);
+      used_d[c] = ({CountWidth{arrived[c]}} & used_added) | ({CountWidth{!arrived[c]}} & used_kept);
     end
   end
 
@@ -224,20 +227,28 @@ module jy_pack
   // assignment starts from registers.
   logic [NumClasses-1:0][MaxHdrPerClass-1:0] ready_d;
 
+  logic [NumClasses-1:0][MaxHdrPerClass-1:0] ready_kept;
+  logic [NumClasses-1:0][MaxHdrPerClass-1:0] ready_added;
+
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       logic open;
       open = present[c] && header_open && (!index_has_data(c) || data_open);
-      ready_d[c] = '0;
+      ready_kept[c] = '0;
+      ready_added[c] = '0;
       for (int t = 0; t <= MaxHdrPerClass; t++) begin
         for (int k = 0; k < MaxHdrPerClass; k++) begin
           logic kept;
           logic added;
           kept = {1'b0, avail_q[c]} > (CountWidth + 1)'(k + t);
           added = {1'b0, avail_q[c]} >= (CountWidth + 1)'(k + t);
-          ready_d[c][k] = ready_d[c][k] || (sent_hot[c][t] && open && (push[c] ? added : kept));
+          ready_kept[c][k] = ready_kept[c][k] || (sent_hot[c][t] && open && kept);
+          ready_added[c][k] = ready_added[c][k] || (sent_hot[c][t] && open && added);
         end
       end
+
+      // Pick by the port valid last, as for the counts
+      ready_d[c] = arrived[c] ? ready_added[c] : ready_kept[c];
     end
   end
 
@@ -562,8 +573,11 @@ module jy_pack
   // Check the picks against the takes
   for (genvar c = 0; c < NumClasses; c++) begin : g_pick_checks
     `JY_ASSERT(head_pick_a, head_d[c] == head_q[c] + PtrWidth'(sent[c]))
-    `JY_ASSERT(avail_pick_a, avail_d[c] == avail_q[c] + CountWidth'(push[c]) - CountWidth'(sent[c]))
-    `JY_ASSERT(used_pick_a, used_d[c] == used_q[c] + CountWidth'(push[c]) - CountWidth'(freed_q[c]))
+    `JY_ASSERT(avail_pick_a, ll_clear_i ||
+               (avail_d[c] == avail_q[c] + CountWidth'(push[c]) - CountWidth'(sent[c])))
+    `JY_ASSERT(used_pick_a, ll_clear_i ||
+               (used_d[c] == used_q[c] + CountWidth'(push[c]) - CountWidth'(freed_q[c])))
+    `JY_ASSERT(ready_pick_a, ll_clear_i || (ready_d[c] == (push[c] ? ready_added[c] : ready_kept[c])))
     for (genvar j = 0; j < NumClasses; j++) begin : g_older
       `JY_ASSERT(older_pick_a, older_d[j][c] == ((j != c) &&
                  (ahead_d[c][head_q[c]+PtrWidth'(sent[c])][j] > AgeWidth'(sent[j]))))
