@@ -34,55 +34,27 @@ module jy_cachetrk_cmp
 
   localparam int unsigned AckDepth = 4;
   localparam int unsigned TreeLeaves = 1 << IndexWidth;
-  localparam int unsigned LowBits = (IndexWidth + 1) / 2;
+  localparam int unsigned LowBits = (IndexWidth > 1) ? IndexWidth / 2 : 1;
   localparam int unsigned LowCount = 1 << LowBits;
   localparam int unsigned HighCount = 1 << (IndexWidth - LowBits);
+  localparam int unsigned Sets = 2;
+  localparam int unsigned First = 0;
+  localparam int unsigned Second = 1;
 
   `include "jy_cachetrk_pick.svh"
 
-  typedef struct packed {
-    logic                  valid;
-    logic [IndexWidth-1:0] index;
-    cmp_fields_t           fields;
-  } cmp_node_t;
-
-  // Pick the lowest requester by a tree
-  function automatic cmp_node_t lowest_node(logic [Trackers-1:0] request,
-                                            cmp_fields_t [Trackers-1:0] fields);
-    cmp_node_t [TreeLeaves-1:0] node;
-    for (int i = 0; i < TreeLeaves; i++) begin
-      node[i] = '0;
-      node[i].index = IndexWidth'(i);
-      if (i < Trackers && request[i]) begin
-        node[i].valid  = 1'b1;
-        node[i].fields = fields[i];
-      end
-    end
-    for (int level = 0; level < IndexWidth; level++) begin
-      for (int j = 0; j < (TreeLeaves >> (level + 1)); j++) begin
-        node[j] = node[2*j].valid ? node[2*j] : node[2*j+1];
-      end
-    end
-    return node[0];
+  // Mask the bits of a group above its lowest set bit
+  function automatic logic [LowCount-1:0] low_above_one(logic [LowCount-1:0] request);
+    logic [LowCount-1:0] above;
+    above = request << 1;
+    for (int shift = 1; shift < LowCount; shift = shift * 2) above = above | (above << shift);
+    return above;
   endfunction
 
-  // Pick the lowest requesting group
-  function automatic logic [HighCount-1:0] lowest_group(logic [Trackers-1:0] request);
-    logic [HighCount-1:0] group;
-    logic [HighCount-1:0] below;
-    group = '0;
-    for (int i = 0; i < Trackers; i++) begin
-      if (request[i]) group[i/LowCount] = 1'b1;
-    end
-    below = group << 1;
-    for (int shift = 1; shift < HighCount; shift = shift * 2) below = below | (below << shift);
-    return group & ~below;
-  endfunction
-
-  // Mask the groups above a one-hot group
-  function automatic logic [HighCount-1:0] groups_above(logic [HighCount-1:0] hot);
+  // Mask the group flags above the lowest set one
+  function automatic logic [HighCount-1:0] groups_above_one(logic [HighCount-1:0] request);
     logic [HighCount-1:0] above;
-    above = hot << 1;
+    above = request << 1;
     for (int shift = 1; shift < HighCount; shift = shift * 2) above = above | (above << shift);
     return above;
   endfunction
@@ -121,21 +93,28 @@ module jy_cachetrk_cmp
   logic            [        IndexWidth-1:0] cmp_last_q;
   logic            [          Trackers-1:0] cmp_mask_q;
   logic                                     cmp_picked_q;
-  logic            [          Trackers-1:0] cmp_above;
   logic            [          Trackers-1:0] cmp_gnt;
   logic            [          Trackers-1:0] cmp_mask_d;
-  logic            [          Trackers-1:0] cmp_mask_next;
-  logic            [          Trackers-1:0] cmp_below_next;
+  logic            [          Trackers-1:0] next_mask_q;
+  logic            [          Trackers-1:0] next_below_q;
   logic            [        IndexWidth-1:0] cmp_index;
-  cmp_node_t                                cmp_node_above;
-  cmp_node_t                                cmp_node_all;
-  cmp_node_t                                cmp_node_next_above;
-  cmp_node_t                                cmp_node_next_below;
-  cmp_node_t                                cmp_node;
+  logic [Sets-1:0][TreeLeaves-1:0]                set_request;
+  logic [Sets-1:0][ HighCount-1:0]                set_group_any;
+  logic [Sets-1:0][ HighCount-1:0]                set_group_hot;
+  logic [Sets-1:0][ HighCount-1:0]                set_group_above;
+  logic [Sets-1:0][ HighCount-1:0][ LowCount-1:0] set_low_hot;
+  logic [Sets-1:0][ HighCount-1:0][ LowCount-1:0] set_low_above;
+  logic [Sets-1:0][ HighCount-1:0][IndexWidth-1:0] set_low_index;
+  cmp_fields_t [Sets-1:0][HighCount-1:0]          set_fields;
+  logic [Sets-1:0][  LowCount-1:0]                pick_low_hot;
+  logic [Sets-1:0][  LowCount-1:0]                pick_low_above;
+  logic [Sets-1:0][IndexWidth-1:0]                pick_index;
+  cmp_fields_t [Sets-1:0]                         pick_fields;
+  logic                                           use_first;
+  logic            [         HighCount-1:0] group_picked_q;
   cmp_fields_t                              cmp_fields;
   logic            [          LowCount-1:0] cmp_low_hot;
   logic            [          LowCount-1:0] cmp_low_above;
-  logic            [          LowCount-1:0] cmp_low_below;
   logic            [         HighCount-1:0] cmp_high_hot;
   logic            [         HighCount-1:0] cmp_group_hot;
   logic            [         HighCount-1:0] cmp_group_above;
@@ -143,11 +122,10 @@ module jy_cachetrk_cmp
   logic            [         HighCount-1:0] cmp_high_gnt;
   logic            [         HighCount-1:0] cmp_high_above;
   logic            [         HighCount-1:0] cmp_high_below;
-  logic            [          LowCount-1:0] next_low_above_q;
-  logic            [          LowCount-1:0] next_low_below_q;
-  logic            [         HighCount-1:0] next_high_hot_q;
-  logic            [         HighCount-1:0] next_high_above_q;
-  logic            [         HighCount-1:0] next_high_below_q;
+  logic            [          Trackers-1:0] next_mask_d;
+  logic            [          Trackers-1:0] next_below_d;
+  logic [Sets-1:0][  Trackers-1:0]                set_mask_d;
+  logic [Sets-1:0][  Trackers-1:0]                set_below_d;
 
   // Output stage
   logic                                     out_valid_q;
@@ -167,44 +145,86 @@ module jy_cachetrk_cmp
   logic                                     ack_in_ready;
   logic            [$clog2(AckDepth+1)-1:0] unused_ack_count;
 
-  // Pick the index and fields
+  // Form the two request sets. Right after a pick the mask of that pick is not yet in
+  // cmp_mask_q, so the sets come from the registered next masks instead. Each group reads its
+  // own copy of cmp_picked_q, to keep one flop from driving every entry.
   always_comb begin
     for (int i = 0; i < Trackers; i++) begin
       cmp_request[i] = (state_i[i] == E_CMP);
     end
-    cmp_above = cmp_request_i & cmp_mask_q;
-    cmp_node_above = lowest_node(cmp_above, fields_i);
-    cmp_node_all = lowest_node(cmp_request_i, fields_i);
-    cmp_node_next_above = lowest_node(cmp_request_i & cmp_mask_next, fields_i);
-    cmp_node_next_below = lowest_node(cmp_request_i & cmp_below_next, fields_i);
-    // Skip the entry picked last cycle, whose mask is not yet in cmp_mask_q
-    if (cmp_picked_q) begin
-      cmp_node = cmp_node_next_above.valid ? cmp_node_next_above : cmp_node_next_below;
-      cmp_group_hot = cmp_node_next_above.valid ? lowest_group(cmp_request_i & cmp_mask_next) :
-        lowest_group(cmp_request_i & cmp_below_next);
-    end else begin
-      cmp_node = cmp_node_above.valid ? cmp_node_above : cmp_node_all;
-      cmp_group_hot = cmp_node_above.valid ? lowest_group(cmp_above) : lowest_group(cmp_request_i);
+    set_request = '0;
+    for (int i = 0; i < Trackers; i++) begin
+      set_request[First][i] = cmp_request_i[i]
+                              && (group_picked_q[i/LowCount] ? next_mask_q[i] : cmp_mask_q[i]);
+      set_request[Second][i] = cmp_request_i[i]
+                               && (!group_picked_q[i/LowCount] || next_below_q[i]);
     end
-    cmp_index  = cmp_node.index;
-    cmp_fields = cmp_node.fields;
-    cmp_pick   = round_robin(cmp_request & ~(cmp_picked_q ? out_gnt : '0), cmp_last_q);
+  end
+
+  // Pick the lowest entry of every group
+  always_comb begin
+    for (int set = 0; set < Sets; set++) begin
+      for (int high = 0; high < HighCount; high++) begin
+        logic [LowCount-1:0] request;
+        request = set_request[set][high*LowCount+:LowCount];
+        set_group_any[set][high] = (request != '0);
+        set_low_above[set][high] = low_above_one(request);
+        set_low_hot[set][high] = request & ~set_low_above[set][high];
+        set_low_index[set][high] = IndexWidth'(high * LowCount);
+        set_fields[set][high] = '0;
+        for (int low = 0; low < LowCount; low++) begin
+          if (set_low_hot[set][high][low]) begin
+            set_low_index[set][high] = set_low_index[set][high] | IndexWidth'(low);
+            if (high * LowCount + low < Trackers) begin
+              set_fields[set][high] = set_fields[set][high] | fields_i[high*LowCount+low];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Pick the lowest group of each set
+  always_comb begin
+    for (int set = 0; set < Sets; set++) begin
+      set_group_above[set] = groups_above_one(set_group_any[set]);
+      set_group_hot[set] = set_group_any[set] & ~set_group_above[set];
+      pick_low_hot[set] = '0;
+      pick_low_above[set] = '0;
+      pick_index[set] = '0;
+      pick_fields[set] = '0;
+      for (int high = 0; high < HighCount; high++) begin
+        if (set_group_hot[set][high]) begin
+          pick_low_hot[set] = pick_low_hot[set] | set_low_hot[set][high];
+          pick_low_above[set] = pick_low_above[set] | set_low_above[set][high];
+          pick_index[set] = pick_index[set] | set_low_index[set][high];
+          pick_fields[set] = pick_fields[set] | set_fields[set][high];
+        end
+      end
+    end
+  end
+
+  // Take the first set if it has any request
+  always_comb begin
+    use_first = (set_group_any[First] != '0);
+    cmp_any = use_first || (set_group_any[Second] != '0);
+    cmp_group_hot = use_first ? set_group_hot[First] : set_group_hot[Second];
+    cmp_group_above = use_first ? set_group_above[First] : set_group_above[Second];
+    cmp_low_hot = use_first ? pick_low_hot[First] : pick_low_hot[Second];
+    cmp_low_above = use_first ? pick_low_above[First] : pick_low_above[Second];
+    cmp_index = use_first ? pick_index[First] : pick_index[Second];
+    cmp_fields = use_first ? pick_fields[First] : pick_fields[Second];
+    cmp_pick = round_robin(cmp_request & ~(cmp_picked_q ? out_gnt : '0), cmp_last_q);
   end
 
   // Decode the grant and its masks
   always_comb begin
-    for (int low = 0; low < LowCount; low++) begin
-      cmp_low_hot[low]   = (cmp_index[LowBits-1:0] == LowBits'(low));
-      cmp_low_above[low] = (LowBits'(low) > cmp_index[LowBits-1:0]);
-      cmp_low_below[low] = !cmp_low_above[low] && !cmp_low_hot[low];
-    end
     for (int high = 0; high < HighCount; high++) begin
       cmp_high_hot[high]   = ((cmp_index >> LowBits) == IndexWidth'(high));
       cmp_high_gnt[high]   = cmp_any && cmp_high_hot[high];
       cmp_high_above[high] = (IndexWidth'(high) > (cmp_index >> LowBits));
       cmp_high_below[high] = !cmp_high_above[high] && !cmp_high_hot[high];
     end
-    cmp_group_above = groups_above(cmp_group_hot);
     cmp_group_below = ~(cmp_group_above | cmp_group_hot);
     for (int i = 0; i < Trackers; i++) begin
       cmp_gnt[i] = cmp_high_gnt[i/LowCount] && cmp_low_hot[i%LowCount];
@@ -214,7 +234,6 @@ module jy_cachetrk_cmp
   end
 
   // Load the output stage whenever it frees
-  assign cmp_any = cmp_node.valid;
   assign out_load = port_en_i && (!out_valid_q || cmp_fire);
   assign cmp_pick_fire = cmp_any && out_load;
 
@@ -232,10 +251,9 @@ module jy_cachetrk_cmp
     .rdata_o(out_data)
   );
 
-  // Register the output fields. The group codes come from the group requests rather than from
-  // the picked index, because decoding the index put the whole tree on the path to out_high_q
-  // and the next group masks. The two agree whenever a pick is made, and the codes are read only
-  // after a pick.
+  // Register the output fields. The entry codes are picked beside the fields rather than decoded
+  // from the index, to keep the index encode off the path to out_high_q and out_low_q. They are
+  // read only after a pick.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
@@ -256,37 +274,47 @@ module jy_cachetrk_cmp
     end
   end
 
-  // Decode the output entry and next masks. The entry is gated with out_valid_q here, so that
-  // out_high_q loads the pick's code without waiting for its valid.
+  // Decode the output entry
   always_comb begin
     for (int i = 0; i < Trackers; i++) begin
       out_gnt[i] = out_valid_q && out_high_q[i/LowCount] && out_low_q[i%LowCount];
-      cmp_mask_next[i] = next_high_above_q[i/LowCount]
-                         || (next_high_hot_q[i/LowCount] && next_low_above_q[i%LowCount]);
-      cmp_below_next[i] = next_high_below_q[i/LowCount]
-                          || (next_high_hot_q[i/LowCount] && next_low_below_q[i%LowCount]);
     end
   end
 
-  // Register the pick codes. The group code is kept apart from out_high_q, whose load enable
-  // arrives late, so that neither register drives both decodes.
+  // Form the masks above and below the pick of each set. They are formed ahead of use_first,
+  // which comes last from the request ORs and only picks the set.
+  always_comb begin
+    for (int set = 0; set < Sets; set++) begin
+      logic [HighCount-1:0] group_below;
+      logic [ LowCount-1:0] low_below;
+      group_below = ~(set_group_above[set] | set_group_hot[set]);
+      low_below = ~(pick_low_above[set] | pick_low_hot[set]);
+      for (int i = 0; i < Trackers; i++) begin
+        set_mask_d[set][i] = set_group_above[set][i/LowCount]
+                             || (set_group_hot[set][i/LowCount] && pick_low_above[set][i%LowCount]);
+        set_below_d[set][i] = group_below[i/LowCount]
+                              || (set_group_hot[set][i/LowCount] && low_below[i%LowCount]);
+      end
+    end
+    next_mask_d = use_first ? set_mask_d[First] : set_mask_d[Second];
+    next_below_d = use_first ? set_below_d[First] : set_below_d[Second];
+  end
+
+  // Register the masks of the pick. They are kept apart from out_high_q and out_low_q, whose
+  // load enable arrives late.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmp_picked_q <= 1'b0;
+      group_picked_q <= '0;
       cmp_mask_q <= ~Trackers'(1);
-      next_low_above_q <= '0;
-      next_low_below_q <= '0;
-      next_high_hot_q <= '0;
-      next_high_above_q <= '0;
-      next_high_below_q <= '0;
+      next_mask_q <= '0;
+      next_below_q <= '0;
     end else begin
       cmp_picked_q <= cmp_pick_fire;
-      if (cmp_picked_q) cmp_mask_q <= cmp_mask_next;
-      next_low_above_q  <= cmp_low_above;
-      next_low_below_q  <= cmp_low_below;
-      next_high_hot_q   <= cmp_group_hot;
-      next_high_above_q <= cmp_group_above;
-      next_high_below_q <= cmp_group_below;
+      group_picked_q <= {HighCount{cmp_pick_fire}};
+      if (cmp_picked_q) cmp_mask_q <= next_mask_q;
+      next_mask_q <= next_mask_d;
+      next_below_q <= next_below_d;
     end
   end
 
@@ -350,26 +378,33 @@ module jy_cachetrk_cmp
   // Invariants
   `JY_ASSERT(out_pick_a, out_load |-> (cmp_any == cmp_pick.valid))
   `JY_ASSERT(cmp_mask_a,
-             (cmp_picked_q ? cmp_mask_next : cmp_mask_q) == (~Trackers'(0) << cmp_last_q << 1))
+             (cmp_picked_q ? next_mask_q : cmp_mask_q) == (~Trackers'(0) << cmp_last_q << 1))
   `JY_ASSERT(
     cmp_below_a,
-    cmp_picked_q |-> ((cmp_below_next | cmp_mask_next | out_gnt) == ~Trackers'(0)) && ((cmp_below_next & out_gnt) == '0))
+    cmp_picked_q |-> ((next_below_q | next_mask_q | out_gnt) == ~Trackers'(0)) && ((next_below_q & out_gnt) == '0))
   `JY_ASSERT(cmp_gnt_onehot_a, $onehot0(cmp_gnt) && ((cmp_gnt != '0) == cmp_any))
   `JY_ASSERT(cmp_gnt_round_robin_a, cmp_any |-> (cmp_index == cmp_pick.index))
   `JY_ASSERT(cmp_tree_valid_a, cmp_any == ((cmp_request_i & ~(cmp_picked_q ? out_gnt : '0)) != '0))
   `JY_ASSERT(cmp_tree_gnt_a, cmp_gnt == round_robin_gnt(
              cmp_request_i & ~(cmp_picked_q ? out_gnt : '0),
-             cmp_picked_q ? cmp_mask_next : cmp_mask_q))
+             cmp_picked_q ? next_mask_q : cmp_mask_q))
   `JY_ASSERT(cmp_tree_fields_a, cmp_fields == granted_fields(cmp_gnt, fields_i))
   `JY_ASSERT(cmp_request_reg_a, cmp_request_i == cmp_request)
+  `JY_ASSERT(group_picked_a, group_picked_q == {HighCount{cmp_picked_q}})
+  `JY_ASSERT(cmp_low_hot_a, cmp_any |-> (cmp_low_hot == LowCount'(1) << cmp_pick.index[LowBits-1:0]))
+  `JY_ASSERT(cmp_low_above_a,
+             cmp_any |-> (cmp_low_above == (~LowCount'(0) << cmp_pick.index[LowBits-1:0] << 1)))
   `JY_ASSERT(cmp_group_hot_a, cmp_any |-> (cmp_group_hot == cmp_high_hot))
   `JY_ASSERT(cmp_group_above_a, cmp_any |-> (cmp_group_above == cmp_high_above))
   `JY_ASSERT(cmp_group_below_a, cmp_any |-> (cmp_group_below == cmp_high_below))
+  `JY_ASSERT(next_mask_pick_a, cmp_any |-> (next_mask_d == cmp_mask_d))
+  `JY_ASSERT(next_below_pick_a,
+             cmp_any |-> (next_below_d == ~(cmp_mask_d | cmp_gnt)))
   `JY_ASSERT(cmp_mask_next_a, cmp_any |-> (cmp_mask_d == above_one(cmp_gnt)))
   `JY_ASSERT(out_gnt_onehot_a, $onehot0(out_gnt) && ((out_gnt != '0) == out_valid_q))
   `JY_ASSERT(out_gnt_entry_a,
              out_valid_q |-> (state_i[out_index] == (cmp_picked_q ? E_CMP : E_OUT)))
-  `JY_ASSERT(out_gnt_above_a, cmp_picked_q |-> ((out_gnt & cmp_mask_next) == '0))
+  `JY_ASSERT(out_gnt_above_a, cmp_picked_q |-> ((out_gnt & next_mask_q) == '0))
   `JY_ASSERT_KNOWN(cmp_valid_known_a, cache_cmp_valid_o)
 
 endmodule
