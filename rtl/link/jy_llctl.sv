@@ -335,12 +335,17 @@ module jy_llctl
   assign pack_go_o = tx_take_i[2] && phy_up_i && (state_q == LL_ACTIVE) && !retry_send_i &&
                      !replay_valid_i;
 
-  // Count acknowledgments owed to the far end
+  // Count acknowledgments owed to the far end. An accepted flit comes late from the receive
+  // checks, so the count is formed with and without it and the accept only picks.
+  logic [SeqCountWidth-1:0] ack_count_kept;
+  logic [SeqCountWidth-1:0] ack_count_added;
+
   always_comb begin
-    ack_count_d = ack_count_q;
-    if (load && ak_send) ack_count_d = ack_count_d - AckPerAkCount;
-    if (llcrd_send) ack_count_d = '0;
-    if (rx_accept) ack_count_d = ack_count_d + 1'b1;
+    ack_count_kept = ack_count_q;
+    if (load && ak_send) ack_count_kept = ack_count_kept - AckPerAkCount;
+    if (llcrd_send) ack_count_kept = '0;
+    ack_count_added = ack_count_kept + 1'b1;
+    ack_count_d = rx_accept ? ack_count_added : ack_count_kept;
 
     flush_count_d = flush_count_q;
     if ((ack_count_q > AckFlushMin) || credit_ret_pending_i) begin
@@ -490,6 +495,9 @@ module jy_llctl
              (llcrd_send && ack_count_q == '0) |-> (llr_free_i >= FreeForCreditLlcrd))
   `JY_ASSERT(one_init_a, init_send |-> !init_sent_q)
   `JY_ASSERT(ack_bound_a, ack_count_q <= SeqCountWidth'({AckWidth{1'b1}}))
+  `JY_ASSERT(ack_pick_a, ack_count_d == (llcrd_send ? SeqCountWidth'(rx_accept) :
+             ack_count_q - ((load && ak_send) ? SeqCountWidth'(AckPerAkCount) : '0)
+             + SeqCountWidth'(rx_accept)))
 
   // Check the receive side
   `JY_ASSERT(accept_in_normal_a, rx_accept |-> llr_normal_i)
