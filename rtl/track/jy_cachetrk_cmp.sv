@@ -281,19 +281,21 @@ module jy_cachetrk_cmp
     end
   end
 
-  // Form the masks above and below the pick of each set. They are formed ahead of use_first,
-  // which comes last from the request ORs and only picks the set.
+  // Form the masks above and below the pick of each set from the entry's own group, which
+  // keeps the gather of the picked group off the path. They are formed ahead of use_first, which
+  // comes last from the request ORs and only picks the set.
   always_comb begin
     for (int set = 0; set < Sets; set++) begin
       logic [HighCount-1:0] group_below;
-      logic [ LowCount-1:0] low_below;
       group_below = ~(set_group_above[set] | set_group_hot[set]);
-      low_below = ~(pick_low_above[set] | pick_low_hot[set]);
       for (int i = 0; i < Trackers; i++) begin
         set_mask_d[set][i] = set_group_above[set][i/LowCount]
-                             || (set_group_hot[set][i/LowCount] && pick_low_above[set][i%LowCount]);
+                             || (set_group_hot[set][i/LowCount]
+                                 && set_low_above[set][i/LowCount][i%LowCount]);
         set_below_d[set][i] = group_below[i/LowCount]
-                              || (set_group_hot[set][i/LowCount] && low_below[i%LowCount]);
+                              || (set_group_hot[set][i/LowCount]
+                                  && !set_low_above[set][i/LowCount][i%LowCount]
+                                  && !set_low_hot[set][i/LowCount][i%LowCount]);
       end
     end
     next_mask_d = use_first ? set_mask_d[First] : set_mask_d[Second];
