@@ -51,6 +51,23 @@ module jy_cachetrk_cmp
     return above;
   endfunction
 
+  // Find the lowest requester's index by a tree
+  function automatic logic [IndexWidth-1:0] lowest_index(logic [TreeLeaves-1:0] request);
+    logic [TreeLeaves-1:0] valid;
+    logic [TreeLeaves-1:0][IndexWidth-1:0] index;
+    for (int i = 0; i < TreeLeaves; i++) begin
+      valid[i] = request[i];
+      index[i] = IndexWidth'(i);
+    end
+    for (int level = 0; level < IndexWidth; level++) begin
+      for (int j = 0; j < (TreeLeaves >> (level + 1)); j++) begin
+        index[j] = valid[2*j] ? index[2*j] : index[2*j+1];
+        valid[j] = valid[2*j] || valid[2*j+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   // Mask the group flags above the lowest set one
   function automatic logic [HighCount-1:0] groups_above_one(logic [HighCount-1:0] request);
     logic [HighCount-1:0] above;
@@ -212,7 +229,9 @@ module jy_cachetrk_cmp
     cmp_group_above = use_first ? set_group_above[First] : set_group_above[Second];
     cmp_low_hot = use_first ? pick_low_hot[First] : pick_low_hot[Second];
     cmp_low_above = use_first ? pick_low_above[First] : pick_low_above[Second];
-    cmp_index = use_first ? pick_index[First] : pick_index[Second];
+    // The RAM read index comes from a tree of its own, which synthesis keeps shallower than the
+    // gathered codes
+    cmp_index = use_first ? lowest_index(set_request[First]) : lowest_index(set_request[Second]);
     cmp_fields = use_first ? pick_fields[First] : pick_fields[Second];
     cmp_pick = round_robin(cmp_request & ~(cmp_picked_q ? out_gnt : '0), cmp_last_q);
   end
@@ -399,6 +418,8 @@ module jy_cachetrk_cmp
   `JY_ASSERT(cmp_group_hot_a, cmp_any |-> (cmp_group_hot == cmp_high_hot))
   `JY_ASSERT(cmp_group_above_a, cmp_any |-> (cmp_group_above == cmp_high_above))
   `JY_ASSERT(cmp_group_below_a, cmp_any |-> (cmp_group_below == cmp_high_below))
+  `JY_ASSERT(cmp_index_pick_a, cmp_any |-> (cmp_index == (use_first ? pick_index[First] :
+             pick_index[Second])))
   `JY_ASSERT(next_mask_pick_a, cmp_any |-> (next_mask_d == cmp_mask_d))
   `JY_ASSERT(next_below_pick_a,
              cmp_any |-> (next_below_d == ~(cmp_mask_d | cmp_gnt)))
