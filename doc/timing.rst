@@ -52,19 +52,19 @@ same inputs at any number of threads.
    * - Worst slack
      - -294.5 ps (``u_credit.tx_ge_q`` from ``u_pack.avail_q``)
      - +42.2 ps (``u_cachetrk.u_entries.cmp_request_q`` from ``cache_req_i``)
-     - @RUN2_WNS@
+     - +42.2 ps (the same path)
    * - Total negative slack
      - -4515.9 ps
      - 0
-     - @RUN2_TNS@
+     - 0
    * - Area (``area.rpt``)
      - 51137.4
      - 51862.2
-     - @RUN2_AREA@
+     - 51862.2
    * - Cells / registers
      - 258826 / 42373
      - 264034 / 42642
-     - @RUN2_CELLS@
+     - 264034 / 42642
 
 The "before" run is the tree before this round, without the derate. In the
 release runs every one of the 20 worst paths runs from the cache request port
@@ -72,7 +72,45 @@ release runs every one of the 20 worst paths runs from the cache request port
 the compare of the request's line address with all 128 tracker entries to the
 state and completion request of the allocated entry
 (``u_entries.state_q`` +73.8 ps, ``cmp_request_q`` +42.2 ps). That group is
-below 100 ps and is listed as a weakness. @GROUPS@
+below 100 ps and is listed as a weakness. The worst
+endpoint of every other group, read from a third run of the same synthesis
+script with a report of the 3000 worst endpoints added, which gave the same
+netlist:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Group (endpoint, from)
+     - Slack, ps
+   * - ``u_entries.cmp_request_q``, ``state_q`` from ``cache_req_i``
+     - 42.2, 73.8
+   * - ``u_pack.owed_q`` from ``u_pack.starve_q``
+     - 167.0
+   * - ``u_pack.ahead_q``, ``avail_q``, ``used_q``, ``ready_q`` from
+       ``cache_req_i``
+     - 221.5 to 252.7
+   * - ``u_entries.err_q`` from ``cache_req_i``
+     - 238.7
+   * - ``m_axi_bready_o``, ``cache_dat_ready_o``, ``cache_srsp_ready_o``
+       from their valid inputs
+     - 241.6 to 249.3
+   * - Word alignment (``u_align.shift_q``, ``lane_id_q``)
+     - 248.1, 252.8
+   * - ``prdata_o`` from ``penable_i``
+     - 267.3
+   * - Header receive queues from ``rst_ni`` (``wr_addr_q``, ``total_q``)
+     - 273.6, 300.5
+   * - ``u_credit.tx_ge_q`` from ``u_llctl.u_rx.uncorr_valid_q``
+     - 332.6
+   * - ``u_llctl.tx_flit_q`` from ``u_llctl.flush_count_q``
+     - 340.9
+   * - ``u_credit.pending_q`` from ``u_llctl.state_q``
+     - 377.8
+   * - ``u_llr.span_q`` from ``u_llr.eseq_q``
+     - 402.9
+   * - Every other endpoint
+     - 412 or more
 
 Packer loop and the groups that moved
 -------------------------------------
