@@ -89,7 +89,11 @@ the test or run that covers it.
        registered reserve flag. The slot muxes and header encode move to
        cycle 2 with the CRC.
      - Synthesis and timing of the full-size design
-     - Not met in ``make synth``: the run of the release tree misses by 294.5 ps, with every one of its 20 worst paths in the packer loop from ``avail_q`` through the slot takes to the credit counters, which had 190 ps or more in the earlier rounds. The estimate moves by 300 ps or more between runs of nearly the same RTL; the paths are in :ref:`timing-closure` and the known issues. Run in ``make pnr``: the layout build meets 400 MHz after routing, at the slow and fast corners (:ref:`layout`)
+     - Met in ``make synth``: two runs of the release tree give worst slack
+       +42.2 ps and no negative slack. The packer loop now assigns slots from
+       registered ready flags and credit flags, and its worst path has 167.0
+       ps or more (:ref:`timing-closure`).Run in ``make pnr``: the layout build meets 400 MHz after
+       routing, at the slow and fast corners (:ref:`layout`)
    * - DR7
      - A snoop takes a line whose DirtyEvict is still held on REQ because
        all tracker entries are in use. The eviction is not marked, so the

@@ -22,7 +22,7 @@ borders between units.
 
 The reduction is smaller than the parameters suggest. The full-size design
 synthesizes to about 260,000 cells (``make synth``), and the layout build
-still synthesizes to 206,895 logic cells and 105 RAM macros, measured by
+still synthesizes to 213,821 logic cells and 105 RAM macros, measured by
 ``make pnr``. The lane datapath, the receive queues and the packer do not
 depend on the three parameters. The layout build is therefore far above the
 40,000 cells of the requirements, and no unit-by-unit layout was run.
@@ -184,11 +184,13 @@ Results
 -------
 
 The figures below come from one complete run of ``make pnr`` on the release
-tree (commit ``92407c6``), with layout on 3 threads on a machine shared with
-other jobs. A run on the tree before the last timing changes of the receive
-queues, the replay buffer, the training width and the cache tracker (commit
-``c70de56``) met the same targets, with worst slacks of 141.6 ps for WC setup,
-29.7 ps for WC hold, 296.4 ps for BC setup and 9.8 ps for BC hold.
+tree (commit ``33f1bd0``), with layout on 4 threads on a machine shared with
+other jobs. Synthesis for this run took the late derate of 10 % on its own
+estimate that :ref:`timing-closure` describes. The previous release tree
+(commit ``92407c6``), synthesized without the derate, met the same targets
+with 303,150 nets, 206,895 synthesized logic cells and worst slacks of 88.9 ps
+for WC setup, 19.8 ps for WC hold, 261.2 ps for BC setup and 6.6 ps for BC
+hold.
 
 .. list-table::
    :header-rows: 1
@@ -199,31 +201,31 @@ queues, the replay buffer, the training width and the cache tracker (commit
      - Result
    * - Signal nets routed
      - every net
-     - 303,150 of 303,150
+     - 315,117 of 315,117
    * - Router DRC violations
      - none
      - 0
    * - Worst setup slack, slow corner (WC)
      - not negative
-     - 88.9 ps
+     - 110.6 ps
    * - Worst hold slack, slow corner (WC)
      - not negative
-     - 19.8 ps
+     - 28.1 ps
    * - Worst setup slack, fast corner (BC)
      - not negative
-     - 261.2 ps
+     - 274.4 ps
    * - Worst hold slack, fast corner (BC)
      - not negative
-     - 6.6 ps
+     - 11.3 ps
    * - Port delays
      - a minimum and a maximum on every data port
      - 3,753 of 3,753 port bits, all counted from ``u_rst_ctrl.por_sync_q``
    * - Cells, synthesized
      -
-     - 206,895 logic cells and 105 RAM macros
+     - 213,821 logic cells and 105 RAM macros
    * - Logic cells after layout (without fill and tap cells)
      -
-     - 295,996
+     - 307,929
    * - RAM macros placed
      - every macro
      - 105 of 105
@@ -232,10 +234,10 @@ queues, the replay buffer, the training width and the cache tracker (commit
      - 0
    * - Synthesized netlist against the RTL
      - proven
-     - proven from reset in 353 s on 2 threads, with the rule on pulses at clocks and clears off (see below)
+     - proven from reset in 273 s on 2 threads, with the rule on pulses at clocks and clears off (see below)
    * - Routed netlist against the synthesized netlist
      - proven
-     - proven, in 69 s
+     - proven, in 17 s
    * - ``gates_mem_basic``
      - passes
      - passes
@@ -243,9 +245,9 @@ queues, the replay buffer, the training width and the cache tracker (commit
      - passes
      - passes
 
-Each stage took, in seconds on a machine shared with other jobs: synthesis 94,
-reading the netlist 8, floorplan 81, placement 164, clock tree 147, routing
-519 and the final stage 265.
+Each stage took, in seconds on a machine shared with other jobs: synthesis 56,
+reading the netlist 11, floorplan 45, placement 133, clock tree 91, routing
+110 and the final stage 105.
 
 In the runs before the APB read data was registered, the worst setup path at
 the slow corner was that read (``paddr_i`` through the register read

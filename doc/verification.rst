@@ -1102,8 +1102,6 @@ Not run yet
 
 The following are not run yet, and each counts as failed until it is:
 
-* the coverage run in Verilator (the testbench builds and runs there, but
-  line, branch and cover-point figures have not been collected);
 * ``GO_ERR`` answers, and a cache request presented during link down;
 * a transfer on the AXI4 ports in the first cycle after a reset ends,
   which cannot happen because the block issues AXI4 requests only for host
