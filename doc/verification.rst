@@ -998,8 +998,8 @@ Results
 -------
 
 The figures below are from the ``make test`` step of one run of ``.ci/run``,
-on the seeds of ``tests.txt``, with the C host end as the far end. All 160
-tests pass, 104 of them top-level tests.
+on the seeds of ``tests.txt``, with the C host end as the far end. All 173
+tests pass, 107 of them top-level tests.
 
 .. list-table::
    :header-rows: 1
