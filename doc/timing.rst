@@ -207,6 +207,15 @@ as the changes landed, in ps. Runs without the derate are marked.
 The higher effort of synthesis was tried once as an alternative to the derate
 and was not kept.
 
+On the release tree, one run of ``.ci/run`` in a fresh clone passed
+``make lint``, ``elab``, ``formal``, ``test`` (173 tests), ``coverage`` and
+``mutants``, and ``make pnr`` met every figure of :ref:`layout`. The latencies
+and the read bandwidth are unchanged: transmit 5 cycles, receive 5 and 11 at 6
+cycles of skew, replay 101, 115 and 119, and reads 0.776 lines per cycle.
+Area grows by 1.4 % against the tree before this round (51862.2 against
+51137.4), and the register count by 269, mostly the registered next masks of
+the completion pick and the received Retry.Ack fields.
+
 Receive queue and reset control
 -------------------------------
 

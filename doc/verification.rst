@@ -1043,7 +1043,11 @@ HELLO before a whole frame was sent in them. All three are fixed, and
 Cover points
 ~~~~~~~~~~~~
 
-The flit monitors count the cases that the design review asked for.
+The flit monitors count the cases that the design review asked for. The
+counts below are from the run of the previous release and were not read again
+from the release tree's run, in which every test passed, each of its
+``+expect_`` checks included. The counts of the release tree's coverage run are
+in `Coverage results`_.
 
 .. list-table::
    :header-rows: 1
@@ -1579,21 +1583,14 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below are from the ``make coverage`` step of one run of
-``.ci/run`` on the release tree: 160 tests in 25 builds, all passing under
-Verilator except ``sideband_errors``, with eight jobs in 18.4 minutes on a
-machine shared with other jobs. The C host end is the far end of every
-top-level test except those of ``tb_far_rtl.f``, which with the unit tests
-reach the host-role code of ``jy_c2c_link``.
-
-In that run the sideband error sweep was one test, which did not finish
-within the 600 s test limit in the coverage build. The sweep now runs as
-eleven parts, ``sideband_errors`` and ``sideband_errors_p1`` to
-``sideband_errors_p10`` (:ref:`lane-phy`). Run alone with
-``make coverage TESTS='^sideband_errors'`` and four jobs on a shared machine,
-every part passed in 29 to 46 s, after a 45 s build, and the parts reached
-81 of 81 lines and 26 of 26 branches of ``jy_sideband.sv``. The figures below
-do not include them, because the whole coverage run has not been repeated
-since.
+``.ci/run`` on the release tree (commit ``33f1bd0``, in a fresh clone with an
+empty home folder): 173 tests in 25 builds, all passing under Verilator, with
+four jobs in 12.5 minutes on a machine shared with other jobs. The C host end
+is the far end of every top-level test except those of ``tb_far_rtl.f``, which
+with the unit tests reach the host-role code of ``jy_c2c_link``. The sideband
+error sweep runs as eleven parts, ``sideband_errors`` and
+``sideband_errors_p1`` to ``sideband_errors_p10`` (:ref:`lane-phy`), each
+within the test limit of the coverage build.
 
 .. list-table::
    :header-rows: 1
@@ -1621,35 +1618,38 @@ since.
      - 3 of 3 (100.0 %)
      - 0 of 0 (100.0 %)
    * - ``jy_credit.sv``
-     - 56 of 56 (100.0 %)
-     - 20 of 22 (90.9 %)
+     - 75 of 75 (100.0 %)
+     - 18 of 20 (90.0 %)
    * - ``jy_llctl.sv``
-     - 153 of 157 (97.5 %)
+     - 154 of 158 (97.5 %)
      - 55 of 56 (98.2 %)
    * - ``jy_llctl_rx.sv``
-     - 262 of 265 (98.9 %)
-     - 86 of 86 (100.0 %)
+     - 335 of 338 (99.1 %)
+     - 120 of 120 (100.0 %)
    * - ``jy_llr.sv``
-     - 291 of 300 (97.0 %)
-     - 73 of 76 (96.1 %)
+     - 321 of 329 (97.6 %)
+     - 79 of 82 (96.3 %)
    * - ``jy_pack.sv``
-     - 207 of 207 (100.0 %)
-     - 42 of 42 (100.0 %)
+     - 230 of 230 (100.0 %)
+     - 44 of 44 (100.0 %)
    * - ``jy_pack_assign.sv``
-     - 282 of 282 (100.0 %)
-     - 77 of 78 (98.7 %)
+     - 219 of 219 (100.0 %)
+     - 55 of 56 (98.2 %)
    * - ``jy_pack_build.sv``
-     - 38 of 38 (100.0 %)
-     - 12 of 12 (100.0 %)
+     - 40 of 40 (100.0 %)
+     - 14 of 14 (100.0 %)
+   * - ``jy_pack_owed.sv``
+     - 89 of 89 (100.0 %)
+     - 24 of 24 (100.0 %)
    * - ``jy_rxq.sv``
      - 152 of 152 (100.0 %)
      - 36 of 37 (97.3 %)
    * - ``jy_unpack.sv``
-     - 35 of 35 (100.0 %)
-     - 6 of 6 (100.0 %)
+     - 39 of 39 (100.0 %)
+     - 8 of 8 (100.0 %)
    * - ``jy_unpack_decode.sv``
-     - 157 of 157 (100.0 %)
-     - 38 of 40 (95.0 %)
+     - 197 of 197 (100.0 %)
+     - 37 of 38 (97.4 %)
    * - ``jy_lphy_align.sv``
      - 54 of 54 (100.0 %)
      - 14 of 14 (100.0 %)
@@ -1664,7 +1664,7 @@ since.
      - 24 of 24 (100.0 %)
    * - ``jy_sideband.sv``
      - 81 of 81 (100.0 %)
-     - 25 of 26 (96.2 %)
+     - 26 of 26 (100.0 %)
    * - ``jy_train.sv``
      - 228 of 233 (97.9 %)
      - 95 of 96 (99.0 %)
@@ -1681,8 +1681,8 @@ since.
      - 17 of 18 (94.4 %)
      - 10 of 10 (100.0 %)
    * - ``jy_cachetrk_cmp.sv``
-     - 128 of 128 (100.0 %)
-     - 30 of 30 (100.0 %)
+     - 151 of 151 (100.0 %)
+     - 37 of 38 (97.4 %)
    * - ``jy_cachetrk_entries.sv``
      - 158 of 168 (94.0 %)
      - 59 of 60 (98.3 %)
@@ -1699,13 +1699,11 @@ since.
      - 40 of 40 (100.0 %)
      - 14 of 14 (100.0 %)
    * - Total
-     - 3,068 of 3,102 (98.9 %)
-     - 910 of 925 (98.4 %)
+     - 3,309 of 3,342 (99.0 %)
+     - 963 of 977 (98.6 %)
 
-The same run reached all 18 cover points, with the counts listed in its
-``summary.txt``. The counts in the table below are from the run of the
-previous round, before the training time limit cover points were added, and
-were not updated.
+The same run reached all 18 cover points. The table gives the counts of the
+flit monitors and the first two cover points of ``jy_train``.
 
 .. list-table::
    :header-rows: 1
@@ -1716,13 +1714,13 @@ were not updated.
      - Count
    * - ``filler_sent_c`` in ``jy_lphy_tx``
      - all
-     - 2,176
+     - 5,061
    * - ``frame_error_c`` in ``jy_train``
      - all
-     - 87
+     - 130
    * - Flits with four requests of one class
      - ``c2c_pack_reads``
-     - 124
+     - 128
    * - Flits completing two data messages of one class
      - ``c2c_pack_write32``
      - 218
@@ -1731,32 +1729,32 @@ were not updated.
      - 1,500
    * - All-data flits in the write stream
      - ``c2c_alldata``
-     - 1,123
+     - 1,124
    * - LLCRDs at the threshold across the far end's sequence wrap
      - ``c2c_wrap_ack``
-     - 5
+     - 8
    * - Credit-only LLCRDs
      - ``c2c_llrb64_outage``
-     - 21
+     - 23
    * - Tracker indices reused while a write-back was owed
      - ``c2c_layout_index_reuse``
-     - 191
+     - 153
    * - Gearbox phases with a timed replay, larger direction
      - ``c2c_replay_sweep``
      - 33
    * - Flits sent with both replay buffers nearly full
      - ``c2c_llrb64_twoway``
-     - 47
+     - 15
    * - Cache-class credits returned to a device without the cache classes
      - ``c2c_nocache_credits``
      - 160
    * - Snoops that took the line of a DirtyEvict held on REQ with every
        tracker entry busy
      - ``c2c_layout_held_evict``
-     - 23
+     - 12
    * - Sideband frames that failed a check at the device during traffic
      - ``c2c_sb_traffic``
-     - 38
+     - 44
    * - Training restarts after lost sideband frames
      - ``c2c_sb_retry``
      - 1

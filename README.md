@@ -100,9 +100,9 @@ the C host end of the testbench over a 40-cycle wire.
 | Receive latency | at most 6 cycles plus the deskew | 5 cycles without skew, 11 with 6 cycles of skew (bound 12) | `make test` (c2c_latency, c2c_latency_skew) |
 | Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 101 cycles (bound 122), 115 with 6 cycles of skew and 119 over all gearbox phases at that skew (bound 134) | `make test` (c2c_replay, c2c_replay_skew, c2c_replay_sweep) |
 | Read bandwidth, 64-byte lines, 200 ns memory | at least 17.5 GB/s | 19.9 GB/s (0.776 lines per cycle) at the host's default credits and 6 cycles of skew | `make test` (c2c_bw_read) |
-| Line and branch coverage | at least 90 % | @COVERAGE@ | `make coverage` |
+| Line and branch coverage | at least 90 % | 99.0 % of lines, 98.6 % of branches, all 18 cover points reached | `make coverage` |
 | Formal proofs | every proof passes | all pass | `make formal` |
-| One-line RTL faults | every fault caught, at most two waived | @MUTANTS@ | `make mutants` |
+| One-line RTL faults | every fault caught, at most two waived | 30 rows: 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass | `make model` |
 | Full-size design at 400 MHz | no negative slack | met in two runs: worst slack +42.2 ps, no negative slack, in both (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
 | Layout build, every net routed | every net routed | 315,117 of 315,117 signal nets | `make pnr` |
