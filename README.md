@@ -69,7 +69,9 @@ You need Verilator, slang, Python 3 and the tools of the flow in
 
 Continuous integration (`.ci/run`) runs `make lint elab formal test coverage mutants`.
 
-`make synth` synthesizes and times the full-size design. `make pnr` places and
+`make synth` synthesizes and times the full-size design. Synthesis builds for a
+10 % late derate on its own estimate of the layout, as margin, and the report
+times the netlist against the constraints as written ([doc/timing.rst](doc/timing.rst)). `make pnr` places and
 routes the layout build, which has a 64-entry replay buffer and 32 entries in
 each tracker (`LLRB_DEPTH=64 MEM_TRACKERS=32 CACHE_TRACKERS=32`), checks the
 routed netlist against the RTL with the equivalence checker and runs the
