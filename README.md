@@ -91,7 +91,7 @@ conflict and the snoop compare pipeline. These three run outside CI.
 ## Measured results
 
 Each figure is printed by the make target named beside it, on the release tree
-(commit `33f1bd0`; later commits change documents only). The latency and
+(commit `33f1bd0`; later commits change only documents and the known-issues list). The latency and
 bandwidth figures come from the top-level tests, which run the device against
 the C host end of the testbench over a 40-cycle wire.
 
