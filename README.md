@@ -71,29 +71,30 @@ Continuous integration (`.ci/run`) runs `make lint elab formal test coverage mut
 
 `make synth` synthesizes and times the full-size design. Synthesis builds for a
 10 % late derate on its own estimate of the layout, as margin, and the report
-times the netlist against the constraints as written ([doc/timing.rst](doc/timing.rst)). `make pnr` places and
-routes the layout build, which has a 64-entry replay buffer and 32 entries in
-each tracker (`LLRB_DEPTH=64 MEM_TRACKERS=32 CACHE_TRACKERS=32`), checks the
-routed netlist against the RTL with the equivalence checker and runs the
-synthesized netlist in the simulator, and it fails on any miss. The full-size
-design is too large for one layout run, so the layout build uses these reduced
-sizes, and the whole block is placed with its own ports and constraints and
-proved against its RTL in one piece. At these sizes it still synthesizes to
-213,821 logic cells and 105 RAM macros, because the lane datapath, the receive
-queues and the packer do not shrink with them. The port budgets count from the
-clock at the flip-flops, as [doc/interface.rst](doc/interface.rst) specifies.
-Both targets need `FLOW_HOME` set to an OpenROAD-flow-scripts folder with the
-ASAP7 platform, and [doc/layout.rst](doc/layout.rst) describes the layout run.
-The layout figures below come from one run on the RTL as committed.
-`make model` runs the rumur models of the retry handshake, the snoop
-conflict and the snoop compare pipeline. These three run outside CI.
+times the netlist against the constraints as written
+([doc/timing.rst](doc/timing.rst)). `make pnr` places and routes the layout
+build, which has a 64-entry replay buffer and 32 entries in each tracker
+(`LLRB_DEPTH=64 MEM_TRACKERS=32 CACHE_TRACKERS=32`), checks the routed netlist
+against the RTL with the equivalence checker and runs the synthesized netlist
+in the simulator, and it fails on any miss. The full-size design is too large
+for one layout run, so the layout build uses these reduced sizes, and the whole
+block is placed with its own ports and constraints and proved against its RTL
+in one piece. At these sizes it still synthesizes to 213,821 logic cells and
+105 RAM macros, because the lane datapath, the receive queues and the packer do
+not shrink with them. The port budgets count from the clock at the flip-flops,
+as [doc/interface.rst](doc/interface.rst) specifies. Both targets need
+`FLOW_HOME` set to an OpenROAD-flow-scripts folder with the ASAP7 platform, and
+[doc/layout.rst](doc/layout.rst) describes the layout run. The layout figures
+below come from one run on the RTL as committed. `make model` runs the rumur
+models of the retry handshake, the snoop conflict and the snoop compare
+pipeline. These three run outside CI.
 
 ## Measured results
 
 Each figure is printed by the make target named beside it, on the release tree
-(commit `33f1bd0`; later commits change only documents and the known-issues list). The latency and
-bandwidth figures come from the top-level tests, which run the device against
-the C host end of the testbench over a 40-cycle wire.
+(commit `33f1bd0`; later commits change only documents and the known-issues
+list). The latency and bandwidth figures come from the top-level tests, which
+run the device against the C host end of the testbench over a 40-cycle wire.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
