@@ -174,6 +174,7 @@ Contents
 
    interface
    flit
+   flit256
    link_layer
    phy
    trackers

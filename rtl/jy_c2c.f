@@ -2,6 +2,7 @@
 +incdir+${JY_ROOT}/rtl/track
 ${JY_ROOT}/rtl/pkg/jy_pkg.sv
 ${JY_ROOT}/rtl/pkg/jy_reg_pkg.sv
+${JY_ROOT}/rtl/link/jy_fec_pkg.sv
 ${JY_ROOT}/rtl/common/jy_ram_pkg.sv
 -f ${JY_ROOT}/rtl/common/macros/macros.f
 ${JY_ROOT}/rtl/common/jy_sync2.sv

@@ -175,6 +175,7 @@ module jy_csr
   logic     [           63:0]                   rx_credits_write;
   logic     [MaxPhyLanes-1:0]                   lane_writable;
   logic                                         unused_pprot;
+  logic                                         flit256_en_q;
 
   assign unused_pprot = ^pprot_i;
 
@@ -186,7 +187,8 @@ module jy_csr
       RegDefeatureLo, RegDefeatureHi, RegLinkStatus, RegLaneStatus, RegLaneGood, RegLaneMap0,
       RegLaneMap1, RegLaneMap2, RegErrStatus, RegErrInfo, RegCorrStatus, RegProtoStatus,
       RegIrqEnable, RegIrqStatus, RegCntCrc, RegCntRetry, RegCntTimeout, RegCntPhyReinit,
-      RegCntRepair, RegCntDegrade, RegBuildConfig, RegTrainCtrl, RegCntTrainRestart:
+      RegCntRepair, RegCntDegrade, RegBuildConfig, RegTrainCtrl, RegCntTrainRestart,
+      RegFlitMode:
       mapped = 1'b1;
       default: mapped = 1'b0;
     endcase
@@ -325,6 +327,13 @@ module jy_csr
         read_value[19:16] = 4'($clog2(CacheTrackers));
       end
       RegTrainCtrl: read_value[8+:MaxPhyLanes] = lane_disable_q;
+      RegFlitMode: begin
+        read_value[0]  = flit256_en_q;
+        read_value[8]  = phy_status_i.flit256_cap;
+        read_value[9]  = phy_status_i.far_flit256_cap;
+        read_value[10] = phy_status_i.far_flit256_en;
+        read_value[16] = phy_status_i.flit256;
+      end
       default: read_value = '0;
     endcase
   end
@@ -348,6 +357,7 @@ module jy_csr
       ack_force_q   <= AckForceDefault;
       flush_timer_q <= FlushTimerDefault;
       mdh_field_q   <= 1'b0;
+      flit256_en_q  <= 1'b0;
     end else if (write_en) begin
       if (paddr_i == RegLlCtrlLo) begin
         init_stall_q <= write_value[1];
@@ -365,6 +375,7 @@ module jy_csr
         flush_timer_q <= write_value[17:8];
       end
       if (paddr_i == RegDefeatureLo) mdh_field_q <= write_value[0];
+      if (paddr_i == RegFlitMode) flit256_en_q <= write_value[0];
     end
   end
 
@@ -517,6 +528,7 @@ module jy_csr
     ctrl_o.mdh_disable = mdh_active_q;
     ctrl_o.retrain_request = retrain_q;
     ctrl_o.lane_disable = lane_disable_q;
+    ctrl_o.flit256_en = flit256_en_q;
   end
 
   assign irq_o = irq_q;

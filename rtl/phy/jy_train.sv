@@ -532,6 +532,10 @@ module jy_train
     phy_status_o.lanes_locked = MaxPhyLanes'(lock_q);
     phy_status_o.lanes_good = MaxPhyLanes'(rx_phy_good_q);
     phy_status_o.lane_map = rx_map_q;
+    phy_status_o.flit256_cap = 1'b0;
+    phy_status_o.far_flit256_cap = 1'b0;
+    phy_status_o.far_flit256_en = 1'b0;
+    phy_status_o.flit256 = 1'b0;
   end
 
   // Assertions

@@ -25,6 +25,24 @@ package jy_pkg;
   localparam int unsigned MaxHdrPerClass = 4;
   localparam int unsigned SlotFmtWidth = 3;
 
+  // 256-byte flits
+  localparam int unsigned BeatWidth = PayloadWidth;
+  localparam int unsigned BeatsPerFlit256 = 4;
+  localparam int unsigned BeatIndexWidth = 2;
+  localparam int unsigned Flit256Width = BeatWidth * BeatsPerFlit256;
+  localparam int unsigned Flit256Bytes = Flit256Width / 8;
+  localparam int unsigned Flit256Slots = 14;
+  localparam int unsigned SlotsPerBeat = BeatWidth / SlotWidth;
+  localparam int unsigned SlotsLastBeat = Flit256Slots - (BeatsPerFlit256 - 1) * SlotsPerBeat;
+  localparam int unsigned MsgsPerBeat = SlotsPerBeat * MsgsPerSlot;
+  localparam int unsigned TrailerUnit = 14;
+  localparam int unsigned Crc64Width = 64;
+  localparam int unsigned Crc64Bytes = 240;
+  localparam int unsigned FecCodewords = 4;
+  localparam int unsigned FecCheckBytes = 2 * FecCodewords;
+  localparam int unsigned FecSymbols = Flit256Bytes / FecCodewords;
+  localparam int unsigned Flit256Wrap = 63;
+
   // Data
   localparam int unsigned LineWidth = 512;
   localparam int unsigned LineBytes = LineWidth / 8;
@@ -66,6 +84,10 @@ package jy_pkg;
   localparam logic [CrcWidth-1:0] CrcInit = 16'hFFFF;
   localparam logic [CrcWidth-1:0] RetryCrcMark = 16'h5AC3;
   localparam logic [15:0] CtlMarker = 16'hC35A;
+  localparam logic [Crc64Width-1:0] Crc64Poly = 64'h42F0_E1EB_A9EA_3693;
+  localparam logic [Crc64Width-1:0] Crc64Init = '1;
+  localparam logic [Crc64Width-1:0] RetryCrc64Mark = 64'h5AC3_96E1_0F87_C3A5;
+  localparam logic [8:0] GfPoly = 9'h11D;
 
   // Build roles
   typedef enum logic {
@@ -199,6 +221,20 @@ package jy_pkg;
     logic                                          ftype;
   } flit_hdr_t;
 
+  // Protocol flit header of a 256-byte flit, unit 14
+  typedef struct packed {
+    logic [13:0]                                 rsvd_top;
+    logic [NumClasses-1:0][CreditWidth-1:0]      crd;
+    logic [5:0]                                  rsvd_fmt;
+    slot_fmt_e [Flit256Slots-1:0]                fmt;
+    logic [AckWidth-1:0]                         ack;
+    logic [3:0]                                  rsvd_hi;
+    logic                                        sz;
+    logic                                        be;
+    logic                                        rsvd_lo;
+    logic                                        ftype;
+  } flit256_hdr_t;
+
   // Control flits
   typedef enum logic [3:0] {
     CT_LLCRD = 4'd0,
@@ -317,6 +353,7 @@ package jy_pkg;
 
   // Correctable events, one pulse each
   typedef struct packed {
+    logic fec_corrected;
     logic train_restart;
     logic degrade;
     logic repair;
@@ -351,6 +388,14 @@ package jy_pkg;
     uncorr_cause_e cause;
     logic [31:0]   info;
   } uncorr_event_t;
+
+  // A flit that the FEC corrected or could not correct, for the log
+  typedef struct packed {
+    logic                    valid;
+    logic                    uncorr;
+    logic [FecCodewords-1:0] cw_err;
+    logic [7:0]              byte_index;
+  } fec_event_t;
 
   // Logged protocol errors that do not take the link down
   typedef struct packed {

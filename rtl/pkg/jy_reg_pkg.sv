@@ -43,6 +43,10 @@ package jy_reg_pkg;
   localparam logic [ApbAddrWidth-1:0] RegBuildConfig = 12'h088;
   localparam logic [ApbAddrWidth-1:0] RegTrainCtrl = 12'h08C;
   localparam logic [ApbAddrWidth-1:0] RegCntTrainRestart = 12'h090;
+  localparam logic [ApbAddrWidth-1:0] RegFlitMode = 12'h094;
+  localparam logic [ApbAddrWidth-1:0] RegCntFecCorr = 12'h098;
+  localparam logic [ApbAddrWidth-1:0] RegCntFecUncorr = 12'h09C;
+  localparam logic [ApbAddrWidth-1:0] RegFecLog = 12'h0A0;
 
   // Defaults
   localparam logic [7:0] AckForceDefault = 8'h10;
@@ -64,6 +68,7 @@ package jy_reg_pkg;
     logic                                   mdh_disable;
     logic                                   retrain_request;
     logic [MaxPhyLanes-1:0]                 lane_disable;
+    logic                                   flit256_en;
   } csr_ctrl_t;
 
   // Link layer status to the registers
@@ -94,6 +99,10 @@ package jy_reg_pkg;
     logic [MaxPhyLanes-1:0]                  lanes_locked;
     logic [MaxPhyLanes-1:0]                  lanes_good;
     logic [Lanes-1:0][LaneIdWidth-1:0]       lane_map;
+    logic                                    flit256_cap;
+    logic                                    far_flit256_cap;
+    logic                                    far_flit256_en;
+    logic                                    flit256;
   } phy_status_t;
 
 endpackage

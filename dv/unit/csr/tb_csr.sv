@@ -321,7 +321,7 @@ module tb_csr
   endtask
 
   task automatic test_slverr();
-    logic [11:0] bad[5] = '{12'h038, 12'h03C, 12'h094, 12'h002, 12'hFFC};
+    logic [11:0] bad[5] = '{12'h038, 12'h03C, 12'h0A4, 12'h002, 12'hFFC};
     $display("[%0d] PSLVERR on unmapped offsets", cycle);
     foreach (bad[i]) begin
       apb(1'b0, bad[i], '0, 4'h0);
@@ -492,7 +492,7 @@ module tb_csr
     if (read_err || read_data !== 32'h0000_3333) begin
       fail($sformatf("read in the first cycle after reset: %h, PSLVERR %0d", read_data, read_err));
     end
-    apb_after_reset(1'b0, 12'h094, '0);
+    apb_after_reset(1'b0, 12'h0A4, '0);
     if (!read_err || read_data !== '0) begin
       fail("unmapped read in the first cycle after reset: no PSLVERR");
     end

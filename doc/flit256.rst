@@ -1,0 +1,420 @@
+.. _flit256:
+
+256-byte flits
+==============
+
+The link can run with 256-byte flits that carry forward error correction
+(FEC). Both ends must enable the mode, and it is chosen when a fresh link layer
+comes up. Everything in this chapter applies only while the mode is in use. The
+528-bit mode keeps its formats, its behaviour and its figures, and it is the
+mode after reset.
+
+A 256-byte flit carries 14 slots, so it has room for up to 28 messages. Its
+header sits in a trailer at the end, so the transmitter can keep filling slots
+until it builds the last beat. The receiver must hold the whole flit before it
+can check the FEC, so the trailer costs it nothing. The FEC corrects one byte in
+each of four interleaved codewords, which corrects any burst of up to 25 bits
+on one lane without a replay.
+
+Layout
+------
+
+Byte ``b`` of a flit is ``flit[8b+7:8b]``, and unit ``u`` is the 16 bytes
+``flit[128u+127:128u]``.
+
+.. list-table:: Flit layout
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Bytes
+     - Units
+     - Contents
+   * - 0 to 223
+     - 0 to 13
+     - Slots 0 to 13. Every slot is a generic slot with the formats of
+       :ref:`flits-and-messages` (``SF_EMPTY``, ``SF_MSG``, ``SF_DATA``,
+       ``SF_BE``) and holds the same 64-bit messages.
+   * - 224 to 239
+     - 14
+     - The flit header of a protocol flit, or the control slot of a control
+       flit.
+   * - 240 to 247
+     - 15, low half
+     - CRC-64, ``flit[1983:1920]``, bit ``k`` of the CRC at ``flit[1920+k]``.
+   * - 248 to 255
+     - 15, high half
+     - FEC check bytes. Byte ``248+c`` is the first and byte ``252+c`` the
+       second check byte of codeword ``c``.
+
+A flit travels as four beats of 512 bits. Beat ``m`` is
+``flit[512m+511:512m]``, so beats 0 to 2 hold four slots each, and beat 3 holds
+slots 12 and 13 and the trailer.
+
+A flit is one of two kinds, which bit 0 of unit 14 tells apart. A protocol flit
+(0) has the header below. A control flit (1) has one control slot in unit 14,
+with the formats of :ref:`control-flits`, and slots 0 to 13 are zero. There are
+no all-data flits in this mode, because every flit has its header in the
+trailer.
+
+.. list-table:: Protocol flit header, unit 14
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``ftype``
+     - 0.
+   * - 1
+     - reserved
+     - Zero.
+   * - 2
+     - ``be``
+     - Every data header of this flit is followed by a byte-enable chunk.
+   * - 3
+     - ``sz``
+     - Every data header of this flit carries 64 bytes when 1, or 32 bytes
+       when 0.
+   * - 7:4
+     - reserved
+     - Zero.
+   * - 15:8
+     - ``ack``
+     - Retryable flits acknowledged by this flit, 0 to 255.
+   * - 57:16
+     - ``fmt[13:0]``
+     - Slot format code of slot ``i`` at bits ``16+3i+2:16+3i``.
+   * - 63:58
+     - reserved
+     - Zero.
+   * - 113:64
+     - ``crd[4:0]``
+     - Credits returned for class index ``c`` at bits ``64+10c+9:64+10c``.
+   * - 127:114
+     - reserved
+     - Zero.
+
+The receiver checks every reserved field and the format codes, as for the
+528-bit header, and a flit that fails is malformed. The messages of a flit are
+ordered slot 0 low, slot 0 high, slot 1 low and so on to slot 13 high. The
+owed-count rules of :ref:`flits-and-messages` for generic slots apply from slot
+0 to slot 13, starting from the count owed at the end of the previous protocol
+flit. A control flit is sent only when no chunks are owed, except a Retry flit.
+The largest count owed at the end of a flit is 10, as in the 528-bit mode.
+
+Beat limits
+~~~~~~~~~~~
+
+A beat carries at most four messages of one class, and completes at most two
+data messages of one class, as a 528-bit flit does. The receive queues therefore
+keep their banks. A beat of four slots holds up to eight messages in all.
+
+CRC-64
+------
+
+The CRC is 64 bits with polynomial ``0x42F0E1EBA9EA3693``, computed over bytes
+0 to 239. Start with the register at all ones and take the message bits in
+ascending order of flit bit index, from ``flit[0]`` to ``flit[1919]``. For each
+bit, shift the register left by one and, when the bit that left (bit 63)
+differs from the message bit, XOR the polynomial into the register. The final
+register is the CRC, with no reflection and no final XOR. A Retry flit carries
+the CRC XORed with ``64'h5AC3_96E1_0F87_C3A5``, and every other flit carries the
+plain CRC.
+
+FEC
+---
+
+The FEC is four Reed-Solomon codewords over GF(2\ :sup:`8`), built with the
+primitive polynomial ``x^8 + x^4 + x^3 + x^2 + 1`` (``0x11D``) and
+``α = 0x02``. Codeword ``c`` (0 to 3) holds the bytes ``b`` with
+``b mod 4 = c``. Its symbol ``j`` (0 to 63) is byte ``4j + c``, so symbols 0 to
+61 are data (bytes 0 to 247, CRC included) and symbols 62 and 63 are the check
+bytes.
+
+Symbol ``j`` is the coefficient of ``x^(63-j)`` of the codeword polynomial
+``C(x)``. The generator is ``g(x) = (x + 1)(x + α) = x^2 + 0x03 x + 0x02``.
+The transmitter divides ``D(x) x^2`` by ``g(x)``, where
+``D(x) = Σ s_j x^(61-j)`` over the data symbols, and the remainder
+``p1 x + p0`` gives symbol 62 (``p1``, byte ``248+c``) and symbol 63 (``p0``,
+byte ``252+c``). Every codeword is then a multiple of ``g(x)``.
+
+The receiver forms two syndromes per codeword from the received symbols
+``r_j``:
+
+.. math::
+
+   S_0 = \sum_{j=0}^{63} r_j, \qquad S_1 = \sum_{j=0}^{63} r_j \, α^{63-j}
+
+.. list-table:: Decoding one codeword
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Syndromes
+     - Outcome
+   * - ``S0 = 0`` and ``S1 = 0``
+     - No error.
+   * - both nonzero, and ``k = log(S1) - log(S0) mod 255`` is below 64
+     - One byte in error: symbol ``j = 63 - k`` is corrected by XORing ``S0``
+       into it.
+   * - one of them zero, or ``k`` of 64 or more
+     - Uncorrectable.
+
+A flit is error-free when all eight syndromes are zero and its CRC is good. It
+is corrected when every codeword is error-free or correctable, at least one
+needs a correction, and the CRC of the corrected flit is good. Every other flit
+is uncorrectable and is treated as a flit with a CRC error, so the Retry
+handshake recovers it.
+
+Why four codewords
+~~~~~~~~~~~~~~~~~~
+
+Every 32-bit lane word holds four consecutive bytes of a beat (see
+`Lanes and beats`_), one of each codeword, at x16 and at x8 alike. A burst of
+up to 25 bits on one lane touches at most four consecutive lane bytes. When the
+burst crosses into the next lane word, the bytes it touches there belong to
+other codewords or to the next flit. Each codeword therefore sees at most one
+bad byte, and the FEC corrects the burst. A burst of 26 bits can touch two
+bytes of one codeword and may be uncorrectable, and then the CRC catches it.
+
+Lanes and beats
+---------------
+
+The 528-to-512 gearbox is bypassed in both directions. The first lane word
+after the start of data is the start of beat 0 of a flit, and flits follow one
+another with no gap.
+
+.. list-table:: Beats on the lanes
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Width
+     - Lane words
+   * - x16
+     - One beat per cycle. Logical lane ``l`` carries ``beat[32l+31:32l]``,
+       which is bytes ``4l`` to ``4l+3`` of the beat.
+   * - x8
+     - One beat in two cycles. Logical lane ``l`` carries ``beat[32l+31:32l]``
+       in the first and ``beat[256+32l+31:256+32l]`` in the second.
+
+Bit ``i`` of a lane word goes on the lane as in the 528-bit mode, and the same
+scrambler applies. A transmitter with nothing to send fills with the beats of a
+Retry.Idle flit, never with a part of one.
+
+Link layer in this mode
+-----------------------
+
+Every link layer rule holds, counted in 256-byte flits: sequence numbers,
+INIT.Param, acknowledgments, credits, the replay reserve and both retry state
+machines.
+
+Replay buffer
+~~~~~~~~~~~~~
+
+A flit takes four rows of the replay buffer, one beat per row, so the buffer
+holds ``LLRB_DEPTH / 4`` flits. INIT.Param advertises a wrap value of
+``LLRB_DEPTH / 4 - 1``, which is 63 in the default build. The far end's wrap
+value must lie between the least wrap value of the 528-bit mode (22) and 63,
+and a value outside is refused as in the 528-bit mode. A build whose
+``LLRB_DEPTH / 4 - 1`` is below 22 cannot use the mode and does not advertise
+it. The layout build (``LLRB_DEPTH`` 64) is one of them.
+
+The Retry handshake sends Retry.Frame four times before Retry.Req, as in the
+528-bit mode. Every Retry flit takes four beats here.
+
+Kinds of flit
+~~~~~~~~~~~~~
+
+The transmitter chooses a flit's source at beat 0: a replayed flit, a Retry flit
+of the handshake, INIT.Param, or a protocol flit that the packer fills. A
+protocol flit decides its kind at its last beat:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Contents at the last beat
+     - Sent as
+   * - At least one message or chunk
+     - Protocol flit, retryable. Its trailer carries every acknowledgment
+       owed and every pending credit return.
+   * - No message or chunk, and acknowledgments or credit returns that are
+       due (the Ack Force Threshold or the flush timer of the 528-bit mode)
+     - Protocol flit, retryable, when the replay buffer has room for an
+       LLCRD (2 free entries for an acknowledgment, 4 for credits only, as in
+       the 528-bit mode, counting the flit in progress). Otherwise a
+       Retry.Idle, with the acknowledgments and credits left pending.
+   * - Nothing
+     - Retry.Idle.
+
+A Retry.Idle is never written into the replay buffer for good: the rows that
+its beats occupied are not committed and the next flit reuses them. No LLCRD
+flit is sent in this mode, because every protocol flit's trailer carries what
+an LLCRD would.
+
+The packer places a message in a beat only under the replay buffer thresholds
+of the 528-bit mode, with free entries counted in flits and the flit in
+progress counted as written. A chunk that finishes an owed message needs 2 free
+entries (the empty one and the flit in progress), a message without a data
+header 4, and a message with a data header 5, because a flit can leave at most
+10 chunks owed and the next flit carries them all.
+
+Packing
+~~~~~~~
+
+The packer fills four slots per beat (two in the last beat) under the rules of
+the 528-bit mode: the oldest eligible class first, a starving class ahead of
+the others, and at most four messages of one class per beat. A message that
+finds the packer idle goes into the beat built in the next cycle, whatever the
+beat's position in the flit. A slot reached while chunks are owed carries the
+next chunk. The first data header of a flit sets its ``sz`` and ``be``, and a
+later data header of the same flit must match them. The starvation bound is
+counted in beats that pass a class over.
+
+Interrupted flits
+~~~~~~~~~~~~~~~~~
+
+A flit, once begun, is always finished. When a retrain or a degrade stops the
+stream in the middle of a flit, the transmitter builds the remaining beats with
+empty slots, forms the trailer, writes the rows and commits the flit if it is
+retryable, and the lane transmitter drops those beats. The Retry.Req after the
+retrain replays the flit. The receiver drops a partial flit that has not
+reached the check, and finishes releasing every flit that has.
+
+Receive check
+~~~~~~~~~~~~~
+
+The receiver accumulates the CRC and the syndromes beat by beat while it holds
+the beats. A flit releases its beats in order, one per cycle, once its check
+is done. A control flit releases only its trailer, in one cycle.
+
+.. list-table:: Receive timing, from the flit's last lane word
+   :header-rows: 1
+   :widths: 54 46
+
+   * - Event
+     - Bound
+   * - Messages of the first beat of an error-free flit
+     - 6 cycles plus the deskew
+   * - Messages of the last beat of an error-free flit
+     - 9 cycles plus the deskew
+   * - A corrected flit, and each flit behind it until a control flit lets
+       the hold catch up
+     - At most 2 cycles later than an error-free flit
+
+Mode selection
+--------------
+
+Each end shows in its sideband frames of the HELLO and LOCK states whether it
+can use the mode and whether it enables it. In those two states the lanes good
+field carries no report, so its bits are given these meanings:
+
+.. list-table:: Sideband frame bits in HELLO and LOCK
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bit
+     - Field
+     - Meaning
+   * - 6
+     - capable
+     - The sender's build can use 256-byte flits.
+   * - 7
+     - enabled
+     - The sender is capable and its register enables the mode.
+   * - 23:8
+     - reserved
+     - Zero.
+
+An end takes its own enable from ``FLIT_MODE.FLIT256_EN`` when training enters
+HELLO, and sends that value until it leaves LOCK. An end with the mode enabled
+leaves LOCK only after it has received a HELLO or LOCK frame since entering
+HELLO, so that it knows the far end's bits. When training reaches ACTIVE with a
+fresh link layer, the mode is 256-byte when both the own enable and the far
+end's enabled bit of its last HELLO or LOCK frame are 1, and 528-bit otherwise.
+A retrain, a repair and a degrade keep the mode, with the replay buffer and the
+sequence state. A change takes effect only with a fresh link layer at both
+ends, that is after a reset or LL_Reset. A mismatch (one end enabled, the other
+not) brings the link up in the 528-bit mode.
+
+Registers
+---------
+
+.. list-table:: FLIT_MODE (0x094)
+   :header-rows: 1
+   :widths: 12 22 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - FLIT256_EN
+     - RW
+     - Enables the mode at the next link up with a fresh link layer. Resets
+       to 0.
+   * - 8
+     - FLIT256_CAP
+     - RO
+     - This build can use the mode.
+   * - 9
+     - FAR_CAP
+     - RO
+     - The capable bit of the far end's last HELLO or LOCK frame.
+   * - 10
+     - FAR_EN
+     - RO
+     - The enabled bit of the far end's last HELLO or LOCK frame.
+   * - 16
+     - FLIT256_ACTIVE
+     - RO
+     - The link session uses 256-byte flits.
+
+.. list-table:: FEC registers
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Offset
+     - Name
+     - Meaning
+   * - 0x098
+     - CNT_FEC_CORR
+     - Flits corrected by the FEC. A counter like those at 0x070.
+   * - 0x09C
+     - CNT_FEC_UNCORR
+     - Flits that the FEC could not correct, or whose CRC failed after a
+       correction. They also count in CNT_CRC.
+   * - 0x0A0
+     - FEC_LOG
+     - The first corrected or uncorrectable flit since the log was cleared.
+
+.. list-table:: FEC_LOG (0x0A0)
+   :header-rows: 1
+   :widths: 12 22 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 7:0
+     - BYTE
+     - RO
+     - Flit byte corrected in the lowest codeword that needed a correction.
+       Zero for an uncorrectable flit.
+   * - 11:8
+     - CW_ERR
+     - RO
+     - Codewords whose syndromes were not zero.
+   * - 30
+     - UNCORR
+     - RO
+     - The logged flit was uncorrectable.
+   * - 31
+     - VALID
+     - RW1C
+     - The log holds a flit. Writing 1 clears the whole log, and the next
+       event is logged.
+
+CORR_STATUS bit 9, FEC_CORRECTED (RW1C), is set when the FEC corrects a flit.
+An uncorrectable flit sets CRC_ERROR (bit 0). IRQ_STATUS bit 4, FEC (RO), is
+FEC_LOG.VALID, and bit 1 (CORR) also covers FEC_CORRECTED.
