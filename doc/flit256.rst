@@ -326,16 +326,25 @@ field carries no report, so its bits are given these meanings:
      - reserved
      - Zero.
 
-An end takes its own enable from ``FLIT_MODE.FLIT256_EN`` when training enters
-HELLO, and sends that value until it leaves LOCK. An end with the mode enabled
-leaves LOCK only after it has received a HELLO or LOCK frame since entering
-HELLO, so that it knows the far end's bits. When training reaches ACTIVE with a
-fresh link layer, the mode is 256-byte when both the own enable and the far
-end's enabled bit of its last HELLO or LOCK frame are 1, and 528-bit otherwise.
-A retrain, a repair and a degrade keep the mode, with the replay buffer and the
-sequence state. A change takes effect only with a fresh link layer at both
-ends, that is after a reset or LL_Reset. A mismatch (one end enabled, the other
-not) brings the link up in the 528-bit mode.
+An end reads ``FLIT_MODE.FLIT256_EN`` as it loads each HELLO or LOCK frame,
+so software can enable the mode in the first cycles after a reset and the
+first training uses it. An end with the mode enabled leaves LOCK only after it
+has received a HELLO or LOCK frame since entering HELLO, so that it knows the
+far end's bits. When training enters DESKEWED with a fresh link layer, the mode
+becomes 256-byte when the enabled bit of the last HELLO or LOCK frame that this
+end sent and that of the last one it received are both 1, and 528-bit
+otherwise. The far end cannot send data before this end is in DESKEWED, so the
+receiver knows the mode before the first flit. A retrain, a repair and a
+degrade keep the mode, with the replay buffer and the sequence state. A change
+takes effect only with a fresh link layer at both ends, that is after a reset
+or LL_Reset. A mismatch (one end enabled, the other not) brings the link up in
+the 528-bit mode.
+
+``FLIT256_EN`` must not change while training is between HELLO and DESKEWED.
+If it does, or if the last frame of one end is lost on the sideband, the ends
+can choose different modes. Every flit then fails its CRC at both ends, the
+retry limits take the link down as an uncorrectable error, and an LL_Reset
+chooses again.
 
 Registers
 ---------
