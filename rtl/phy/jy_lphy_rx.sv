@@ -11,6 +11,7 @@ module jy_lphy_rx
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
+    input  logic                                  flit256_i,
     input  logic [ PhyLanes-1:0][  LaneWidth-1:0] lane_data_i,
     input  logic [ PhyLanes-1:0]                  lane_lock_i,
     input  logic                                  align_enable_i,
@@ -23,10 +24,12 @@ module jy_lphy_rx
     output logic                                  deskew_fail_o,
     output logic                                  sod_o,
     output logic                                  flit_valid_o,
-    output logic [FlitWidth-1:0]                  flit_o
+    output logic [FlitWidth-1:0]                  flit_o,
+    output logic [BeatIndexWidth-1:0]             beat_o
 );
 
   localparam int unsigned CombinedWidth = 2 * WordWidth;
+  localparam int unsigned HalfWidth = WordWidth / 2;
 
   logic [PhyLanes-1:0][LaneWidth-1:0] aligned_word;
   logic [Lanes-1:0][LaneWidth-1:0] logical_word;
@@ -50,6 +53,14 @@ module jy_lphy_rx
   logic flit_ready;
   logic flit_valid_q;
   logic [FlitWidth-1:0] flit_q;
+
+  // Beats of 256-byte flits, past the gearbox
+  logic beat_cut;
+  logic beat_ready;
+  logic half_q;
+  logic [BeatWidth-1:0] beat;
+  logic [BeatIndexWidth-1:0] next_beat_q;
+  logic [BeatIndexWidth-1:0] beat_q;
 
   // Align each physical lane
   for (genvar phy = 0; phy < PhyLanes; phy++) begin : gen_align
@@ -155,19 +166,26 @@ module jy_lphy_rx
   assign cut = (total >= (FillWidth + 1)'(FlitUnits));
   assign flit_ready = data_q && !training_seen && cut;
 
+  // Join the halves of an x8 beat, the first one held in the residue
+  assign beat = width_x8_i ? {word[HalfWidth-1:0], residue_q[HalfWidth-1:0]} : word;
+  assign beat_cut = !width_x8_i || half_q;
+  assign beat_ready = data_q && !training_seen && beat_cut;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       residue_q <= '0;
       fill_q <= '0;
       flit_valid_q <= 1'b0;
     end else begin
-      flit_valid_q <= flit_ready;
-      if (cut) begin
+      flit_valid_q <= flit256_i ? beat_ready : flit_ready;
+      if (flit256_i) begin
+        residue_q <= word;
+      end else if (cut) begin
         residue_q <= WordWidth'(combined >> FlitWidth);
       end else begin
         residue_q <= combined[WordWidth-1:0];
       end
-      if (!data_q || training_seen) begin
+      if (flit256_i || !data_q || training_seen) begin
         fill_q <= '0;
       end else if (flit_ready) begin
         fill_q <= FillWidth'(total - (FillWidth + 1)'(FlitUnits));
@@ -177,12 +195,35 @@ module jy_lphy_rx
     end
   end
 
+  // Count beats from the start of data. A data word while the receiver is not yet in data mode
+  // is never delivered, so the count starts at the first word after the start of data.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_q <= 1'b0;
+      next_beat_q <= '0;
+      beat_q <= '0;
+    end else begin
+      half_q <= flit256_i && width_x8_i && data_q && !training_seen && !half_q;
+      if (!flit256_i || !data_q) begin
+        next_beat_q <= '0;
+      end else if (beat_ready) begin
+        next_beat_q <= next_beat_q + 1'b1;
+      end
+      if (flit256_i && beat_ready) beat_q <= next_beat_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (cut) flit_q <= combined[FlitWidth-1:0];
+    if (flit256_i) begin
+      if (beat_cut) flit_q <= FlitWidth'(beat);
+    end else if (cut) begin
+      flit_q <= combined[FlitWidth-1:0];
+    end
   end
 
   assign flit_valid_o = flit_valid_q;
   assign flit_o = flit_q;
+  assign beat_o = beat_q;
 
   // Assertions
   // Waive SYNCASYNCNET, because disable iff in the assertion macros reads rst_ni as a plain signal
@@ -195,5 +236,18 @@ module jy_lphy_rx
   `JY_ASSERT(flit_cut_a, flit_ready |-> cut)
   `JY_ASSERT(width_stable_a, data_q |-> $stable(width_x8_i))
   `JY_ASSERT(map_stable_a, data_q |-> $stable(lane_map_i))
+
+  // 256-byte flits: mode held in data, beat cadence and count
+  `JY_ASSERT(mode_stable_a, data_q |-> $stable(flit256_i))
+  `JY_ASSERT(beat_x16_cadence_a, (flit256_i && !width_x8_i && data_q && !training_seen) |=>
+                                 flit_valid_o)
+  `JY_ASSERT(beat_x8_half_a, (flit256_i && width_x8_i && flit_valid_o) |-> $past(half_q))
+  `JY_ASSERT(beat_x8_apart_a, (flit256_i && width_x8_i && flit_valid_o) |=> !flit_valid_o)
+  `JY_ASSERT(beat_first_a, (flit256_i && sod_q) |-> (next_beat_q == '0 && !half_q))
+  `JY_ASSERT(beat_step_a, (flit256_i && flit_valid_o && $past(beat_ready)) |->
+                          (beat_o == $past(next_beat_q)) && (next_beat_q == beat_o + 1'b1))
+  `JY_ASSERT(beat_upper_zero_a, (flit256_i && flit_valid_o) |-> (flit_o[FlitWidth-1:BeatWidth] == '0))
+  `JY_COVER(beat_x8_last_c, flit256_i && width_x8_i && flit_valid_o && beat_o == 2'd3)
+  `JY_COVER(beat_cut_c, flit256_i && data_q && training_seen && next_beat_q != '0)
 
 endmodule

@@ -11,9 +11,11 @@ module jy_lphy_tx
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
+    input  logic                                         flit256_i,
     input  logic                                         flit_valid_i,
-    input  logic        [FlitWidth-1:0]                  flit_i,
-    output logic        [          2:0]                  take_o,
+    input  logic        [     FlitWidth-1:0]             flit_i,
+    output logic        [               2:0]             take_o,
+    output logic        [BeatIndexWidth-1:0]             take_beat_o,
     input  tx_pattern_e                                  pattern_i,
     input  logic                                         width_x8_i,
     input  logic        [ PhyLanes-1:0][LaneIdWidth-1:0] lane_select_i,
@@ -23,6 +25,12 @@ module jy_lphy_tx
   localparam int unsigned CombinedWidth = 2 * WordWidth;
   localparam int unsigned DeskewCountWidth = $clog2(DeskewPeriod) + MarkSeqWidth;
   localparam logic [FlitWidth-1:0] FillerFlit = retry_idle_flit();
+  localparam int unsigned HalfWidth = WordWidth / 2;
+  localparam int unsigned BeatUnits = BeatWidth / UnitWidth;
+
+  // Retry.Idle of 256-byte flits, one constant beat per index
+  localparam logic [Flit256Width-1:0] FillerFlit256 = jy_fec_pkg::retry_idle_flit256();
+  localparam logic [BeatsPerFlit256-1:0][BeatWidth-1:0] FillerBeats = FillerFlit256;
 
   // Pattern pipeline, two cycles ahead of the lanes
   tx_pattern_e pattern_lead_q;
@@ -31,7 +39,13 @@ module jy_lphy_tx
   logic take_lead;
   logic take_next_q;
   logic take_now_q;
+  logic lead_takes;
   logic data_mode;
+
+  // Beat index of each take, in step with the takes
+  logic [BeatIndexWidth-1:0] lead_beat_q;
+  logic [BeatIndexWidth-1:0] next_beat_q;
+  logic [BeatIndexWidth-1:0] now_beat_q;
 
   // Gearbox
   logic [WordWidth-1:0] residue_q;
@@ -42,6 +56,14 @@ module jy_lphy_tx
   logic [CombinedWidth-1:0] combined;
   logic [WordWidth-1:0] word;
   logic [FillWidth-1:0] word_units;
+  logic [FillWidth-1:0] flit_units;
+  logic [WordWidth-1:0] gear_word;
+  logic [WordWidth-1:0] gear_residue;
+
+  // Gearbox bypass for 256-byte flits
+  logic [BeatWidth-1:0] beat;
+  logic [WordWidth-1:0] beat_word;
+  logic [WordWidth-1:0] beat_residue;
 
   // Scrambler and lanes
   logic [Lanes-1:0][LfsrWidth-1:0] lfsr_q;
@@ -53,11 +75,16 @@ module jy_lphy_tx
 
   assign data_mode = (pattern_q == TP_DATA);
   assign word_units = width_x8_i ? FillWidth'(WordUnitsX8) : FillWidth'(WordUnits);
+  assign flit_units = flit256_i ? FillWidth'(BeatUnits) : FillWidth'(FlitUnits);
   assign active_lanes = width_x8_i ? LaneIdWidth'(LanesX8) : LaneIdWidth'(Lanes);
 
-  // Predict takes two cycles ahead
-  assign take_lead = (pattern_i == TP_DATA) && gear_takes(lead_phase_q, width_x8_i);
+  // Predict takes two cycles ahead. With 256-byte flits x16 takes a beat every cycle and x8 every
+  // other cycle, so the phase then wraps at a power of two to keep the x8 cadence.
+  assign lead_takes = flit256_i ? (!width_x8_i || !lead_phase_q[0]) :
+      gear_takes(lead_phase_q, width_x8_i);
+  assign take_lead = (pattern_i == TP_DATA) && lead_takes;
   assign take_o = {take_lead, take_next_q, take_now_q};
+  assign take_beat_o = (pattern_i == TP_DATA) ? lead_beat_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,11 +98,28 @@ module jy_lphy_tx
       pattern_q <= pattern_lead_q;
       take_next_q <= take_lead;
       take_now_q <= take_next_q;
-      if (pattern_i != TP_DATA || int'(lead_phase_q) == FlitUnits - 1) begin
+      if (pattern_i != TP_DATA || (!flit256_i && int'(lead_phase_q) == FlitUnits - 1)) begin
         lead_phase_q <= '0;
       end else begin
         lead_phase_q <= lead_phase_q + 1'b1;
       end
+    end
+  end
+
+  // Count takes from the start of data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_beat_q <= '0;
+      next_beat_q <= '0;
+      now_beat_q  <= '0;
+    end else begin
+      if (pattern_i != TP_DATA) begin
+        lead_beat_q <= '0;
+      end else if (take_lead) begin
+        lead_beat_q <= lead_beat_q + 1'b1;
+      end
+      next_beat_q <= take_beat_o;
+      now_beat_q  <= next_beat_q;
     end
   end
 
@@ -84,19 +128,38 @@ module jy_lphy_tx
     flit = flit_valid_i ? flit_i : FillerFlit;
     if (take_now_q) begin
       combined = (CombinedWidth'(flit) << {fill_q, 4'b0}) | CombinedWidth'(residue_q);
-      fill_d   = fill_q + FillWidth'(FlitUnits) - word_units;
+      fill_d   = fill_q + flit_units - word_units;
     end else begin
       combined = CombinedWidth'(residue_q);
       fill_d   = fill_q - word_units;
     end
     if (width_x8_i) begin
-      word = {(WordWidth / 2)'(0), combined[WordWidth/2-1:0]};
-      residue_d = combined[WordWidth/2+:WordWidth];
+      gear_word = {(WordWidth / 2)'(0), combined[WordWidth/2-1:0]};
+      gear_residue = combined[WordWidth/2+:WordWidth];
     end else begin
-      word = combined[WordWidth-1:0];
-      residue_d = combined[WordWidth+:WordWidth];
+      gear_word = combined[WordWidth-1:0];
+      gear_residue = combined[WordWidth+:WordWidth];
     end
   end
+
+  // Send a beat straight to the lanes. At x8 its upper half waits in the residue for one cycle.
+  // The filler is the Retry.Idle beat of the take's index.
+  always_comb begin
+    beat = flit_valid_i ? flit_i[BeatWidth-1:0] : FillerBeats[now_beat_q];
+    if (!take_now_q) begin
+      beat_word = {HalfWidth'(0), residue_q[HalfWidth-1:0]};
+      beat_residue = '0;
+    end else if (width_x8_i) begin
+      beat_word = {HalfWidth'(0), beat[HalfWidth-1:0]};
+      beat_residue = {HalfWidth'(0), beat[BeatWidth-1:HalfWidth]};
+    end else begin
+      beat_word = beat;
+      beat_residue = '0;
+    end
+  end
+
+  assign word = flit256_i ? beat_word : gear_word;
+  assign residue_d = flit256_i ? beat_residue : gear_residue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,5 +251,21 @@ module jy_lphy_tx
   `JY_ASSERT(width_stable_a, (pattern_i == TP_DATA) |-> $stable(width_x8_i))
   `JY_ASSERT(sod_single_a, (pattern_i == TP_SOD) |=> (pattern_i == TP_DATA))
   `JY_COVER(filler_sent_c, take_now_q && !flit_valid_i)
+
+  // 256-byte flits: mode held in data, take cadence, beat count and whole flits offered
+  `JY_ASSERT(mode_stable_a, (pattern_i == TP_DATA || data_mode) |-> $stable(flit256_i))
+  `JY_ASSERT(beat_x16_every_cycle_a, (flit256_i && !width_x8_i && data_mode) |-> take_now_q)
+  `JY_ASSERT(beat_x8_alternate_a, (flit256_i && width_x8_i && data_mode && $past(data_mode)
+                                  ) |-> (take_now_q != $past(take_now_q)))
+  `JY_ASSERT(beat_first_a, (pattern_i == TP_DATA && $past(pattern_i) != TP_DATA) |-> (take_beat_o == '0))
+  `JY_ASSERT(beat_step_a, (take_lead && pattern_i == TP_DATA) |=> (pattern_i != TP_DATA) ||
+                          (take_beat_o == $past(take_beat_o) + 1'b1))
+  `JY_ASSERT(beat_upper_zero_a, (flit256_i && take_now_q && flit_valid_i) |->
+                                (flit_i[FlitWidth-1:BeatWidth] == '0))
+  `JY_ASSERT(beat_whole_flit_a, (flit256_i && take_now_q && now_beat_q != '0) |->
+                                (flit_valid_i == (width_x8_i ? $past(flit_valid_i, 2) :
+                                                               $past(flit_valid_i))))
+  `JY_COVER(beat_filler_c, flit256_i && take_now_q && !flit_valid_i && now_beat_q == 2'd3)
+  `JY_COVER(beat_x8_c, flit256_i && width_x8_i && take_now_q && now_beat_q == 2'd3)
 
 endmodule

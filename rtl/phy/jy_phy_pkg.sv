@@ -42,6 +42,10 @@ package jy_phy_pkg;
   localparam logic [SbCrcWidth-1:0] SbCrcPoly = 8'h07;
   localparam logic [SbCrcWidth-1:0] SbCrcInit = 8'hFF;
 
+  // Flit mode bits in the lanes good field of HELLO and LOCK frames (message bits 6 and 7)
+  localparam int unsigned SbCapableBit = 0;
+  localparam int unsigned SbEnabledBit = 1;
+
   // Training states, also the sideband message type
   typedef enum logic [3:0] {
     TS_RESET    = 4'd0,

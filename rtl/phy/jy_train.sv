@@ -8,6 +8,7 @@ module jy_train
   import jy_phy_pkg::*;
 #(
     parameter  int unsigned SpareLanes = 2,
+    parameter  bit          Flit256Cap = 1'b1,
     localparam int unsigned PhyLanes   = Lanes + SpareLanes
 ) (
     input  logic                                             clk_i,
@@ -29,6 +30,8 @@ module jy_train
     input  logic                                             phy_reinit_req_i,
     input  logic                                             ll_fresh_i,
     output logic                                             far_fresh_o,
+    input  logic                                             flit256_en_i,
+    output logic                                             flit256_o,
     output logic                                             phy_up_o,
     input  logic                                             retrain_request_i,
     input  logic          [MaxPhyLanes-1:0]                  lane_disable_i,
@@ -70,6 +73,17 @@ module jy_train
   logic fresh_owed_q;
   logic far_consistent;
   logic far_restarted;
+
+  // Flit mode bits of HELLO and LOCK frames
+  logic mode_frame;
+  logic far_mode_frame;
+  logic own_enabled;
+  logic sent_enabled_q;
+  logic far_capable_q;
+  logic far_enabled_q;
+  logic far_mode_heard_q;
+  logic mode_known;
+  logic flit256_q;
 
   // State
   train_state_e state_q;
@@ -167,13 +181,22 @@ module jy_train
     end
   end
 
-  // Exchange status frames over the sideband
+  // Exchange status frames over the sideband. HELLO and LOCK frames carry the flit mode bits in
+  // place of the lanes good report.
+  assign mode_frame  = (state_q inside {TS_HELLO, TS_LOCK});
+  assign own_enabled = Flit256Cap && flit256_en_i;
+
   always_comb begin
     tx_msg = '0;
     tx_msg.state = state_q;
     tx_msg.fresh = ll_fresh_i && !fresh_owed_q;
     tx_msg.x8 = x8_q;
-    tx_msg.lanes_good = MaxPhyLanes'(rx_good_q);
+    if (mode_frame) begin
+      tx_msg.lanes_good[SbCapableBit] = Flit256Cap;
+      tx_msg.lanes_good[SbEnabledBit] = own_enabled;
+    end else begin
+      tx_msg.lanes_good = MaxPhyLanes'(rx_good_q);
+    end
   end
 
 
@@ -205,6 +228,31 @@ module jy_train
         if (rank(rx_msg.state) >= int'(TS_REPORT)) far_good_q <= rx_msg.lanes_good[PhyLanes-1:0];
         far_fresh_seen_q <= rx_msg.fresh;
         far_fresh_q <= rx_msg.fresh && !far_fresh_seen_q;
+      end
+    end
+  end
+
+  // Note the mode bits last sent and last heard. A HELLO or LOCK frame heard since this end entered
+  // HELLO lets it leave LOCK with the mode enabled.
+  assign far_mode_frame = rx_valid && (rx_msg.state inside {TS_HELLO, TS_LOCK});
+  assign mode_known = !sent_enabled_q || far_mode_heard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_enabled_q <= 1'b0;
+      far_capable_q <= 1'b0;
+      far_enabled_q <= 1'b0;
+      far_mode_heard_q <= 1'b0;
+    end else begin
+      if (tx_load && mode_frame) sent_enabled_q <= own_enabled;
+      if (far_mode_frame) begin
+        far_capable_q <= rx_msg.lanes_good[SbCapableBit];
+        far_enabled_q <= rx_msg.lanes_good[SbEnabledBit];
+      end
+      if (state_d == TS_HELLO && enter) begin
+        far_mode_heard_q <= 1'b0;
+      end else if (far_mode_frame) begin
+        far_mode_heard_q <= 1'b1;
       end
     end
   end
@@ -288,7 +336,7 @@ module jy_train
       TS_LOCK: begin
         if (announced_q && far_consistent && rank(
                 far_state_q
-            ) >= int'(TS_LOCK) && timer_q >= TimerWidth'(LockSettle)) begin
+            ) >= int'(TS_LOCK) && timer_q >= TimerWidth'(LockSettle) && mode_known) begin
           state_d = TS_REPORT;
         end
       end
@@ -503,6 +551,15 @@ module jy_train
     end
   end
 
+  // Choose the flit mode on entry to DESKEWED with a fresh link layer, and keep it otherwise
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flit256_q <= 1'b0;
+    end else if (state_q == TS_DESKEW && state_d == TS_DESKEWED && ll_fresh_i) begin
+      flit256_q <= sent_enabled_q && far_enabled_q;
+    end
+  end
+
   // Switch width as the map completes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -517,6 +574,7 @@ module jy_train
   assign deskew_start_o = deskew_start_q;
   assign phy_up_o = phy_up_q;
   assign far_fresh_o = far_fresh_pulse_q;
+  assign flit256_o = flit256_q;
   assign width_x8_o = width_x8_q;
   assign rx_lane_map_o = rx_map_q;
   assign tx_lane_select_o = tx_select_q;
@@ -532,10 +590,10 @@ module jy_train
     phy_status_o.lanes_locked = MaxPhyLanes'(lock_q);
     phy_status_o.lanes_good = MaxPhyLanes'(rx_phy_good_q);
     phy_status_o.lane_map = rx_map_q;
-    phy_status_o.flit256_cap = 1'b0;
-    phy_status_o.far_flit256_cap = 1'b0;
-    phy_status_o.far_flit256_en = 1'b0;
-    phy_status_o.flit256 = 1'b0;
+    phy_status_o.flit256_cap = Flit256Cap;
+    phy_status_o.far_flit256_cap = far_capable_q;
+    phy_status_o.far_flit256_en = far_enabled_q;
+    phy_status_o.flit256 = flit256_q;
   end
 
   // Assertions
@@ -564,6 +622,15 @@ module jy_train
   `JY_ASSERT(restart_cause_a, corr_events_o.train_restart |-> $past(time_out))
   `JY_ASSERT(failed_leaves_a, (state_q == TS_FAILED && time_out) |-> (state_d == TS_HELLO))
   `JY_ASSERT(hello_search_a, (state_d == TS_HELLO && enter) |=> !align_enable_o)
+  `JY_ASSERT(mode_up_stable_a, (state_q == TS_ACTIVE) |-> $stable(flit256_o))
+  `JY_ASSERT(mode_fresh_only_a, $changed(flit256_o) |-> $past(ll_fresh_i) &&
+                                ($past(state_q) == TS_DESKEW) && (state_q == TS_DESKEWED))
+  `JY_ASSERT(mode_bits_zero_a, mode_frame |-> (tx_msg.lanes_good[MaxPhyLanes-1:SbEnabledBit+1] == '0))
+  `JY_ASSERT(mode_lock_heard_a, (state_q == TS_LOCK && state_d == TS_REPORT && sent_enabled_q) |->
+                                far_mode_heard_q)
+  `JY_COVER(mode_chosen_c, $rose(flit256_o))
+  `JY_COVER(mode_mismatch_c, state_q == TS_DESKEW && state_d == TS_DESKEWED && ll_fresh_i &&
+                             sent_enabled_q != far_enabled_q)
   `JY_COVER(frame_error_c, rx_error)
   `JY_COVER(hello_limit_c, time_out && state_q == TS_HELLO)
   `JY_COVER(failed_limit_c, time_out && state_q == TS_FAILED)

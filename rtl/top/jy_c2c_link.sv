@@ -72,6 +72,13 @@ module jy_c2c_link
   logic                                   far_fresh;
   corr_events_t                           phy_corr_events;
   uncorr_event_t                          phy_uncorr_event;
+  logic                                   flit256;
+
+  // Beat indices of 256-byte flits, which the link layer does not take yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BeatIndexWidth-1:0]              tx_take_beat;
+  logic [BeatIndexWidth-1:0]              rx_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Link layer
   logic                                   ll_clear;
@@ -133,6 +140,7 @@ module jy_c2c_link
   ) u_lphy_rx (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .flit256_i      (flit256),
     .lane_data_i    (lane_data_i),
     .lane_lock_i    (lane_lock_i),
     .align_enable_i (align_enable),
@@ -145,7 +153,8 @@ module jy_c2c_link
     .deskew_fail_o  (deskew_fail),
     .sod_o          (rx_sod),
     .flit_valid_o   (rx_flit_valid),
-    .flit_o         (rx_flit)
+    .flit_o         (rx_flit),
+    .beat_o         (rx_beat)
   );
 
   jy_lphy_tx #(
@@ -153,17 +162,21 @@ module jy_c2c_link
   ) u_lphy_tx (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .flit256_i     (flit256),
     .flit_valid_i  (tx_flit_valid),
     .flit_i        (tx_flit),
     .take_o        (tx_take),
+    .take_beat_o   (tx_take_beat),
     .pattern_i     (tx_pattern),
     .width_x8_i    (width_x8),
     .lane_select_i (tx_lane_select),
     .lane_data_o   (lane_data_o)
   );
 
+  // Advertise no 256-byte flits until the link layer carries them
   jy_train #(
-    .SpareLanes(SpareLanes)
+    .SpareLanes(SpareLanes),
+    .Flit256Cap(1'b0)
   ) u_train (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -184,6 +197,8 @@ module jy_c2c_link
     .phy_reinit_req_i  (phy_reinit_req || ll_retrain),
     .ll_fresh_i        (ll_fresh),
     .far_fresh_o       (far_fresh),
+    .flit256_en_i      (csr_ctrl_i.flit256_en),
+    .flit256_o         (flit256),
     .phy_up_o          (phy_up),
     .retrain_request_i (csr_ctrl_i.retrain_request),
     .lane_disable_i    (csr_ctrl_i.lane_disable),

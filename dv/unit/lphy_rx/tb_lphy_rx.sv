@@ -61,6 +61,8 @@ module tb_lphy_rx;
   logic sod;
   logic flit_valid;
   logic [FlitWidth-1:0] flit;
+  logic flit256 = 1'b0;
+  logic [BeatIndexWidth-1:0] beat;
 
   // Reference transmitter and lane model
   pattern_e pattern = P_IDLE;
@@ -100,6 +102,7 @@ module tb_lphy_rx;
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .flit256_i     (flit256),
       .lane_data_i   (lane_data),
       .lane_lock_i   (lane_lock),
       .align_enable_i(align_enable),
@@ -112,7 +115,8 @@ module tb_lphy_rx;
       .deskew_fail_o (deskew_fail),
       .sod_o         (sod),
       .flit_valid_o  (flit_valid),
-      .flit_o        (flit)
+      .flit_o        (flit),
+      .beat_o        (beat)
   );
 
   function automatic logic [31:0] lock_word(int unsigned lane);

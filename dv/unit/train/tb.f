@@ -1,6 +1,7 @@
 +incdir+${JY_ROOT}/rtl/common
 ${JY_ROOT}/rtl/pkg/jy_pkg.sv
 ${JY_ROOT}/rtl/pkg/jy_reg_pkg.sv
+${JY_ROOT}/rtl/link/jy_fec_pkg.sv
 ${JY_ROOT}/rtl/common/jy_sync2.sv
 ${JY_ROOT}/rtl/phy/jy_phy_pkg.sv
 ${JY_ROOT}/rtl/phy/jy_lphy_align.sv

@@ -72,6 +72,10 @@ module tb_train;
   logic up_b;
   logic far_fresh_a;
   logic far_fresh_b;
+  logic flit256_en_a = 1'b0;
+  logic flit256_en_b = 1'b0;
+  logic flit256_a;
+  logic flit256_b;
   phy_status_t status_a;
   phy_status_t status_b;
   corr_events_t corr_a;
@@ -125,9 +129,11 @@ module tb_train;
       .phy_reinit_req_i (reinit_a),
       .retrain_request_i(retrain_a),
       .ll_fresh_i       (fresh_a),
+      .flit256_en_i     (flit256_en_a),
       .lane_disable_i   (disable_a),
       .phy_up_o         (up_a),
       .far_fresh_o      (far_fresh_a),
+      .flit256_o        (flit256_a),
       .phy_status_o     (status_a),
       .corr_events_o    (corr_a),
       .uncorr_event_o   (uncorr_a)
@@ -147,9 +153,11 @@ module tb_train;
       .phy_reinit_req_i (reinit_b),
       .retrain_request_i(retrain_b),
       .ll_fresh_i       (fresh_b),
+      .flit256_en_i     (flit256_en_b),
       .lane_disable_i   (disable_b),
       .phy_up_o         (up_b),
       .far_fresh_o      (far_fresh_b),
+      .flit256_o        (flit256_b),
       .phy_status_o     (status_b),
       .corr_events_o    (corr_b),
       .uncorr_event_o   (uncorr_b)

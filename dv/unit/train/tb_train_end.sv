@@ -18,9 +18,11 @@ module tb_train_end
     input  logic                                           phy_reinit_req_i,
     input  logic                                           retrain_request_i,
     input  logic                                           ll_fresh_i,
+    input  logic                                           flit256_en_i,
     input  logic          [MaxPhyLanes-1:0]                lane_disable_i,
     output logic                                           phy_up_o,
     output logic                                           far_fresh_o,
+    output logic                                           flit256_o,
     output phy_status_t                                    phy_status_o,
     output corr_events_t                                   corr_events_o,
     output uncorr_event_t                                  uncorr_event_o
@@ -42,6 +44,8 @@ module tb_train_end
   logic sod;
   logic rx_flit_valid;
   logic [FlitWidth-1:0] rx_flit;
+  logic [BeatIndexWidth-1:0] take_beat;
+  logic [BeatIndexWidth-1:0] rx_beat;
 
   // Link layer stand-in and its counters, read by the testbench top
   longint cycle = 0;
@@ -66,9 +70,11 @@ module tb_train_end
   ) u_tx (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .flit256_i    (flit256_o),
       .flit_valid_i (flit_valid),
       .flit_i       (flit),
       .take_o       (take),
+      .take_beat_o  (take_beat),
       .pattern_i    (pattern),
       .width_x8_i   (width_x8),
       .lane_select_i(lane_select),
@@ -80,6 +86,7 @@ module tb_train_end
   ) u_rx (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .flit256_i     (flit256_o),
       .lane_data_i   (lane_data_i),
       .lane_lock_i   (lane_lock_i),
       .align_enable_i(align_enable),
@@ -92,7 +99,8 @@ module tb_train_end
       .deskew_fail_o (deskew_fail),
       .sod_o         (sod),
       .flit_valid_o  (rx_flit_valid),
-      .flit_o        (rx_flit)
+      .flit_o        (rx_flit),
+      .beat_o        (rx_beat)
   );
 
   jy_train #(
@@ -117,6 +125,8 @@ module tb_train_end
       .phy_reinit_req_i (phy_reinit_req_i),
       .ll_fresh_i       (ll_fresh_i),
       .far_fresh_o      (far_fresh_o),
+      .flit256_en_i     (flit256_en_i),
+      .flit256_o        (flit256_o),
       .phy_up_o         (phy_up_o),
       .retrain_request_i(retrain_request_i),
       .lane_disable_i   (lane_disable_i),
