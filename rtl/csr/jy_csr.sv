@@ -32,13 +32,14 @@ module jy_csr
     input  corr_events_t                       corr_events_i,
     input  uncorr_event_t                      uncorr_event_i,
     input  proto_events_t                      proto_events_i,
+    input  fec_event_t                         fec_event_i,
     output logic                               irq_o
 );
 
   localparam int unsigned PhyLanes = Lanes + SpareLanes;
   localparam int unsigned CounterWidth = 32;
-  localparam int unsigned NumCounters = 7;
-  localparam int unsigned IrqBits = 4;
+  localparam int unsigned NumCounters = 9;
+  localparam int unsigned IrqBits = 5;
   localparam int unsigned CorrBits = $bits(corr_events_t);
   localparam int unsigned ProtoBits = $bits(proto_events_t);
   localparam int unsigned MapLanesPerWord = 6;
@@ -51,12 +52,15 @@ module jy_csr
   localparam int unsigned CntRepair = 4;
   localparam int unsigned CntDegrade = 5;
   localparam int unsigned CntTrainRestart = 6;
+  localparam int unsigned CntFecCorr = 7;
+  localparam int unsigned CntFecUncorr = 8;
 
   // Interrupt sources
   localparam int unsigned IrqUncorr = 0;
   localparam int unsigned IrqCorr = 1;
   localparam int unsigned IrqProto = 2;
   localparam int unsigned IrqLinkChange = 3;
+  localparam int unsigned IrqFec = 4;
 
   typedef logic [NumClasses-1:0][CreditWidth-1:0] credits_t;
   typedef logic [ApbDataWidth-1:0] word_t;
@@ -76,7 +80,12 @@ module jy_csr
 
   // Counter offsets in counter order
   function automatic logic [ApbAddrWidth-1:0] counter_offset(int unsigned index);
-    return (index == CntTrainRestart) ? RegCntTrainRestart : RegCntCrc + ApbAddrWidth'(4 * index);
+    unique case (index)
+      CntTrainRestart: return RegCntTrainRestart;
+      CntFecCorr: return RegCntFecCorr;
+      CntFecUncorr: return RegCntFecUncorr;
+      default: return RegCntCrc + ApbAddrWidth'(4 * index);
+    endcase
   endfunction
 
   // Apply a write under byte strobes
@@ -177,6 +186,12 @@ module jy_csr
   logic                                         unused_pprot;
   logic                                         flit256_en_q;
 
+  // FEC log
+  logic                                         fec_valid_q;
+  logic                                         fec_uncorr_q;
+  logic     [ FecCodewords-1:0]                 fec_cw_err_q;
+  logic     [            7:0]                   fec_byte_q;
+
   assign unused_pprot = ^pprot_i;
 
   // Decode the access
@@ -188,7 +203,7 @@ module jy_csr
       RegLaneMap1, RegLaneMap2, RegErrStatus, RegErrInfo, RegCorrStatus, RegProtoStatus,
       RegIrqEnable, RegIrqStatus, RegCntCrc, RegCntRetry, RegCntTimeout, RegCntPhyReinit,
       RegCntRepair, RegCntDegrade, RegBuildConfig, RegTrainCtrl, RegCntTrainRestart,
-      RegFlitMode:
+      RegFlitMode, RegCntFecCorr, RegCntFecUncorr, RegFecLog:
       mapped = 1'b1;
       default: mapped = 1'b0;
     endcase
@@ -251,6 +266,7 @@ module jy_csr
     irq_status[IrqCorr] = |corr_status_q;
     irq_status[IrqProto] = |proto_status_q;
     irq_status[IrqLinkChange] = link_change_q;
+    irq_status[IrqFec] = fec_valid_q;
   end
 
   // Read multiplexer
@@ -334,6 +350,14 @@ module jy_csr
         read_value[10] = phy_status_i.far_flit256_en;
         read_value[16] = phy_status_i.flit256;
       end
+      RegCntFecCorr: read_value = counters_q[CntFecCorr];
+      RegCntFecUncorr: read_value = counters_q[CntFecUncorr];
+      RegFecLog: begin
+        read_value[7:0] = fec_byte_q;
+        read_value[8+:FecCodewords] = fec_cw_err_q;
+        read_value[30] = fec_uncorr_q;
+        read_value[31] = fec_valid_q;
+      end
       default: read_value = '0;
     endcase
   end
@@ -357,7 +381,6 @@ module jy_csr
       ack_force_q   <= AckForceDefault;
       flush_timer_q <= FlushTimerDefault;
       mdh_field_q   <= 1'b0;
-      flit256_en_q  <= 1'b0;
     end else if (write_en) begin
       if (paddr_i == RegLlCtrlLo) begin
         init_stall_q <= write_value[1];
@@ -375,7 +398,6 @@ module jy_csr
         flush_timer_q <= write_value[17:8];
       end
       if (paddr_i == RegDefeatureLo) mdh_field_q <= write_value[0];
-      if (paddr_i == RegFlitMode) flit256_en_q <= write_value[0];
     end
   end
 
@@ -426,6 +448,8 @@ module jy_csr
     count_events[CntRepair] = corr_events_i.repair;
     count_events[CntDegrade] = corr_events_i.degrade;
     count_events[CntTrainRestart] = corr_events_i.train_restart;
+    count_events[CntFecCorr] = corr_events_i.fec_corrected;
+    count_events[CntFecUncorr] = fec_event_i.valid && fec_event_i.uncorr;
   end
 
   // Functional registers
@@ -436,9 +460,14 @@ module jy_csr
       corr_status_q <= '0;
       proto_status_q <= '0;
       irq_enable_q <= '0;
+      flit256_en_q <= 1'b0;
       link_change_q <= 1'b0;
       link_up_q <= 1'b0;
       counters_q <= '0;
+      fec_valid_q <= 1'b0;
+      fec_uncorr_q <= 1'b0;
+      fec_cw_err_q <= '0;
+      fec_byte_q <= '0;
       retrain_q <= 1'b0;
       lane_disable_q <= '0;
       irq_q <= 1'b0;
@@ -474,6 +503,21 @@ module jy_csr
       end
 
       if (write_en && paddr_i == RegIrqEnable) irq_enable_q <= write_value[IrqBits-1:0];
+      if (write_en && paddr_i == RegFlitMode) flit256_en_q <= write_value[0];
+
+      // Log the first FEC event, an event in the cycle of a clear being the next one
+      if (fec_event_i.valid &&
+          (!fec_valid_q || (write_en && paddr_i == RegFecLog && clear_value[31]))) begin
+        fec_valid_q  <= 1'b1;
+        fec_uncorr_q <= fec_event_i.uncorr;
+        fec_cw_err_q <= fec_event_i.cw_err;
+        fec_byte_q   <= fec_event_i.uncorr ? '0 : fec_event_i.byte_index;
+      end else if (write_en && paddr_i == RegFecLog && clear_value[31]) begin
+        fec_valid_q  <= 1'b0;
+        fec_uncorr_q <= 1'b0;
+        fec_cw_err_q <= '0;
+        fec_byte_q   <= '0;
+      end
 
       // Training control
       if (write_en && paddr_i == RegTrainCtrl) begin

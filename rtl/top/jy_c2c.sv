@@ -318,6 +318,7 @@ module jy_c2c
     .corr_events_i    (corr_events),
     .uncorr_event_i   (uncorr_event),
     .proto_events_i   (proto_events),
+    .fec_event_i      ('0),
     .irq_o            (irq_o)
   );
 

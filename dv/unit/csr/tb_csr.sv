@@ -36,6 +36,7 @@ module tb_csr
   corr_events_t              corr_events;
   uncorr_event_t             uncorr_event;
   proto_events_t             proto_events;
+  fec_event_t                fec_event;
   logic                      irq;
 
   logic [31:0] read_data;
@@ -74,6 +75,7 @@ module tb_csr
     .corr_events_i (corr_events),
     .uncorr_event_i(uncorr_event),
     .proto_events_i(proto_events),
+    .fec_event_i   (fec_event),
     .irq_o         (irq)
   );
 
@@ -153,6 +155,17 @@ module tb_csr
   localparam logic [31:0] AckTimerReset = 32'h0000_2010;
   localparam logic [31:0] BuildReset = {12'h0, 4'd7, 4'd8, 4'd8, 4'd2, 3'b0, CacheEn};
 
+  // 256-byte flit registers as the specification lays them out
+  localparam logic [11:0] FlitModeOffset = 12'h094;
+  localparam logic [11:0] CntFecCorrOffset = 12'h098;
+  localparam logic [11:0] CntFecUncorrOffset = 12'h09C;
+  localparam logic [11:0] FecLogOffset = 12'h0A0;
+  localparam logic [31:0] FecLogValid = 32'h8000_0000;
+  localparam logic [31:0] FecLogUncorr = 32'h4000_0000;
+  localparam logic [31:0] CorrFecCorrected = 32'h0000_0200;
+  localparam logic [31:0] IrqCorrBit = 32'h0000_0002;
+  localparam logic [31:0] IrqFecBit = 32'h0000_0010;
+
   task automatic check_reset_values(string when);
     $display("[%0d] reset values after %s", cycle, when);
     expect_reg(RegLlCapLo, CapLoReset, "LL capability low");
@@ -177,6 +190,11 @@ module tb_csr
     for (int i = 0; i < 6; i++) expect_reg(12'(RegCntCrc + 4 * i), 32'h0, "counter");
     expect_reg(RegBuildConfig, BuildReset, "build configuration");
     expect_reg(RegTrainCtrl, 32'h0, "train control");
+    expect_reg(FlitModeOffset, 32'h0, "flit mode");
+    expect_reg(CntFecCorrOffset, 32'h0, "corrected flit counter");
+    expect_reg(CntFecUncorrOffset, 32'h0, "uncorrectable flit counter");
+    expect_reg(FecLogOffset, 32'h0, "FEC log");
+    if (ctrl.flit256_en) fail("flit mode enable at reset");
     if (ctrl.rx_credits[CiMemData] != CrdMemDataDefault) fail("ctrl credits at reset");
     if (ctrl.ack_force_threshold != 8'h10 || ctrl.flush_timer != 10'h20) fail("ctrl timers");
   endtask
@@ -246,7 +264,7 @@ module tb_csr
 
     // RW registers
     write_reg(RegIrqEnable, 32'hFFFF_FFFF);
-    expect_reg(RegIrqEnable, 32'h0000_000F, "interrupt enable");
+    expect_reg(RegIrqEnable, 32'h0000_001F, "interrupt enable");
     write_reg(RegTrainCtrl, 32'hFFFF_FF00);
     expect_reg(RegTrainCtrl, 32'h03FF_FF00, "lane disable");
     if (ctrl.lane_disable != 18'h3FFFF) fail("lane disable control");
@@ -318,6 +336,133 @@ module tb_csr
     write_reg(RegIrqStatus, 32'h0000_0008);
     read_reg(RegIrqStatus);
     if (read_data[3]) fail("link change not cleared");
+  endtask
+
+  // One FEC event, with or without a corrected flit on the correctable events
+  task automatic pulse_fec(bit uncorr, logic [3:0] cw_err, logic [7:0] byte_index);
+    @(negedge clk);
+    fec_event = '{valid: 1'b1, uncorr: uncorr, cw_err: cw_err, byte_index: byte_index};
+    corr_events.fec_corrected = !uncorr;
+    @(negedge clk);
+    fec_event = '0;
+    corr_events = '0;
+  endtask
+
+  // Clear the FEC log with an event in the access cycle of the clear
+  task automatic clear_fec_log_with_event(bit uncorr, logic [3:0] cw_err, logic [7:0] byte_index);
+    fork
+      apb(1'b1, FecLogOffset, FecLogValid, 4'hF);
+      begin
+        repeat (2) @(negedge clk);
+        fec_event = '{valid: 1'b1, uncorr: uncorr, cw_err: cw_err, byte_index: byte_index};
+        @(negedge clk);
+        fec_event = '0;
+      end
+    join
+    if (read_err) fail("FEC log clear: PSLVERR");
+  endtask
+
+  // Flit mode control and status, FEC counters, log and interrupt
+  task automatic test_flit256();
+    $display("[%0d] flit mode register", cycle);
+    write_reg(FlitModeOffset, 32'hFFFF_FFFF);
+    expect_reg(FlitModeOffset, 32'h0000_0001, "flit mode enable written");
+    if (!ctrl.flit256_en) fail("flit mode enable control");
+    phy_status.flit256_cap = 1'b1;
+    expect_reg(FlitModeOffset, 32'h0000_0101, "flit mode capable");
+    phy_status.far_flit256_cap = 1'b1;
+    expect_reg(FlitModeOffset, 32'h0000_0301, "far end capable");
+    phy_status.far_flit256_en = 1'b1;
+    expect_reg(FlitModeOffset, 32'h0000_0701, "far end enabled");
+    phy_status.flit256 = 1'b1;
+    expect_reg(FlitModeOffset, 32'h0001_0701, "mode active");
+    write_reg(FlitModeOffset, 32'h0000_0000);
+    expect_reg(FlitModeOffset, 32'h0001_0700, "flit mode enable cleared, status kept");
+    if (ctrl.flit256_en) fail("flit mode enable control not cleared");
+    apb(1'b1, FlitModeOffset, 32'h0000_0001, 4'b0010);
+    expect_reg(FlitModeOffset, 32'h0001_0700, "flit mode enable outside the strobes");
+    apb(1'b1, FlitModeOffset, 32'h0000_0001, 4'b0001);
+    expect_reg(FlitModeOffset, 32'h0001_0701, "flit mode enable by byte");
+    phy_status = '0;
+
+    $display("[%0d] corrected flit: counter, log, status and interrupt", cycle);
+    write_reg(RegIrqEnable, IrqFecBit);
+    if (irq) fail("interrupt raised with the FEC log empty");
+    pulse_fec(1'b0, 4'b0100, 8'h36);
+    repeat (2) @(posedge clk);
+    expect_reg(CntFecCorrOffset, 32'h1, "corrected flit counted");
+    expect_reg(CntFecUncorrOffset, 32'h0, "corrected flit not counted as uncorrectable");
+    expect_reg(FecLogOffset, FecLogValid | 32'h0000_0436, "log of a corrected flit");
+    expect_reg(RegCorrStatus, CorrFecCorrected, "FEC_CORRECTED status");
+    expect_reg(RegIrqStatus, IrqCorrBit | IrqFecBit, "FEC and CORR interrupt sources");
+    expect_reg(RegCntCrc, 32'h0, "corrected flit not counted as a CRC error");
+    if (!irq) fail("FEC interrupt not raised");
+
+    $display("[%0d] uncorrectable flit while the log is full", cycle);
+    pulse_fec(1'b1, 4'b1011, 8'h7F);
+    expect_reg(CntFecUncorrOffset, 32'h1, "uncorrectable flit counted");
+    expect_reg(CntFecCorrOffset, 32'h1, "uncorrectable flit not counted as corrected");
+    expect_reg(FecLogOffset, FecLogValid | 32'h0000_0436, "log keeps the first flit");
+
+    $display("[%0d] clearing the log", cycle);
+    write_reg(FecLogOffset, 32'h7FFF_FFFF);
+    expect_reg(FecLogOffset, FecLogValid | 32'h0000_0436, "log kept without VALID written");
+    apb(1'b1, FecLogOffset, FecLogValid, 4'b0111);
+    expect_reg(FecLogOffset, FecLogValid | 32'h0000_0436, "log kept with VALID's byte not strobed");
+    write_reg(FecLogOffset, FecLogValid);
+    expect_reg(FecLogOffset, 32'h0, "log cleared");
+    expect_reg(RegIrqStatus, IrqCorrBit, "FEC interrupt source cleared");
+    repeat (2) @(posedge clk);
+    if (irq) fail("FEC interrupt still raised");
+    write_reg(RegCorrStatus, CorrFecCorrected);
+    expect_reg(RegCorrStatus, 32'h0, "FEC_CORRECTED cleared");
+    expect_reg(RegIrqStatus, 32'h0, "interrupt sources clear");
+
+    $display("[%0d] uncorrectable flit logged with no byte", cycle);
+    pulse_fec(1'b1, 4'b1111, 8'hA5);
+    expect_reg(FecLogOffset, FecLogValid | FecLogUncorr | 32'h0000_0F00, "log of an uncorrectable flit");
+    expect_reg(RegCorrStatus, 32'h0, "uncorrectable flit sets no FEC_CORRECTED");
+    expect_reg(CntFecUncorrOffset, 32'h2, "second uncorrectable flit counted");
+
+    $display("[%0d] an event in the cycle of the clear is the next one logged", cycle);
+    clear_fec_log_with_event(1'b0, 4'b0001, 8'hF0);
+    expect_reg(FecLogOffset, FecLogValid | 32'h0000_01F0, "event logged over the clear");
+    write_reg(FecLogOffset, FecLogValid);
+    expect_reg(FecLogOffset, 32'h0, "log cleared again");
+
+    $display("[%0d] an event without valid is ignored", cycle);
+    @(negedge clk);
+    fec_event = '{valid: 1'b0, uncorr: 1'b1, cw_err: 4'hF, byte_index: 8'hFF};
+    @(negedge clk);
+    fec_event = '0;
+    expect_reg(FecLogOffset, 32'h0, "log empty after an invalid event");
+    expect_reg(CntFecUncorrOffset, 32'h2, "invalid event not counted");
+
+    $display("[%0d] FEC counters written and saturated", cycle);
+    write_reg(CntFecCorrOffset, 32'hFFFF_FFFE);
+    write_reg(CntFecUncorrOffset, 32'h0000_00FF);
+    expect_reg(CntFecCorrOffset, 32'hFFFF_FFFE, "corrected counter written");
+    pulse_fec(1'b0, 4'b0010, 8'h01);
+    pulse_fec(1'b0, 4'b0010, 8'h01);
+    pulse_fec(1'b1, 4'b0011, 8'h00);
+    expect_reg(CntFecCorrOffset, 32'hFFFF_FFFF, "corrected counter saturated");
+    expect_reg(CntFecUncorrOffset, 32'h0000_0100, "uncorrectable counter carried");
+
+    $display("[%0d] the functional reset clears the mode enable, counters and log", cycle);
+    write_reg(FlitModeOffset, 32'h1);
+    pulse_rst();
+    expect_reg(FlitModeOffset, 32'h0, "flit mode enable reset by rst_ni");
+    if (ctrl.flit256_en) fail("flit mode enable control after rst_ni");
+    expect_reg(CntFecCorrOffset, 32'h0, "corrected counter reset by rst_ni");
+    expect_reg(CntFecUncorrOffset, 32'h0, "uncorrectable counter reset by rst_ni");
+    expect_reg(FecLogOffset, 32'h0, "FEC log reset by rst_ni");
+    expect_reg(RegCorrStatus, 32'h0, "correctable status reset by rst_ni");
+
+    $display("[%0d] flit mode enable written in the first cycle after the warm reset", cycle);
+    apb_after_reset(1'b1, FlitModeOffset, 32'h1);
+    if (read_err) fail("flit mode write in the first cycle after reset: PSLVERR");
+    if (!ctrl.flit256_en) fail("flit mode enable written in the first cycle after reset");
+    write_reg(FlitModeOffset, 32'h0);
   endtask
 
   task automatic test_slverr();
@@ -514,17 +659,25 @@ module tb_csr
     corr_events = '0;
     uncorr_event = '0;
     proto_events = '0;
+    fec_event = '0;
     $display("tb_csr: CacheEn %0d", CacheEn);
     repeat (3) @(negedge clk);
     raw_por_n = 1'b1;
     raw_rst_n = 1'b1;
     @(posedge rst_n);
     check_reset_values("power-on");
+    if ($test$plusargs("flit256_only")) begin
+      test_flit256();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
     test_access_types();
     test_slverr();
     test_sticky();
     test_counters();
     test_setup_cycle();
+    test_flit256();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
