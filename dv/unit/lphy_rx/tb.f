@@ -1,7 +1,9 @@
 +incdir+${JY_ROOT}/rtl/common
 ${JY_ROOT}/rtl/pkg/jy_pkg.sv
+${JY_ROOT}/rtl/link/jy_fec_pkg.sv
 ${JY_ROOT}/rtl/phy/jy_phy_pkg.sv
 ${JY_ROOT}/rtl/phy/jy_lphy_align.sv
 ${JY_ROOT}/rtl/phy/jy_lphy_deskew.sv
 ${JY_ROOT}/rtl/phy/jy_lphy_rx.sv
+${JY_ROOT}/rtl/phy/jy_lphy_tx.sv
 ${JY_ROOT}/dv/unit/lphy_rx/tb_lphy_rx.sv

@@ -10,6 +10,7 @@
 
 module tb_lphy_rx;
   import jy_pkg::*;
+  import jy_fec_pkg::retry_idle_flit256;
 
   localparam int unsigned SpareLanes = 2;
   localparam int unsigned PhyLanes = Lanes + SpareLanes;
@@ -40,7 +41,14 @@ module tb_lphy_rx;
   typedef struct {
     logic [FlitWidth-1:0] flit;
     longint               last_word;
+    int                   beat_index;
   } expect_t;
+
+  // Lane word that the transmitter must send, and the cycle of its take
+  typedef struct {
+    logic [WordWidth-1:0] word;
+    longint               due;
+  } lane_word_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -95,6 +103,28 @@ module tb_lphy_rx;
   int unsigned drops[PhyLanes];
   logic [PhyLanes-1:0] aligned_before = '0;
 
+  // Loopback through the lane transmitter with 256-byte flits
+  bit loopback = 1'b0;
+  tx_pattern_e tx_pattern = TP_IDLE;
+  tx_pattern_e tx_pattern_seen[5];
+  logic tx_valid = 1'b0;
+  logic [FlitWidth-1:0] tx_flit = '0;
+  logic [2:0] take;
+  logic [BeatIndexWidth-1:0] take_beat;
+  logic [PhyLanes-1:0][LaneIdWidth-1:0] lane_select;
+  logic [PhyLanes-1:0][LaneWidth-1:0] tx_lanes;
+  logic [Flit256Width-1:0] filler_flit;
+  logic [BeatsPerFlit256-1:0][BeatWidth-1:0] flit_beats;
+  bit flit_sent = 1'b0;
+  int unsigned take_count = 0;
+  int unsigned data_cycles_seen = 0;
+  int unsigned announced[$];
+  lane_word_t lane_words[$];
+  longint words_queued = 0;
+  longint beats_checked = 0;
+  longint filler_beats = 0;
+  longint lane_words_checked = 0;
+
   always #1.25 clk = ~clk;
 
   jy_lphy_rx #(
@@ -118,6 +148,26 @@ module tb_lphy_rx;
       .flit_o        (flit),
       .beat_o        (beat)
   );
+
+  jy_lphy_tx #(
+      .SpareLanes(SpareLanes)
+  ) u_tx (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .flit256_i    (flit256),
+      .flit_valid_i (tx_valid),
+      .flit_i       (tx_flit),
+      .take_o       (take),
+      .take_beat_o  (take_beat),
+      .pattern_i    (tx_pattern),
+      .width_x8_i   (width_x8),
+      .lane_select_i(lane_select),
+      .lane_data_o  (tx_lanes)
+  );
+
+  always_comb begin
+    for (int lane = 0; lane < PhyLanes; lane++) lane_select[lane] = LaneIdWidth'(select_of[lane]);
+  end
 
   function automatic logic [31:0] lock_word(int unsigned lane);
     logic [4:0] id = 5'(lane);
@@ -158,6 +208,7 @@ module tb_lphy_rx;
       expect_t entry;
       for (int i = 0; i < FlitWidth / 16; i++) entry.flit[i*16+:16] = 16'($urandom());
       entry.last_word = data_words + longint'((stream.size() + int'(FlitWidth) - 1) / int'(width));
+      entry.beat_index = -1;
       for (int i = 0; i < FlitWidth; i++) stream.push_back(entry.flit[i]);
       if (checking) expected.push_back(entry);
     end
@@ -193,16 +244,20 @@ module tb_lphy_rx;
         end
         if (entry.last_word >= data_words)
           `TB_ERROR(("flit %0d delivered before it was sent", flits_checked));
+        if (entry.beat_index >= 0 && int'(beat) != entry.beat_index)
+          `TB_ERROR(("beat %0d has index %0d, sent as %0d", flits_checked, beat, entry.beat_index));
         if (latency > longint'(LatencyBound) || latency < 0) begin
           `TB_ERROR(("flit %0d latency %0d cycles beyond the skew", flits_checked, latency));
         end
         if (int'(latency) > int'(latency_worst)) latency_worst = int'(latency);
+        if (entry.beat_index >= 0) beats_checked++;
         flits_checked++;
       end
     end
     if (rst_n && sod) sod_count++;
 
     if (pattern == P_DATA) next_data_word(data);
+    if (loopback) loopback_step();
     if (pattern == P_DESKEW) marker_count++;
     for (int phy = 0; phy < PhyLanes; phy++) begin
       bit active;
@@ -222,6 +277,7 @@ module tb_lphy_rx;
         word = word ^ burst_mask[phy];
         burst_left[phy]--;
       end
+      if (loopback) word = tx_lanes[phy];
       if (stuck[phy]) word = stuck_word[phy];
       if (dead[phy]) word = '0;
       for (int stage = HistoryDepth - 1; stage > 0; stage--)
@@ -251,6 +307,100 @@ module tb_lphy_rx;
       lane_data <= received;
     end
   end
+
+  // Check the transmitter's takes, offer it whole flits, and check its lane words against the
+  // striping and scrambler of the specification
+  task automatic loopback_step();
+    for (int stage = 4; stage > 0; stage--) tx_pattern_seen[stage] = tx_pattern_seen[stage-1];
+    tx_pattern_seen[0] = tx_pattern;
+
+    // Take cadence and beat index
+    if (tx_pattern == TP_DATA) begin
+      bit due;
+      due = !x8 || (data_cycles_seen % 2 == 0);
+      if (take[2] !== due) `TB_ERROR(("take announced %b in data cycle %0d", take[2], data_cycles_seen));
+      if (take[2]) begin
+        if (take_beat !== BeatIndexWidth'(take_count % BeatsPerFlit256))
+          `TB_ERROR(("take %0d announced as beat %0d", take_count, take_beat));
+        announced.push_back(take_count % BeatsPerFlit256);
+        take_count++;
+      end
+      data_cycles_seen++;
+    end else begin
+      if (take[2] !== 1'b0) `TB_ERROR(("take announced outside data"));
+      take_count = 0;
+      data_cycles_seen = 0;
+    end
+
+    // Lane words leave three cycles after the pattern, and a take's words two cycles after it is
+    // offered
+    if (tx_pattern_seen[3] == TP_SOD) begin
+      for (int lane = 0; lane < Lanes; lane++) lfsr[lane] = seed(lane);
+    end
+    if (tx_pattern_seen[3] == TP_DATA) begin
+      lane_word_t next;
+      logic [Lanes-1:0][LaneWidth-1:0] scrambled;
+      next = '{word: '0, due: cycle};
+      if (lane_words.size() == 0) `TB_ERROR(("data word with no beat taken"))
+      else next = lane_words.pop_front();
+      if (next.due != cycle)
+        `TB_ERROR(("lane word sent %0d cycles after the take, expected 0", cycle - next.due));
+      for (int lane = 0; lane < Lanes; lane++) begin
+        scrambled[lane] = (lane < lanes_used()) ? scramble(lane, next.word[lane*32+:32]) : IdleWord;
+      end
+      for (int phy = 0; phy < PhyLanes; phy++) begin
+        logic [LaneWidth-1:0] want;
+        want = (select_of[phy] < lanes_used()) ? scrambled[select_of[phy]] : IdleWord;
+        if (tx_lanes[phy] !== want)
+          `TB_ERROR(("data word %0d: physical lane %0d sends %h, expected %h", data_words, phy,
+                     tx_lanes[phy], want));
+      end
+      lane_words_checked++;
+      push_cycle[data_words] = cycle;
+      data_words++;
+    end else if (tx_pattern_seen[4] == TP_DATA) begin
+      // The end of data drops at most the upper half of an x8 beat
+      if (lane_words.size() > (x8 ? 1 : 0))
+        `TB_ERROR(("%0d taken lane words dropped at the end of data", lane_words.size()));
+      lane_words.delete();
+    end
+
+    // Offer a beat for the take one cycle ahead, a whole flit or a whole gap at a time
+    tx_valid <= 1'b0;
+    tx_flit  <= {17{$urandom()}};
+    if (take[1]) begin
+      int unsigned index;
+      logic [BeatWidth-1:0] sent;
+      expect_t entry;
+      index = 0;
+      if (announced.size() == 0) `TB_ERROR(("take without an announcement"))
+      else index = announced.pop_front();
+      if (index == 0) begin
+        flit_sent = ($urandom_range(5) != 0);
+        for (int b = 0; b < BeatsPerFlit256; b++) begin
+          for (int w = 0; w < BeatWidth / 32; w++) flit_beats[b][32*w+:32] = $urandom();
+        end
+      end
+      sent = flit_sent ? flit_beats[index] : filler_flit[BeatWidth*index+:BeatWidth];
+      if (!flit_sent) filler_beats++;
+      if (flit_sent) begin
+        tx_valid <= 1'b1;
+        tx_flit  <= FlitWidth'(sent);
+      end
+      if (x8) begin
+        lane_words.push_back('{word: WordWidth'(sent[BeatWidth/2-1:0]), due: cycle + 2});
+        lane_words.push_back('{word: WordWidth'(sent[BeatWidth-1:BeatWidth/2]), due: cycle + 3});
+      end else begin
+        lane_words.push_back('{word: sent, due: cycle + 2});
+      end
+      entry.flit = FlitWidth'(sent);
+      entry.beat_index = int'(index);
+      entry.last_word = words_queued + (x8 ? 1 : 0);
+      words_queued += x8 ? 2 : 1;
+      if (checking) expected.push_back(entry);
+    end
+
+  endtask
 
   // Count lost alignments while the search runs
   always @(posedge clk) begin
@@ -431,6 +581,74 @@ module tb_lphy_rx;
     $display("  %0d data words, %0d flits checked so far", data_words, flits_checked);
   endtask
 
+  // Deskew, start of data and one data run through the lane transmitter, stopped just after the
+  // take of the cut beat
+  task automatic loopback_data_run(int unsigned cut_beat);
+    int unsigned waited;
+    int unsigned sod_before;
+    longint complete;
+    tx_pattern = TP_DESKEW;
+    wait_cycles(5 + $urandom_range(20));
+    deskew_start = 1'b1;
+    wait_cycles(1);
+    deskew_start = 1'b0;
+    waited = 0;
+    while (!deskew_done && !deskew_fail && waited < 200) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (!deskew_done) `TB_ERROR(("deskew did not finish (fail %0b)", deskew_fail));
+    $display("  deskew done in %0d cycles, latest lane %0d cycles late", waited, max_delay);
+
+    wait_cycles($urandom_range(30));
+    sod_before = sod_count;
+    expected.delete();
+    announced.delete();
+    data_words = 0;
+    words_queued = 0;
+    checking = 1'b1;
+    tx_pattern = TP_SOD;
+    wait_cycles(1);
+    tx_pattern = TP_DATA;
+    wait_cycles(200 + $urandom_range(400));
+    while (!(take[2] && take_beat == BeatIndexWidth'(cut_beat))) wait_cycles(1);
+    wait_cycles(1);
+    tx_pattern = TP_LOCK;
+    wait_cycles(30);
+
+    if (sod_count != sod_before + 1)
+      `TB_ERROR(("expected one start of data, saw %0d", sod_count - sod_before));
+    complete = 0;
+    foreach (expected[i]) if (expected[i].last_word < data_words) complete++;
+    if (complete != 0) `TB_ERROR(("%0d complete beats were not delivered", complete));
+    checking = 1'b0;
+    expected.delete();
+    $display("  %0d data words, stopped after beat %0d, %0d beats checked so far", data_words,
+             cut_beat, beats_checked);
+  endtask
+
+  // Lane transmitter to receiver with 256-byte flits, two data runs on one channel
+  task automatic run_loopback_session(int unsigned index, bit want_x8, int unsigned wiring,
+                                      int unsigned dead_count, int unsigned cut_beat);
+    $display("loopback session %0d: x%0d, wiring %0d, %0d dead lanes, 256-byte flits", index,
+             want_x8 ? 8 : 16, wiring, dead_count);
+    x8 = want_x8;
+    width_x8 = 1'b0;
+    pattern = P_IDLE;
+    flit256 = 1'b1;
+    loopback = 1'b1;
+    tx_pattern = TP_LOCK;
+    set_channel(wiring, dead_count, MaxSkew);
+    align_enable = 1'b1;
+    wait_cycles(40);
+    check_alignment();
+    align_enable = 1'b0;
+    set_map();
+    width_x8 = x8;
+    loopback_data_run(cut_beat);
+    loopback_data_run($urandom_range(BeatsPerFlit256 - 1));
+  endtask
+
   function automatic int unsigned receiver_of(int unsigned tx);
     for (int rx = 0; rx < PhyLanes; rx++) if (wiring_of[rx] == tx) return rx;
     return 0;
@@ -561,6 +779,8 @@ module tb_lphy_rx;
       for (int stage = 0; stage < HistoryDepth; stage++) history[lane][stage] = '0;
     end
     for (int lane = 0; lane < Lanes; lane++) lfsr[lane] = '0;
+    for (int stage = 0; stage < 5; stage++) tx_pattern_seen[stage] = TP_IDLE;
+    filler_flit = retry_idle_flit256();
 
     wait_cycles(4);
     rst_n = 1'b1;
@@ -569,6 +789,24 @@ module tb_lphy_rx;
     // Alignment only in this run
     if ($test$plusargs("alignment")) begin
       run_alignment();
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // 256-byte flits only in this run
+    if ($test$plusargs("flit256")) begin
+      run_loopback_session(0, 1'b0, 1, 1, 1);
+      run_loopback_session(1, 1'b1, 2, 3, 2);
+      run_loopback_session(2, 1'b0, 2, 2, 0);
+      run_loopback_session(3, 1'b1, 1, 0, 1);
+      run_loopback_session(4, 1'b0, 0, 0, 2);
+      run_loopback_session(5, 1'b1, 0, 10, 0);
+      $display("%0d beats checked, %0d of them filler, %0d lane words checked", beats_checked,
+               filler_beats, lane_words_checked);
+      $display("worst latency %0d cycles after the latest lane word", latency_worst);
+      if (beats_checked < 2000) `TB_ERROR(("too few beats checked"));
+      if (filler_beats == 0) `TB_ERROR(("no filler beat sent"));
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED");
       $finish;
