@@ -13,3 +13,4 @@ ${JY_ROOT}/rtl/phy/jy_train.sv
 ${JY_ROOT}/dv/unit/train/tb_train_lanes.sv
 ${JY_ROOT}/dv/unit/train/tb_train_end.sv
 ${JY_ROOT}/dv/unit/train/tb_train.sv
+${JY_ROOT}/dv/unit/train/tb_train_incapable.sv

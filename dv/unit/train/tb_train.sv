@@ -8,9 +8,12 @@
     $error args; \
   end
 
-module tb_train;
+module tb_train
   import jy_pkg::*;
   import jy_reg_pkg::*;
+#(
+    parameter bit CapableB = 1'b1
+);
 
   localparam int unsigned SpareLanes = 2;
   localparam int unsigned PhyLanes = Lanes + SpareLanes;
@@ -110,6 +113,8 @@ module tb_train;
   int unsigned cut_from_a = 0;
   logic [SidebandDelay-1:0] cut_b_line = '0;
   logic [SidebandDelay-1:0] cut_a_line = '0;
+  bit cut_mode_frames_from_b = 1'b0;
+  longint mode_frames_checked = 0;
   longint latency_min = 1000;
   longint latency_max = 0;
 
@@ -141,7 +146,8 @@ module tb_train;
 
   tb_train_end #(
       .SpareLanes(SpareLanes),
-      .Name      ("B")
+      .Name      ("B"),
+      .Flit256Cap(CapableB)
   ) u_b (
       .clk_i            (clk),
       .rst_ni           (rst_b_n),
@@ -198,7 +204,8 @@ module tb_train;
   always @(posedge clk) begin
     cut_b_line <= {
       cut_b_line[SidebandDelay-2:0],
-      cut_from_b != 0 && rank(int'(u_b.u_train.frame_state_q)) >= cut_from_b
+      (cut_from_b != 0 && rank(int'(u_b.u_train.frame_state_q)) >= cut_from_b) ||
+          (cut_mode_frames_from_b && int'(u_b.u_train.frame_state_q) inside {StateHello, StateLock})
     };
     cut_a_line <= {
       cut_a_line[SidebandDelay-2:0],
@@ -262,6 +269,25 @@ module tb_train;
     end
   end
 
+  // HELLO and LOCK frames carry the capable and enabled bits of their sender, and zeros above
+  function automatic void check_mode_frame(string receiver, logic [23:0] message, logic capable,
+                                            logic enabled);
+    if (int'(message[3:0]) inside {StateHello, StateLock}) begin
+      mode_frames_checked++;
+      if (message[6] !== capable || message[7] !== enabled || message[23:8] !== '0) begin
+        `TB_ERROR(("%s took a frame in state %0d with message %h, expected capable %0b, enabled %0b",
+                   receiver, message[3:0], message, capable, enabled));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_b_n && u_b.u_train.rx_valid)
+      check_mode_frame("B", 24'(u_b.u_train.rx_msg), 1'b1, flit256_en_a);
+    if (rst_a_n && u_a.u_train.rx_valid)
+      check_mode_frame("A", 24'(u_a.u_train.rx_msg), CapableB, CapableB && flit256_en_b);
+  end
+
   // Count events and measure flit latency from A to B
   always @(posedge clk) begin
     cycle++;
@@ -279,7 +305,7 @@ module tb_train;
       fails[1] += uncorr_b.valid && uncorr_b.cause == UE_TRAIN_FAIL;
       far_freshes[1] += far_fresh_b;
     end
-    if (rst_b_n && u_b.rx_flit_valid && u_b.rx_flit != u_b.retry_idle() && u_a.sent_cycle.exists(
+    if (rst_b_n && u_b.rx_flit_valid && !u_b.rx_filler && u_a.sent_cycle.exists(
             u_b.rx_flit[31:0]
         )) begin
       longint latency;
@@ -290,6 +316,22 @@ module tb_train;
         `TB_ERROR(("flit latency %0d over %0d", latency, LatencyBound));
     end
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
+  end
+
+  // Each beat arrives with the index that the far end sent it at
+  always @(posedge clk) begin
+    if (rst_b_n && u_b.rx_flit_valid && u_b.flit256_o && !u_b.rx_filler &&
+        u_a.sent_index.exists(u_b.rx_flit[31:0]) &&
+        int'(u_b.rx_beat) != u_a.sent_index[u_b.rx_flit[31:0]]) begin
+      `TB_ERROR(("B: beat %0d received with index %0d, sent as %0d", u_b.rx_flit[31:0],
+                 u_b.rx_beat, u_a.sent_index[u_b.rx_flit[31:0]]));
+    end
+    if (rst_a_n && u_a.rx_flit_valid && u_a.flit256_o && !u_a.rx_filler &&
+        u_b.sent_index.exists(u_a.rx_flit[31:0]) &&
+        int'(u_a.rx_beat) != u_b.sent_index[u_a.rx_flit[31:0]]) begin
+      `TB_ERROR(("A: beat %0d received with index %0d, sent as %0d", u_a.rx_flit[31:0],
+                 u_a.rx_beat, u_b.sent_index[u_a.rx_flit[31:0]]));
+    end
   end
 
   task automatic wait_cycles(int unsigned count);
@@ -458,6 +500,195 @@ module tb_train;
     if (fails[0] != fails_a) `TB_ERROR(("%s: A failed the training", step));
   endtask
 
+  // Mode in use at both ends, and the mode fields of the status. An end that has taken no HELLO
+  // or LOCK frame since its reset shows the far bits as 0.
+  task automatic expect_mode(string step, bit mode, bit a_heard = 1'b1);
+    longint beats_a;
+    longint beats_b;
+    if (flit256_a !== mode || flit256_b !== mode)
+      `TB_ERROR(("%s: 256-byte flits %0b %0b, expected %0b", step, flit256_a, flit256_b, mode));
+    if (status_a.flit256 !== mode || status_b.flit256 !== mode)
+      `TB_ERROR(("%s: status shows the mode as %0b %0b", step, status_a.flit256, status_b.flit256));
+    if (!status_a.flit256_cap || !status_b.flit256_cap || status_a.far_flit256_cap !== a_heard ||
+        !status_b.far_flit256_cap)
+      `TB_ERROR(("%s: capable bits %0b %0b, far %0b %0b", step, status_a.flit256_cap,
+                 status_b.flit256_cap, status_a.far_flit256_cap, status_b.far_flit256_cap));
+    if (status_a.far_flit256_en !== (a_heard && flit256_en_b) ||
+        status_b.far_flit256_en !== flit256_en_a)
+      `TB_ERROR(("%s: far enabled bits %0b %0b, expected %0b %0b", step, status_a.far_flit256_en,
+                 status_b.far_flit256_en, a_heard && flit256_en_b, flit256_en_a));
+    beats_a = u_a.rx_beats;
+    beats_b = u_b.rx_beats;
+    wait_cycles(200);
+    if (mode && (u_a.rx_beats - beats_a < 50 || u_b.rx_beats - beats_b < 50))
+      `TB_ERROR(("%s: too few beats received", step));
+    if (!mode && (u_a.rx_beats != beats_a || u_b.rx_beats != beats_b))
+      `TB_ERROR(("%s: beats received in the 528-bit mode", step));
+    $display("  %s: %0s flits", step, mode ? "256-byte" : "528-bit");
+  endtask
+
+  // Cut B's HELLO and LOCK frames toward A, restart A while B is in ACTIVE and let A leave HELLO
+  // on B's ACTIVE frames, then check A against B's REPORT frames
+  task automatic lock_rule_step(bit a_enabled);
+    int unsigned waited;
+    string step;
+    step = a_enabled ? "LOCK rule, A enabled" : "LOCK rule, A disabled";
+    flit256_en_a = a_enabled;
+    u_a.tolerate = 1'b1;
+    u_b.tolerate = 1'b1;
+    cut_mode_frames_from_b = 1'b1;
+    cut_from_a = StateHello;
+    rst_a_n = 1'b0;
+    fresh_a = 1'b1;
+    fresh_b = 1'b1;
+    wait_cycles(10);
+    rst_a_n = 1'b1;
+    waited = 0;
+    while (status_a.train_state != 4'(StateLock) && waited < TrainBound) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (status_a.train_state != 4'(StateLock) || status_b.train_state != 4'(StateActive))
+      `TB_ERROR(("%s: states %0d %0d, expected A in LOCK and B in ACTIVE", step,
+                 status_a.train_state, status_b.train_state));
+
+    // Let A's frames through, so B restarts and reaches REPORT
+    cut_from_a = 0;
+    waited = 0;
+    while (status_b.train_state != 4'(StateReport) && waited < TrainBound) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (status_b.train_state != 4'(StateReport) || status_a.train_state != 4'(StateLock))
+      `TB_ERROR(("%s: states %0d %0d, expected A in LOCK and B in REPORT", step,
+                 status_a.train_state, status_b.train_state));
+    waited = 0;
+    while (status_a.train_state == 4'(StateLock) && waited < 3 * LimitFrame) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (a_enabled && status_a.train_state != 4'(StateLock))
+      `TB_ERROR(("%s: A left LOCK without a HELLO or LOCK frame from B", step));
+    if (!a_enabled && status_a.train_state != 4'(StateReport))
+      `TB_ERROR(("%s: A stayed in LOCK with B's REPORT frames arriving", step));
+    $display("  %s: A %s LOCK with B in REPORT", step, a_enabled ? "stays in" : "leaves");
+
+    // Up again, after A's LOCK time limit when it waits
+    cut_mode_frames_from_b = 1'b0;
+    waited = 0;
+    while (!(up_a && up_b) && waited < 2 * StateLimit) begin
+      wait_cycles(1);
+      waited++;
+    end
+    expect_up(step, 1'b0, 1000);
+    expect_mode(step, a_enabled, a_enabled);
+    fresh_a = 1'b0;
+    fresh_b = 1'b0;
+  endtask
+
+  // Mode choice, frame bits, the mode kept over retrains, and a change with a fresh link layer
+  task automatic run_flit256();
+    int unsigned dead_a;
+    $display("bring-up with 256-byte flits enabled at both ends");
+    flit256_en_a = 1'b1;
+    flit256_en_b = 1'b1;
+    wait_cycles(4);
+    rst_a_n = 1'b1;
+    rst_b_n = 1'b1;
+    u_a.skip_some = 1'b1;
+    u_b.skip_some = 1'b1;
+    expect_up("bring-up", 1'b0, 2000);
+    expect_mode("bring-up", 1'b1);
+    fresh_a = 1'b0;
+    fresh_b = 1'b0;
+
+    $display("retrain on a PHY reinitialization request keeps the mode");
+    pulse(reinit_a);
+    wait_cycles(2);
+    if (up_a) `TB_ERROR(("A still up after its reinitialization request"));
+    expect_up("retrain", 1'b0, 1500);
+    expect_mode("retrain", 1'b1);
+
+    $display("the enable falls at A, and a retrain without a fresh link layer keeps the mode");
+    flit256_en_a = 1'b0;
+    u_a.tolerate = 1'b1;
+    u_b.tolerate = 1'b1;
+    shuffle_lanes();
+    pulse(retrain_b);
+    wait_down();
+    expect_up("register retrain", 1'b0, 1500);
+    expect_mode("register retrain", 1'b1);
+
+    $display("repair: one lane from A to B dies");
+    dead_a = $urandom_range(Lanes - 1);
+    u_a.tolerate = 1'b1;
+    u_b.tolerate = 1'b1;
+    u_a_to_b.dead[dead_a] = 1'b1;
+    wait_down();
+    expect_up("repair", 1'b0, 1500);
+    expect_mode("repair", 1'b1);
+    if (repairs[1] == 0 && repairs[0] == 0) `TB_ERROR(("no repair event"));
+
+    $display("degrade: two more lanes from A to B die");
+    u_a.tolerate = 1'b1;
+    u_b.tolerate = 1'b1;
+    u_a_to_b.dead[(dead_a+5)%PhyLanes] = 1'b1;
+    u_a_to_b.dead[(dead_a+11)%PhyLanes] = 1'b1;
+    wait_down();
+    expect_up("degrade", 1'b1, 1500);
+    expect_mode("degrade", 1'b1);
+
+    $display("back to x16 once the lanes recover");
+    for (int lane = 0; lane < PhyLanes; lane++) u_a_to_b.dead[lane] = 1'b0;
+    pulse(reinit_b);
+    wait_down();
+    expect_up("recover", 1'b0, 1500);
+    expect_mode("recover", 1'b1);
+
+    $display("LL_Reset at both ends with A disabled gives 528-bit flits");
+    fresh_a = 1'b1;
+    fresh_b = 1'b1;
+    pulse(retrain_a);
+    wait_down();
+    expect_up("mismatch", 1'b0, 1500);
+    expect_mode("mismatch", 1'b0);
+    fresh_a = 1'b0;
+    fresh_b = 1'b0;
+
+    $display("LL_Reset at both ends with both enabled gives 256-byte flits again");
+    flit256_en_a = 1'b1;
+    fresh_a = 1'b1;
+    fresh_b = 1'b1;
+    pulse(retrain_b);
+    wait_down();
+    expect_up("enabled again", 1'b0, 1500);
+    expect_mode("enabled again", 1'b1);
+    fresh_a = 1'b0;
+    fresh_b = 1'b0;
+
+    $display("reset of A alone, both link layers fresh, chooses the mode again");
+    u_a.tolerate = 1'b1;
+    u_b.tolerate = 1'b1;
+    rst_a_n = 1'b0;
+    fresh_a = 1'b1;
+    fresh_b = 1'b1;
+    wait_cycles(10);
+    rst_a_n = 1'b1;
+    wait_cycles(1);
+    if (flit256_a || status_a.flit256 || status_a.far_flit256_en)
+      `TB_ERROR(("A shows the mode in the first cycle after reset"));
+    wait_down();
+    expect_up("reset of A", 1'b0, 1500);
+    expect_mode("reset of A", 1'b1);
+    fresh_a = 1'b0;
+    fresh_b = 1'b0;
+
+    $display("LOCK rule with A enabled, B's HELLO and LOCK frames cut");
+    lock_rule_step(1'b1);
+    $display("LOCK rule with A disabled, B's HELLO and LOCK frames cut");
+    lock_rule_step(1'b0);
+  endtask
+
   // Leave reset together and come up
   task automatic bring_up();
     wait_cycles(4);
@@ -588,6 +819,44 @@ module tb_train;
           "events: retrain %0d/%0d repair %0d/%0d degrade %0d/%0d fail %0d/%0d restart %0d/%0d",
           retrains[0], retrains[1], repairs[0], repairs[1], degrades[0], degrades[1], fails[0],
           fails[1], restarts[0], restarts[1]);
+      errors += u_a.errors + u_b.errors;
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // A far end that cannot use 256-byte flits, and enables them anyway
+    if (!CapableB) begin
+      $display("bring-up with the mode enabled at both ends and B not capable");
+      flit256_en_a = 1'b1;
+      flit256_en_b = 1'b1;
+      wait_cycles(4);
+      rst_a_n = 1'b1;
+      rst_b_n = 1'b1;
+      expect_up("bring-up", 1'b0, 2000);
+      if (flit256_a || flit256_b || status_a.flit256 || status_b.flit256)
+        `TB_ERROR(("256-byte flits chosen with an end not capable"));
+      if (status_b.flit256_cap || status_a.far_flit256_cap || status_a.far_flit256_en ||
+          !status_a.flit256_cap || !status_b.far_flit256_cap || !status_b.far_flit256_en)
+        `TB_ERROR(("capable and enabled bits: A %0b far %0b %0b, B %0b far %0b %0b",
+                   status_a.flit256_cap, status_a.far_flit256_cap, status_a.far_flit256_en,
+                   status_b.flit256_cap, status_b.far_flit256_cap, status_b.far_flit256_en));
+      $display("  528-bit flits, %0d HELLO and LOCK frames checked", mode_frames_checked);
+      if (mode_frames_checked == 0) `TB_ERROR(("no HELLO or LOCK frame checked"));
+      errors += u_a.errors + u_b.errors;
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // 256-byte flits only in this run
+    if ($test$plusargs("flit256")) begin
+      run_flit256();
+      $display("%0d HELLO and LOCK frames checked, %0d and %0d beats received", mode_frames_checked,
+               u_a.rx_beats, u_b.rx_beats);
+      $display("flits A to B: %0d fillers, latency %0d to %0d cycles", u_b.rx_fillers, latency_min,
+               latency_max);
+      if (mode_frames_checked == 0) `TB_ERROR(("no HELLO or LOCK frame checked"));
       errors += u_a.errors + u_b.errors;
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED");

@@ -6,6 +6,7 @@ module tb_train_end
 #(
     parameter int unsigned SpareLanes = 2,
     parameter string Name = "end",
+    parameter bit Flit256Cap = 1'b1,
     localparam int unsigned PhyLanes = Lanes + SpareLanes
 ) (
     input  logic                                           clk_i,
@@ -65,6 +66,15 @@ module tb_train_end
   int unsigned take_window = 0;
   int unsigned take_count = 0;
 
+  // 256-byte flits: a numbered beat per take, whole flits skipped, and the beat index of each
+  logic [BeatIndexWidth-1:0] next_take_beat = '0;
+  logic [Flit256Width-1:0] filler_flit;
+  logic rx_filler;
+  bit skip_flit = 1'b0;
+  int unsigned sent_index[int unsigned];
+  int unsigned data_cycles = 0;
+  longint rx_beats = 0;
+
   jy_lphy_tx #(
       .SpareLanes(SpareLanes)
   ) u_tx (
@@ -104,7 +114,8 @@ module tb_train_end
   );
 
   jy_train #(
-      .SpareLanes(SpareLanes)
+      .SpareLanes(SpareLanes),
+      .Flit256Cap(Flit256Cap)
   ) u_train (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -144,6 +155,14 @@ module tb_train_end
     return value;
   endfunction
 
+  // Beat of a 256-byte flit, the numbered flit cut to the beat width
+  function automatic logic [FlitWidth-1:0] make_beat(int unsigned seq);
+    logic [FlitWidth-1:0] value;
+    value = make_flit(seq);
+    value[FlitWidth-1:BeatWidth] = '0;
+    return value;
+  endfunction
+
   // Retry.Idle as the link layer specification lays it out
   function automatic logic [FlitWidth-1:0] retry_idle();
     logic [PayloadWidth-1:0] payload;
@@ -163,6 +182,12 @@ module tb_train_end
 
   always @(posedge clk_i) cycle++;
 
+  initial filler_flit = jy_fec_pkg::retry_idle_flit256();
+
+  // Filler of the mode in use, the beat of its index with 256-byte flits
+  assign rx_filler = flit256_o ? (rx_flit == FlitWidth'(filler_flit[BeatWidth*rx_beat+:BeatWidth])) :
+      (rx_flit == retry_idle());
+
   // Offer a flit on every take, now and then leaving one out
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,7 +195,18 @@ module tb_train_end
       flit <= '0;
     end else begin
       if (flit_valid && take[0]) sent_cycle[flit[31:0]] = cycle;
-      if (take[1] && !(skip_some && $urandom_range(99) == 0)) begin
+      next_take_beat <= take_beat;
+      if (flit256_o) begin
+        if (take[1] && next_take_beat == '0) skip_flit = skip_some && $urandom_range(24) == 0;
+        if (take[1] && !skip_flit) begin
+          flit_valid <= 1'b1;
+          flit <= make_beat(tx_seq);
+          sent_index[tx_seq] = next_take_beat;
+          tx_seq++;
+        end else begin
+          flit_valid <= 1'b0;
+        end
+      end else if (take[1] && !(skip_some && $urandom_range(99) == 0)) begin
         flit_valid <= 1'b1;
         flit <= make_flit(tx_seq);
         tx_seq++;
@@ -189,7 +225,18 @@ module tb_train_end
       end
       take_history <= {take[2], take[1]};
       if (pattern == TP_DATA && take[2]) take_count++;
-      if (pattern == TP_DATA) begin
+
+      // With 256-byte flits x16 takes in every data cycle and x8 in every other one
+      if (flit256_o && pattern == TP_DATA) begin
+        if (take[2] !== (!width_x8 || data_cycles % 2 == 0)) begin
+          errors++;
+          $error("%s: take %b in data cycle %0d at x%0d", Name, take[2], data_cycles,
+                 width_x8 ? 8 : 16);
+        end
+        data_cycles++;
+        take_window = 0;
+        take_count = 0;
+      end else if (pattern == TP_DATA) begin
         take_window++;
         if (take_window == 33) begin
           if (take_count != (width_x8 ? 16 : 32)) begin
@@ -202,6 +249,7 @@ module tb_train_end
       end else begin
         take_window = 0;
         take_count  = 0;
+        data_cycles = 0;
       end
     end else begin
       take_history <= '0;
@@ -212,9 +260,9 @@ module tb_train_end
   always @(posedge clk_i) begin
     if (rst_ni && !phy_up_o) down_since_last = 1'b1;
     if (rst_ni && rx_flit_valid) begin
-      if (rx_flit == retry_idle()) begin
+      if (rx_filler) begin
         rx_fillers++;
-      end else if (rx_flit != make_flit(rx_flit[31:0])) begin
+      end else if (rx_flit != (flit256_o ? make_beat(rx_flit[31:0]) : make_flit(rx_flit[31:0]))) begin
         rx_garbled++;
         if (!tolerate) begin
           errors++;
@@ -232,6 +280,7 @@ module tb_train_end
           end
           rx_lost += longint'(rx_flit[31:0] - rx_last_seq - 1);
         end
+        if (flit256_o) rx_beats++;
         rx_any = 1'b1;
         rx_last_seq = rx_flit[31:0];
         down_since_last = 1'b0;
