@@ -39,6 +39,10 @@
 #define JY_BUILD_CONFIG       0x088u
 #define JY_TRAIN_CTRL         0x08Cu
 #define JY_CNT_TRAIN_RESTART  0x090u
+#define JY_FLIT_MODE          0x094u
+#define JY_CNT_FEC_CORR       0x098u
+#define JY_CNT_FEC_UNCORR     0x09Cu
+#define JY_FEC_LOG            0x0A0u
 
 /* Field access */
 #define JY_FIELD_GET(reg, name)   (((reg) & name##_MASK) >> name##_SHIFT)
@@ -179,6 +183,7 @@
 #define JY_CORR_REPAIR                      0x00000040u
 #define JY_CORR_DEGRADE                     0x00000080u
 #define JY_CORR_TRAIN_RESTART               0x00000100u
+#define JY_CORR_FEC_CORRECTED               0x00000200u
 
 /* PROTO_STATUS */
 #define JY_PROTO_MEM_TAG_REUSE              0x00000001u
@@ -193,6 +198,7 @@
 #define JY_IRQ_CORR                         0x00000002u
 #define JY_IRQ_PROTO                        0x00000004u
 #define JY_IRQ_LINK_CHANGE                  0x00000008u
+#define JY_IRQ_FEC                          0x00000010u
 
 /* BUILD_CONFIG */
 #define JY_BUILD_CACHE_EN_SHIFT             0
@@ -211,5 +217,30 @@
 #define JY_TRAIN_RETRAIN_MASK               0x00000001u
 #define JY_TRAIN_LANE_DISABLE_SHIFT         8
 #define JY_TRAIN_LANE_DISABLE_MASK          0x03FFFF00u
+
+/* FLIT_MODE, reset value in a build that can use 256-byte flits and in one that cannot */
+#define JY_FLIT_MODE_FLIT256_EN_SHIFT       0
+#define JY_FLIT_MODE_FLIT256_EN_MASK        0x00000001u
+#define JY_FLIT_MODE_FLIT256_CAP_SHIFT      8
+#define JY_FLIT_MODE_FLIT256_CAP_MASK       0x00000100u
+#define JY_FLIT_MODE_FAR_CAP_SHIFT          9
+#define JY_FLIT_MODE_FAR_CAP_MASK           0x00000200u
+#define JY_FLIT_MODE_FAR_EN_SHIFT           10
+#define JY_FLIT_MODE_FAR_EN_MASK            0x00000400u
+#define JY_FLIT_MODE_FLIT256_ACTIVE_SHIFT   16
+#define JY_FLIT_MODE_FLIT256_ACTIVE_MASK    0x00010000u
+#define JY_FLIT_MODE_RESET                  0x00000100u
+#define JY_FLIT_MODE_RESET_NO_FLIT256       0x00000000u
+
+/* FEC_LOG */
+#define JY_FEC_LOG_BYTE_SHIFT               0
+#define JY_FEC_LOG_BYTE_MASK                0x000000FFu
+#define JY_FEC_LOG_CW_ERR_SHIFT             8
+#define JY_FEC_LOG_CW_ERR_MASK              0x00000F00u
+#define JY_FEC_LOG_UNCORR_SHIFT             30
+#define JY_FEC_LOG_UNCORR_MASK              0x40000000u
+#define JY_FEC_LOG_VALID_SHIFT              31
+#define JY_FEC_LOG_VALID_MASK               0x80000000u
+#define JY_FEC_LOG_RESET                    0x00000000u
 
 #endif
