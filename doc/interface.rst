@@ -863,7 +863,9 @@ tag, entry or register field, or states that the order is free.
    * - An APB write and a hardware update of one field in the same cycle
      - The access types under Registers give the outcome. A new
        uncorrectable error in the cycle that clears UE_VALID becomes the
-       first error of the re-armed log.
+       first error of the re-armed log, and a corrected or uncorrectable
+       flit in the cycle that clears FEC_LOG.VALID becomes the logged
+       flit.
    * - An APB read and a hardware update of the field it reads
      - The read returns the value that the field held in the setup phase.
        An update at the edge that ends the setup phase, or in the access

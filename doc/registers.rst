@@ -116,6 +116,15 @@ Register map
    * - 0x090
      - CNT_TRAIN_RESTART
      - Training restarts after a time limit
+   * - 0x094
+     - FLIT_MODE
+     - 256-byte flit enable, capability and mode in use
+   * - 0x098, 0x09C
+     - CNT_FEC_CORR, CNT_FEC_UNCORR
+     - FEC counters
+   * - 0x0A0
+     - FEC_LOG
+     - First flit that the FEC corrected or could not correct
 
 Link layer registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -310,7 +319,8 @@ and that have not been used.
 Block registers
 ~~~~~~~~~~~~~~~
 
-Every register in this group resets to 0, except BUILD_CONFIG.
+Every register in this group resets to 0, except BUILD_CONFIG and
+FLIT_MODE.FLIT256_CAP, which show the build.
 
 .. list-table:: LINK_STATUS (0x040)
    :header-rows: 1
@@ -437,7 +447,7 @@ cleared.
      - Set when
    * - 0
      - CRC_ERROR
-     - A flit failed its CRC
+     - A flit failed its CRC, or the FEC could not correct it
    * - 1
      - RETRY_REQ_RCVD
      - A Retry.Req was received
@@ -462,6 +472,9 @@ cleared.
    * - 8
      - TRAIN_RESTART
      - Training reached the time limit of a state and started again
+   * - 9
+     - FEC_CORRECTED
+     - The FEC corrected a flit
 
 .. list-table:: PROTO_STATUS (0x064), all RW1C
    :header-rows: 1
@@ -518,6 +531,10 @@ is high, one cycle after the status.
      - LINK_CHANGE
      - RW1C
      - LINK_STATUS.LINK_UP changed
+   * - 4
+     - FEC
+     - RO
+     - FEC_LOG.VALID
 
 The counters are RW, 32 bits, and stop at 0xFFFFFFFF. Writing one sets its
 value, and an event in the same cycle counts on the written value.
@@ -550,6 +567,13 @@ value, and an event in the same cycle counts on the written value.
    * - 0x090
      - CNT_TRAIN_RESTART
      - Training restarts after a time limit
+   * - 0x098
+     - CNT_FEC_CORR
+     - Flits corrected by the FEC
+   * - 0x09C
+     - CNT_FEC_UNCORR
+     - Flits that the FEC could not correct, or whose CRC failed after a
+       correction. They also count in CNT_CRC.
 
 .. list-table:: BUILD_CONFIG (0x088), RO
    :header-rows: 1
@@ -599,3 +623,64 @@ The default build reads 0x00078821.
      - RW
      - Physical lanes that training must not use, one bit per lane. Bits of
        absent spare lanes read 0.
+
+.. list-table:: FLIT_MODE (0x094)
+   :header-rows: 1
+   :widths: 12 28 10 50
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - FLIT256_EN
+     - RW
+     - Enables 256-byte flits at the next link up with a fresh link layer
+   * - 8
+     - FLIT256_CAP
+     - RO
+     - This build can use 256-byte flits
+   * - 9
+     - FAR_CAP
+     - RO
+     - The capable bit of the far end's last HELLO or LOCK frame
+   * - 10
+     - FAR_EN
+     - RO
+     - The enabled bit of the far end's last HELLO or LOCK frame
+   * - 16
+     - FLIT256_ACTIVE
+     - RO
+     - The link session uses 256-byte flits
+
+Training reads FLIT256_EN as it loads each HELLO or LOCK frame, so a write in
+the first cycles after a reset takes effect in the first training. The field
+must not change while training runs from HELLO to DESKEWED (see
+:ref:`flit256`).
+
+.. list-table:: FEC_LOG (0x0A0)
+   :header-rows: 1
+   :widths: 12 28 10 50
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 7:0
+     - BYTE
+     - RO
+     - Flit byte corrected in the lowest codeword that needed a correction,
+       0 for an uncorrectable flit
+   * - 11:8
+     - CW_ERR
+     - RO
+     - Codewords whose syndromes were not zero
+   * - 30
+     - UNCORR
+     - RO
+     - The logged flit was uncorrectable
+   * - 31
+     - VALID
+     - RW1C
+     - The log holds a flit. Writing 1 clears the whole log, and the next
+       corrected or uncorrectable flit is logged.
