@@ -427,3 +427,64 @@ Registers
 CORR_STATUS bit 9, FEC_CORRECTED (RW1C), is set when the FEC corrects a flit.
 An uncorrectable flit sets CRC_ERROR (bit 0). IRQ_STATUS bit 4, FEC (RO), is
 FEC_LOG.VALID, and bit 1 (CORR) also covers FEC_CORRECTED.
+
+.. _flit256-lane-phy:
+
+Lane PHY and training in this mode
+----------------------------------
+
+``jy_lphy_tx`` takes one beat per take on ``flit_i[511:0]`` and sends it
+without the gearbox. At x16 it takes a beat in every data cycle. At x8 it takes
+one in the first data cycle and in every second cycle after it, and sends the
+upper half of the beat in the cycle after the take. ``take_o`` keeps the
+lookahead of the 528-bit mode, and ``take_beat_o`` gives the beat index of the
+take that ``take_o[2]`` announces, counted from the first take after the start
+of data. The link layer begins a flit at the take of index 0 and offers all
+four beats of a flit or none of them. At a take without ``flit_valid_i`` the
+transmitter sends the beat of the Retry.Idle flit that has the take's index,
+so four takes without an offer make one whole Retry.Idle. When the pattern
+leaves ``TP_DATA``, the takes already announced still happen. At x8 the upper
+half of the last beat can then be lost, and the receiver drops the partial
+flit as `Interrupted flits`_ describes.
+
+``jy_lphy_rx`` delivers each beat on ``flit_o[511:0]`` with ``flit_valid_o``
+and its index on ``beat_o``, counted from the first data word after the start
+of data. Bits 527:512 of ``flit_o`` are zero. At x8 it joins the two halves and
+delivers a beat after every second data word.
+
+.. list-table:: Lane PHY timing in both modes
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Path (cycles)
+     - 528-bit flits
+     - 256-byte flits
+   * - Flit or beat taken to the lane output register
+     - 0, its last bits 1 later when the gearbox holds them
+     - 0, the upper half at x8 1 later
+   * - Last lane word on the latest lane to ``flit_valid_o``
+     - 2
+     - 2
+   * - ``tx_pattern_o`` = ``TP_SOD`` to the start-of-data word on the lanes
+     - 3
+     - 3
+
+With 256-byte flits the path from ``flit_i`` to the lane output register holds
+only the beat select, the scrambler and the lane select, so the link layer can
+spend the gearbox shifter's share of the cycle on its own logic. Note that
+static timing still sees the shifter path of the 528-bit mode from
+``flit_i``, because the mode is a signal and not a build option.
+
+Training keeps the bits of the last HELLO or LOCK frame that it sent and of
+the last one that it received. FAR_CAP and FAR_EN read 0 until the first such
+frame after a reset. The LOCK rule of `Mode selection`_ uses the enabled bit
+of the last frame sent, and the mode chosen on entry to DESKEWED with a fresh
+link layer is the AND of both enabled bits. ``jy_train`` has a parameter
+``Flit256Cap`` for the capable bit. A build whose ``LLRB_DEPTH / 4 - 1`` is
+below 22 sets it to 0.
+
+Note that the LOCK rule turns a lost frame into a lost attempt. When the far
+end's last LOCK frame is lost and the far end moves on to REPORT, it sends no
+further frame with the mode bits, so an end with the mode enabled stays in LOCK
+until a time limit restarts the training (up to 15,616 cycles). Without the
+mode the same loss costs one frame time.

@@ -55,6 +55,9 @@ The receiver runs the mirror image: it appends each data word to its residue
 and delivers a flit whenever the residue then holds 528 bits or more. At x16 no
 flit completes on phase 0, and every other word completes one.
 
+With 256-byte flits both gearboxes are bypassed and the lanes carry beats on
+word boundaries (see :ref:`flit256-lane-phy`).
+
 Scrambler
 ~~~~~~~~~
 
@@ -343,7 +346,8 @@ the sender when the frame started.
      - lanes good
      - Bit ``6+t`` is 1 when the sender's receiver aligned a lane carrying lock
        words with lane number ``t``, that is, when the far end's transmit lane
-       ``t`` works. Valid in REPORT and later states.
+       ``t`` works. Valid in REPORT and later states. HELLO and LOCK frames
+       carry the 256-byte flit bits of :ref:`flit256` here instead.
    * - 31:24
      - CRC
      - CRC-8 of bits 23 to 0, taken bit 0 first, polynomial ``0x07``,
@@ -510,7 +514,8 @@ follows.
    * - LOCK
      - the far end is in LOCK or later and this end has been in LOCK for 64
        cycles. The receive lanes are then judged (see below) and the result is
-       frozen.
+       frozen. An end whose last frame enabled 256-byte flits also waits for
+       a HELLO or LOCK frame received since it entered HELLO.
    * - REPORT
      - a frame from the far end in REPORT or later has brought its lanes good
        field. If either report has fewer than 8 lanes, training goes to
@@ -760,12 +765,20 @@ Ports
    * - Port
      - Dir
      - Description
+   * - ``flit256_i``
+     - in
+     - 256-byte flits in use, from ``jy_train``. Constant while the pattern
+       is ``TP_DATA``.
    * - ``flit_valid_i``, ``flit_i``
      - in
-     - Flit offered by the link layer. Taken when ``take_o[0]`` is high.
+     - Flit, or beat with 256-byte flits, offered by the link layer. Taken
+       when ``take_o[0]`` is high.
    * - ``take_o[2:0]``
      - out
      - Take lookahead, see above.
+   * - ``take_beat_o[1:0]``
+     - out
+     - Beat index of the take that ``take_o[2]`` announces, 0 outside data.
    * - ``pattern_i``
      - in
      - Transmit pattern from ``jy_train``.
@@ -786,6 +799,9 @@ Ports
    * - Port
      - Dir
      - Description
+   * - ``flit256_i``
+     - in
+     - 256-byte flits in use, from ``jy_train``. Constant in data mode.
    * - ``lane_data_i[P]``, ``lane_lock_i[P]``
      - in
      - Receive lane words and SerDes lock.
@@ -813,7 +829,10 @@ Ports
      - One-cycle pulse on the start of data.
    * - ``flit_valid_o``, ``flit_o``
      - out
-     - Registered received flit.
+     - Registered received flit, or beat with 256-byte flits.
+   * - ``beat_o[1:0]``
+     - out
+     - Beat index of ``flit_o`` with 256-byte flits, 0 in the 528-bit mode.
 
 ``jy_train`` drives the controls above, with ``rx_lane_map_o``,
 ``tx_lane_select_o``, ``width_x8_o`` (shared by both directions),
@@ -821,8 +840,12 @@ Ports
 are listed in the interface description. ``phy_status_o`` reports the training
 state, the state whose time limit expired last (0 if none since reset), the
 width, the failed flag, the raw lane locks, the good receive lanes (by
-physical lane) and the receive lane map. ``corr_events_o`` pulses
-``retrain``, ``repair``, ``degrade`` and ``train_restart`` for one cycle each.
+physical lane), the receive lane map, and the 256-byte flit bits of both
+ends with the mode in use. ``flit256_o`` gives that mode to both lane units
+and the link layer, and ``flit256_en_i`` is FLIT_MODE.FLIT256_EN. The
+parameter ``Flit256Cap`` says whether the build can use the mode.
+``corr_events_o`` pulses ``retrain``, ``repair``, ``degrade`` and
+``train_restart`` for one cycle each.
 
 Timing
 ------
@@ -915,3 +938,25 @@ Verilator, on fixed seeds.
    * - ``train_lane_errors_s1``, ``train_lane_errors_s2``
      - Lane judgment with a bit error in every cycle of the lane search over
        five trainings, and two stuck receive lanes judged bad and repaired.
+   * - ``lphy_flit256_loopback_s1``, ``lphy_flit256_loopback_s2``
+     - 256-byte flits from ``jy_lphy_tx`` through the lane model of
+       ``lphy_rx`` to ``jy_lphy_rx``, at x16 and x8, with skew, bit offsets,
+       reversed and shuffled wiring and dead lanes bridged by the spares.
+       The testbench checks the take cadence and beat indices, every lane
+       word against its own striping and scrambler, the Retry.Idle filler
+       beats, every received beat and its index in order, the latency from
+       the latest lane word, and data runs cut just after each beat of a
+       flit.
+   * - ``train_flit256_mode_s1``, ``train_flit256_mode_s2``
+     - The two ends of ``train`` with the mode enabled: the mode at bring-up,
+       kept over retrains, a repair, a degrade and the return to x16 and
+       over a fallen enable, the 528-bit mode on a mismatch with fresh link
+       layers, the 256-byte mode again, a reset of one end, and the LOCK
+       rule with the far end's HELLO and LOCK frames cut. Beats are checked
+       with their indices at both ends.
+   * - ``train_flit256_far_incapable``
+     - The mode enabled at both ends with one end unable to use it. The link
+       comes up in the 528-bit mode.
+
+Every test of ``train`` checks the capable and enabled bits of each HELLO and
+LOCK frame taken.
