@@ -80,12 +80,9 @@ module jy_csr
 
   // Counter offsets in counter order
   function automatic logic [ApbAddrWidth-1:0] counter_offset(int unsigned index);
-    unique case (index)
-      CntTrainRestart: return RegCntTrainRestart;
-      CntFecCorr: return RegCntFecCorr;
-      CntFecUncorr: return RegCntFecUncorr;
-      default: return RegCntCrc + ApbAddrWidth'(4 * index);
-    endcase
+    return (index == CntTrainRestart) ? RegCntTrainRestart :
+        (index == CntFecCorr) ? RegCntFecCorr :
+        (index == CntFecUncorr) ? RegCntFecUncorr : RegCntCrc + ApbAddrWidth'(4 * index);
   endfunction
 
   // Apply a write under byte strobes

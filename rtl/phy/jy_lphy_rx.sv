@@ -54,7 +54,7 @@ module jy_lphy_rx
   logic flit_valid_q;
   logic [FlitWidth-1:0] flit_q;
 
-  // Beats of 256-byte flits, past the gearbox
+  // Beats of 256-byte flits, around the gearbox
   logic beat_cut;
   logic beat_ready;
   logic half_q;
@@ -195,8 +195,7 @@ module jy_lphy_rx
     end
   end
 
-  // Count beats from the start of data. A data word while the receiver is not yet in data mode
-  // is never delivered, so the count starts at the first word after the start of data.
+  // Count beats from the start of data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       half_q <= 1'b0;
