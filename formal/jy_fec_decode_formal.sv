@@ -2,18 +2,17 @@
 
 module jy_fec_decode_formal
   import jy_pkg::*;
-#(
-  parameter int unsigned FirstPosition = 0,
-  parameter int unsigned LastPosition = FecSymbols - 1
-) (
-  input logic                       clk_i,
+(
+  input logic                         clk_i,
   input logic [FecSymbols-3:0][7:0] data_i,
+  input logic [              5:0] position_i,
   input logic [              7:0] value_i
 );
 
   localparam int unsigned BeatSymbols = FecSymbols / BeatsPerFlit256;
   localparam int unsigned LastSymbols = BeatSymbols - 2;
   localparam int unsigned LastFirst = BeatSymbols * (BeatsPerFlit256 - 1);
+  localparam int unsigned Words = 3;
 
   typedef logic [1:0][7:0] remainder_t;
   typedef logic [FecSymbols-1:0][7:0] codeword_t;
@@ -21,6 +20,14 @@ module jy_fec_decode_formal
   remainder_t [BeatsPerFlit256-1:0] sent_remainder;
   remainder_t                       check;
   codeword_t                        codeword;
+  codeword_t                        error_word;
+  codeword_t [Words-1:0]            word;
+  remainder_t [Words-1:0]           residue;
+  logic                             error;
+  logic                             correctable;
+  logic [5:0]                       symbol;
+  logic [7:0]                       value;
+  codeword_t                        corrected;
 
   // Encode as the transmitter does, three whole beats and the last one short
   assign sent_remainder[0] = '0;
@@ -45,31 +52,29 @@ module jy_fec_decode_formal
 
   assign codeword = {check[0], check[1], data_i};
 
-  // Decode with one symbol in error at each position in turn, or none when the value is zero
-  for (genvar p = FirstPosition; p <= LastPosition; p++) begin : g_position
-    codeword_t                        received;
+  // One symbol in error, or none when the value is zero
+  always_comb begin
+    error_word = '0;
+    error_word[position_i] = value_i;
+  end
+
+  // Residues of the codeword, the received word and the error alone
+  assign word[0] = codeword;
+  assign word[1] = codeword ^ error_word;
+  assign word[2] = error_word;
+
+  for (genvar k = 0; k < Words; k++) begin : g_word
     remainder_t [BeatsPerFlit256-1:0] remainder;
     remainder_t                       last_remainder;
-    remainder_t                       residue;
-    logic                             error;
-    logic                             correctable;
-    logic       [                5:0] symbol;
-    logic       [                7:0] value;
-    codeword_t                        corrected;
-
-    always_comb begin
-      received = codeword;
-      received[p] = codeword[p] ^ value_i;
-    end
 
     assign remainder[0] = '0;
 
-    for (genvar m = 0; m < BeatsPerFlit256 - 1; m++) begin : g_decode
+    for (genvar m = 0; m < BeatsPerFlit256 - 1; m++) begin : g_beat
       jy_fec_rem #(
         .Symbols(BeatSymbols)
       ) u_rem (
         .rem_i    (remainder[m]),
-        .symbols_i(received[BeatSymbols*m+:BeatSymbols]),
+        .symbols_i(word[k][BeatSymbols*m+:BeatSymbols]),
         .rem_o    (remainder[m+1])
       );
     end
@@ -78,34 +83,39 @@ module jy_fec_decode_formal
       .Symbols(LastSymbols)
     ) u_rem_last (
       .rem_i    (remainder[BeatsPerFlit256-1]),
-      .symbols_i(received[LastFirst+:LastSymbols]),
+      .symbols_i(word[k][LastFirst+:LastSymbols]),
       .rem_o    (last_remainder)
     );
 
-    assign residue = {last_remainder[1] ^ received[FecSymbols-2],
-                      last_remainder[0] ^ received[FecSymbols-1]};
-
-    jy_fec_locate u_locate (
-      .residue_i    (residue),
-      .error_o      (error),
-      .correctable_o(correctable),
-      .symbol_o     (symbol),
-      .value_o      (value)
-    );
-
-    always_comb begin
-      corrected = received;
-      if (correctable) corrected[symbol] = received[symbol] ^ value;
-    end
-
-    jy_fec_decode_props u_props (
-      .clk_i        (clk_i),
-      .codeword_i   (codeword),
-      .value_i      (value_i),
-      .error_i      (error),
-      .correctable_i(correctable),
-      .corrected_i  (corrected)
-    );
+    assign residue[k] = {last_remainder[1] ^ word[k][FecSymbols-2],
+                         last_remainder[0] ^ word[k][FecSymbols-1]};
   end
+
+  // Decode the received word
+  jy_fec_locate u_locate (
+    .residue_i    (residue[1]),
+    .error_o      (error),
+    .correctable_o(correctable),
+    .symbol_o     (symbol),
+    .value_o      (value)
+  );
+
+  always_comb begin
+    corrected = word[1];
+    if (correctable) corrected[symbol] = word[1][symbol] ^ value;
+  end
+
+  jy_fec_decode_props u_props (
+    .clk_i           (clk_i),
+    .codeword_i      (codeword),
+    .position_i      (position_i),
+    .value_i         (value_i),
+    .residue_i       (residue),
+    .error_i         (error),
+    .correctable_i   (correctable),
+    .symbol_i        (symbol),
+    .located_value_i (value),
+    .corrected_i     (corrected)
+  );
 
 endmodule

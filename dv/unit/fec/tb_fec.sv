@@ -60,9 +60,12 @@ module tb_fec;
   fec_event_t fec_event;
   logic corrected;
 
-  // Decode proof harness, run at random
+  // Proof harnesses, run at random
   logic [FecSymbols-3:0][7:0] decode_data = '0;
   logic [7:0] decode_value = '0;
+  logic [5:0] decode_position = '0;
+  logic [1:0][1:0][7:0] step_rem = '0;
+  logic [1:0][15:0][7:0] step_symbols = '0;
 
   // Scoreboard and figures
   expect_t expected[$];
@@ -120,14 +123,40 @@ module tb_fec;
   );
 
   jy_fec_decode_formal u_decode (
-    .clk_i  (clk),
-    .data_i (decode_data),
-    .value_i(decode_value)
+    .clk_i     (clk),
+    .data_i    (decode_data),
+    .position_i(decode_position),
+    .value_i   (decode_value)
+  );
+
+  jy_fec_rem_formal #(
+    .Symbols(16)
+  ) u_step_beat (
+    .clk_i           (clk),
+    .first_rem_i     (step_rem[0]),
+    .first_symbols_i (step_symbols[0]),
+    .second_rem_i    (step_rem[1]),
+    .second_symbols_i(step_symbols[1])
+  );
+
+  jy_fec_rem_formal #(
+    .Symbols(14)
+  ) u_step_last (
+    .clk_i           (clk),
+    .first_rem_i     (step_rem[0]),
+    .first_symbols_i (step_symbols[0][13:0]),
+    .second_rem_i    (step_rem[1]),
+    .second_symbols_i(step_symbols[1][13:0])
   );
 
   always @(negedge clk) begin
     for (int j = 0; j < FecSymbols - 2; j++) decode_data[j] <= 8'($urandom);
+    for (int k = 0; k < 2; k++) begin
+      step_rem[k] <= 16'($urandom);
+      for (int j = 0; j < 16; j++) step_symbols[k][j] <= 8'($urandom);
+    end
     decode_value <= ($urandom_range(0, 7) == 0) ? 8'h00 : 8'($urandom);
+    decode_position <= 6'($urandom);
   end
 
   // Flits and error patterns
