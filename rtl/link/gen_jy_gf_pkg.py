@@ -6,7 +6,6 @@ from pathlib import Path
 
 POLY = 0x11D
 ORDER = 255
-PER_LINE = 8
 
 
 def build_tables():
@@ -28,10 +27,10 @@ def build_tables():
 
 def table_lines(name, values, comment):
     lines = [f"  // {comment}", f"  localparam logic [GfBits-1:0] {name}[256] = '{{"]
-    for start in range(0, 256, PER_LINE):
-        chunk = ", ".join(f"8'h{v:02X}" for v in values[start : start + PER_LINE])
-        tail = "," if start + PER_LINE < 256 else ""
-        lines.append(f"    {chunk}{tail}")
+    # Write one value a line, as the formatter lays out the array
+    for index, value in enumerate(values):
+        tail = "," if index < 255 else ""
+        lines.append(f"    8'h{value:02X}{tail}")
     lines.append("  };")
     return lines
 
