@@ -3,10 +3,10 @@
 module jy_fec_decode_formal
   import jy_pkg::*;
 (
-  input logic                         clk_i,
+  input logic                       clk_i,
   input logic [FecSymbols-3:0][7:0] data_i,
-  input logic [              5:0] position_i,
-  input logic [              7:0] value_i
+  input logic [           5:0]      position_i,
+  input logic [           7:0]      value_i
 );
 
   localparam int unsigned BeatSymbols = FecSymbols / BeatsPerFlit256;
@@ -21,12 +21,12 @@ module jy_fec_decode_formal
   remainder_t                       check;
   codeword_t                        codeword;
   codeword_t                        error_word;
-  codeword_t [Words-1:0]            word;
-  remainder_t [Words-1:0]           residue;
+  codeword_t  [          Words-1:0] word;
+  remainder_t [          Words-1:0] residue;
   logic                             error;
   logic                             correctable;
-  logic [5:0]                       symbol;
-  logic [7:0]                       value;
+  logic       [                5:0] symbol;
+  logic       [                7:0] value;
   codeword_t                        corrected;
 
   // Encode as the transmitter does, three whole beats and the last one short
@@ -87,8 +87,9 @@ module jy_fec_decode_formal
       .rem_o    (last_remainder)
     );
 
-    assign residue[k] = {last_remainder[1] ^ word[k][FecSymbols-2],
-                         last_remainder[0] ^ word[k][FecSymbols-1]};
+    assign residue[k] = {
+      last_remainder[1] ^ word[k][FecSymbols-2], last_remainder[0] ^ word[k][FecSymbols-1]
+    };
   end
 
   // Decode the received word
@@ -106,16 +107,16 @@ module jy_fec_decode_formal
   end
 
   jy_fec_decode_props u_props (
-    .clk_i           (clk_i),
-    .codeword_i      (codeword),
-    .position_i      (position_i),
-    .value_i         (value_i),
-    .residue_i       (residue),
-    .error_i         (error),
-    .correctable_i   (correctable),
-    .symbol_i        (symbol),
-    .located_value_i (value),
-    .corrected_i     (corrected)
+    .clk_i          (clk_i),
+    .codeword_i     (codeword),
+    .position_i     (position_i),
+    .value_i        (value_i),
+    .residue_i      (residue),
+    .error_i        (error),
+    .correctable_i  (correctable),
+    .symbol_i       (symbol),
+    .located_value_i(value),
+    .corrected_i    (corrected)
   );
 
 endmodule

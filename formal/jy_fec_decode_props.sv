@@ -3,16 +3,16 @@
 module jy_fec_decode_props
   import jy_pkg::*;
 (
-  input logic                             clk_i,
-  input logic [FecSymbols-1:0][     7:0] codeword_i,
-  input logic [               5:0]       position_i,
-  input logic [               7:0]       value_i,
-  input logic [               2:0][1:0][7:0] residue_i,
+  input logic                            clk_i,
+  input logic [FecSymbols-1:0][7:0]      codeword_i,
+  input logic [           5:0]           position_i,
+  input logic [           7:0]           value_i,
+  input logic [           2:0][1:0][7:0] residue_i,
   input logic                            error_i,
   input logic                            correctable_i,
-  input logic [               5:0]       symbol_i,
-  input logic [               7:0]       located_value_i,
-  input logic [FecSymbols-1:0][     7:0] corrected_i
+  input logic [           5:0]           symbol_i,
+  input logic [           7:0]           located_value_i,
+  input logic [FecSymbols-1:0][7:0]      corrected_i
 );
 
   logic encoded;

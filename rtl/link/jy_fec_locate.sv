@@ -7,8 +7,8 @@ module jy_fec_locate
   input  logic [1:0][7:0] residue_i,
   output logic            error_o,
   output logic            correctable_o,
-  output logic [     5:0] symbol_o,
-  output logic [     7:0] value_o
+  output logic [5:0]      symbol_o,
+  output logic [7:0]      value_o
 );
 
   logic [7:0] s0;

@@ -5,22 +5,22 @@
 module jy_fec_rx
   import jy_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  input  logic                      clear_i,
-  input  logic                      beat_valid_i,
-  input  logic [BeatIndexWidth-1:0] beat_i,
-  input  logic [     BeatWidth-1:0] data_i,
-  output logic                      out_valid_o,
-  output logic [BeatIndexWidth-1:0] out_beat_o,
-  output logic                      out_last_o,
-  output logic [     BeatWidth-1:0] out_data_o,
-  output logic [     SlotWidth-1:0] out_trailer_o,
-  output logic                      out_retry_o,
-  output logic                      out_slots_zero_o,
-  output logic                      bad_o,
-  output fec_event_t                fec_event_o,
-  output logic                      corrected_o
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  logic                            clear_i,
+  input  logic                            beat_valid_i,
+  input  logic       [BeatIndexWidth-1:0] beat_i,
+  input  logic       [     BeatWidth-1:0] data_i,
+  output logic                            out_valid_o,
+  output logic       [BeatIndexWidth-1:0] out_beat_o,
+  output logic                            out_last_o,
+  output logic       [     BeatWidth-1:0] out_data_o,
+  output logic       [     SlotWidth-1:0] out_trailer_o,
+  output logic                            out_retry_o,
+  output logic                            out_slots_zero_o,
+  output logic                            bad_o,
+  output fec_event_t                      fec_event_o,
+  output logic                            corrected_o
 );
 
   // Three flits cover the longest stay of a flit in the hold (10 cycles) at one beat per cycle
@@ -76,74 +76,74 @@ module jy_fec_rx
   endfunction
 
   // Hold and per-flit status
-  flit_t                                          hold_q         [HoldFlits];
-  logic            [       HoldFlits-1:0]         busy_q;
-  logic            [       HoldFlits-1:0]         ready_q;
-  logic            [       HoldFlits-1:0]         bad_q;
-  logic            [       HoldFlits-1:0]         retry_q;
-  logic            [       HoldFlits-1:0]         zero_q;
-  logic            [       HoldFlits-1:0]         corrected_q;
-  logic            [       HoldFlits-1:0]         event_q;
-  logic            [    FecCodewords-1:0]         cw_err_q       [HoldFlits];
-  logic            [                 7:0]         byte_q         [HoldFlits];
+  flit_t                                           hold_q            [HoldFlits];
+  logic       [     HoldFlits-1:0]                 busy_q;
+  logic       [     HoldFlits-1:0]                 ready_q;
+  logic       [     HoldFlits-1:0]                 bad_q;
+  logic       [     HoldFlits-1:0]                 retry_q;
+  logic       [     HoldFlits-1:0]                 zero_q;
+  logic       [     HoldFlits-1:0]                 corrected_q;
+  logic       [     HoldFlits-1:0]                 event_q;
+  logic       [  FecCodewords-1:0]                 cw_err_q          [HoldFlits];
+  logic       [               7:0]                 byte_q            [HoldFlits];
 
   // Receive side
-  logic            [  HoldIndexWidth-1:0]         write_q;
-  logic            [  BeatIndexWidth-1:0]         next_beat_q;
-  logic                                           partial_q;
-  logic                                           accept;
-  logic                                           complete;
-  logic                                           first_beat;
-  logic            [      Crc64Width-1:0]         crc_q;
-  remainder_t      [    FecCodewords-1:0]         remainder_q;
-  logic                                           zero_acc_q;
-  logic            [      Crc64Width-1:0]         crc_in;
-  logic            [      Crc64Width-1:0]         crc_beat;
-  logic            [      Crc64Width-1:0]         crc_last;
-  logic            [      Crc64Width-1:0]         residual;
-  remainder_t      [    FecCodewords-1:0]         remainder_in;
-  remainder_t      [    FecCodewords-1:0]         remainder_beat;
-  remainder_t      [    FecCodewords-1:0]         residue;
-  logic                                           zero_beat;
-  logic                                           crc_good;
-  logic                                           crc_retry;
+  logic       [HoldIndexWidth-1:0]                 write_q;
+  logic       [BeatIndexWidth-1:0]                 next_beat_q;
+  logic                                            partial_q;
+  logic                                            accept;
+  logic                                            complete;
+  logic                                            first_beat;
+  logic       [    Crc64Width-1:0]                 crc_q;
+  remainder_t [  FecCodewords-1:0]                 remainder_q;
+  logic                                            zero_acc_q;
+  logic       [    Crc64Width-1:0]                 crc_in;
+  logic       [    Crc64Width-1:0]                 crc_beat;
+  logic       [    Crc64Width-1:0]                 crc_last;
+  logic       [    Crc64Width-1:0]                 residual;
+  remainder_t [  FecCodewords-1:0]                 remainder_in;
+  remainder_t [  FecCodewords-1:0]                 remainder_beat;
+  remainder_t [  FecCodewords-1:0]                 residue;
+  logic                                            zero_beat;
+  logic                                            crc_good;
+  logic                                            crc_retry;
 
   // Locate stage
-  logic                                           locate_valid_q;
-  logic            [  HoldIndexWidth-1:0]         locate_hold_q;
-  remainder_t      [    FecCodewords-1:0]         locate_residue_q;
-  logic            [      Crc64Width-1:0]         locate_residual_q;
-  logic            [    FecCodewords-1:0]         cw_error;
-  logic            [    FecCodewords-1:0]         cw_correctable;
-  logic            [    FecCodewords-1:0][   5:0] cw_symbol;
-  logic            [    FecCodewords-1:0][   7:0] cw_value;
-  logic            [                 7:0]         first_byte;
+  logic                                            locate_valid_q;
+  logic       [HoldIndexWidth-1:0]                 locate_hold_q;
+  remainder_t [  FecCodewords-1:0]                 locate_residue_q;
+  logic       [    Crc64Width-1:0]                 locate_residual_q;
+  logic       [  FecCodewords-1:0]                 cw_error;
+  logic       [  FecCodewords-1:0]                 cw_correctable;
+  logic       [  FecCodewords-1:0][           5:0] cw_symbol;
+  logic       [  FecCodewords-1:0][           7:0] cw_value;
+  logic       [               7:0]                 first_byte;
 
   // Fix stage
-  logic                                           fix_valid_q;
-  logic            [  HoldIndexWidth-1:0]         fix_hold_q;
-  logic            [    FecCodewords-1:0][   5:0] fix_symbol_q;
-  logic            [    FecCodewords-1:0][   7:0] fix_value_q;
-  logic                                           fix_uncorr_q;
-  logic            [    FecCodewords-1:0]         fix_cw_err_q;
-  logic            [                 7:0]         fix_byte_q;
-  logic            [      Crc64Width-1:0]         fix_residual_q;
-  flit_t                                          error_flit;
-  flit_t                                          fixed_flit;
-  logic            [      Crc64Width-1:0]         fix_delta;
-  logic            [    FecCodewords-1:0][Crc64Width-1:0] cw_delta;
-  logic            [      Crc64Width-1:0]         fixed_residual;
-  logic                                           fix_bad;
-  logic                                           fix_retry;
-  logic                                           fix_zero;
+  logic                                            fix_valid_q;
+  logic       [HoldIndexWidth-1:0]                 fix_hold_q;
+  logic       [  FecCodewords-1:0][           5:0] fix_symbol_q;
+  logic       [  FecCodewords-1:0][           7:0] fix_value_q;
+  logic                                            fix_uncorr_q;
+  logic       [  FecCodewords-1:0]                 fix_cw_err_q;
+  logic       [               7:0]                 fix_byte_q;
+  logic       [    Crc64Width-1:0]                 fix_residual_q;
+  flit_t                                           error_flit;
+  flit_t                                           fixed_flit;
+  logic       [    Crc64Width-1:0]                 fix_delta;
+  logic       [  FecCodewords-1:0][Crc64Width-1:0] cw_delta;
+  logic       [    Crc64Width-1:0]                 fixed_residual;
+  logic                                            fix_bad;
+  logic                                            fix_retry;
+  logic                                            fix_zero;
 
   // Release side
-  logic            [  HoldIndexWidth-1:0]         read_q;
-  logic            [  BeatIndexWidth-1:0]         release_beat_q;
-  logic                                           head_ready;
-  logic                                           head_control;
-  logic                                           head_first;
-  logic                                           finish;
+  logic       [HoldIndexWidth-1:0]                 read_q;
+  logic       [BeatIndexWidth-1:0]                 release_beat_q;
+  logic                                            head_ready;
+  logic                                            head_control;
+  logic                                            head_first;
+  logic                                            finish;
 
   // Take a beat 0 at any time, and a later beat only in sequence
   assign first_beat = (beat_i == '0);
@@ -208,7 +208,7 @@ module jy_fec_rx
   assign zero_beat = (first_beat || zero_acc_q) &&
     ((beat_i == LastBeat) ? (data_i[TrailerLow-1:0] == '0) : (data_i == '0));
 
-  assign crc_good  = (residual == '0);
+  assign crc_good = (residual == '0);
   assign crc_retry = (residual == RetryCrc64Mark);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -239,7 +239,7 @@ module jy_fec_rx
       partial_q <= 1'b0;
     end else if (accept) begin
       next_beat_q <= beat_i + 1'b1;
-      partial_q <= 1'b1;
+      partial_q   <= 1'b1;
     end else if (beat_valid_i) begin
       partial_q <= 1'b0;
     end
@@ -309,8 +309,8 @@ module jy_fec_rx
     error_flit = '0;
     for (int c = 0; c < FecCodewords; c++) begin
       for (int j = 0; j < FecSymbols; j++) begin
-        if (fix_symbol_q[c] == 6'(j)) error_flit[(32*j+8*c)/BeatWidth][(32*j+8*c)%BeatWidth+:8] =
-            fix_value_q[c];
+        if (fix_symbol_q[c] == 6'(j))
+          error_flit[(32*j+8*c)/BeatWidth][(32*j+8*c)%BeatWidth+:8] = fix_value_q[c];
       end
     end
   end
@@ -400,15 +400,15 @@ module jy_fec_rx
       event_q <= '0;
       for (int h = 0; h < HoldFlits; h++) begin
         cw_err_q[h] <= '0;
-        byte_q[h] <= '0;
+        byte_q[h]   <= '0;
       end
     end else if (clear_i) begin
-      busy_q <= '0;
+      busy_q  <= '0;
       ready_q <= '0;
     end else begin
       for (int h = 0; h < HoldFlits; h++) begin
         if (finish && (read_q == HoldIndexWidth'(h))) begin
-          busy_q[h] <= 1'b0;
+          busy_q[h]  <= 1'b0;
           ready_q[h] <= 1'b0;
         end
         if (complete && (write_q == HoldIndexWidth'(h))) begin
@@ -444,8 +444,9 @@ module jy_fec_rx
   `JY_ASSERT(one_outcome_a, !(out_valid_o && bad_o))
   `JY_ASSERT(last_finishes_a, out_last_o |-> finish)
   `JY_ASSERT(finish_outcome_a, finish |-> (out_last_o || bad_o))
-  `JY_ASSERT(release_in_beat_order_a, (out_valid_o && !finish) |=> (out_valid_o &&
-    (out_beat_o == $past(out_beat_o) + 1'b1)) || $past(clear_i))
+  `JY_ASSERT(release_in_beat_order_a,
+             (out_valid_o && !finish) |=> (out_valid_o && (out_beat_o == $past(out_beat_o)
+             + 1'b1)) || $past(clear_i))
   `JY_ASSERT_KNOWN(out_valid_known_a, {out_valid_o, bad_o, out_last_o})
 
 `ifdef JY_ASSERT_ON
@@ -456,11 +457,11 @@ module jy_fec_rx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arrived_q <= '0;
+      arrived_q  <= '0;
       finished_q <= '0;
       for (int h = 0; h < HoldFlits; h++) number_q[h] <= '0;
     end else if (clear_i) begin
-      arrived_q <= '0;
+      arrived_q  <= '0;
       finished_q <= '0;
     end else begin
       if (complete) begin

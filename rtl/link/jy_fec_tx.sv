@@ -24,18 +24,18 @@ module jy_fec_tx
   typedef logic [BeatSymbols-1:0][7:0] beat_symbols_t;
   typedef logic [LastSymbols-1:0][7:0] last_symbols_t;
 
-  logic       [Crc64Width-1:0]                crc_q;
-  remainder_t [FecCodewords-1:0]              remainder_q;
-  logic                                       first_beat;
-  logic       [Crc64Width-1:0]                crc_in;
-  remainder_t [FecCodewords-1:0]              remainder_in;
-  logic       [Crc64Width-1:0]                crc_beat;
-  logic       [Crc64Width-1:0]                crc_plain;
-  logic       [Crc64Width-1:0]                crc_sent;
-  logic       [     CrcLow-1:0]               last_head;
-  logic       [    CheckLow-1:0]              last_sealed;
-  remainder_t [FecCodewords-1:0]              remainder_beat;
-  remainder_t [FecCodewords-1:0]              check;
+  logic       [  Crc64Width-1:0] crc_q;
+  remainder_t [FecCodewords-1:0] remainder_q;
+  logic                          first_beat;
+  logic       [  Crc64Width-1:0] crc_in;
+  remainder_t [FecCodewords-1:0] remainder_in;
+  logic       [  Crc64Width-1:0] crc_beat;
+  logic       [  Crc64Width-1:0] crc_plain;
+  logic       [  Crc64Width-1:0] crc_sent;
+  logic       [      CrcLow-1:0] last_head;
+  logic       [    CheckLow-1:0] last_sealed;
+  remainder_t [FecCodewords-1:0] remainder_beat;
+  remainder_t [FecCodewords-1:0] check;
 
   // Start every flit from the initial state
   assign first_beat = (beat_i == '0);

@@ -165,7 +165,7 @@ module tb_fec;
     for (int w = 0; w < Flit256Width / 32; w++) flit[32*w+:32] = $urandom;
     if (control) begin
       flit[SlotBits-1:0] = '0;
-      flit[ControlBit] = 1'b1;
+      flit[ControlBit]   = 1'b1;
     end else begin
       flit[ControlBit] = 1'b0;
       if ($urandom_range(0, 15) == 0) flit[SlotBits-1:0] = '0;
@@ -325,11 +325,12 @@ module tb_fec;
               if (delay > clean_delay_max) clean_delay_max = delay;
               if (delay != 1) `TB_ERROR(("error-free flit released after %0d cycles", delay))
             end
-            if (corrected !== item.corrected) `TB_ERROR(("corrected %b, expected %b", corrected,
-                                                         item.corrected))
+            if (corrected !== item.corrected)
+              `TB_ERROR(("corrected %b, expected %b", corrected, item.corrected))
             if (fec_event.valid !== item.fec_event || (item.fec_event && (fec_event.uncorr ||
                 fec_event.cw_err !== item.cw_err || fec_event.byte_index !== item.byte_index)))
-              `TB_ERROR(("event %p, expected codewords %b byte %0d", fec_event, item.cw_err,
+              `TB_ERROR(
+                ("event %p, expected codewords %b byte %0d", fec_event, item.cw_err,
                          item.byte_index))
           end else begin
             if (corrected || fec_event.valid) `TB_ERROR(("event after the first beat"))
@@ -338,12 +339,12 @@ module tb_fec;
             `TB_ERROR(("beat %0d released, expected %0d", out_beat, next_out_beat))
           end
           if (out_data !== item.sealed[BeatWidth*next_out_beat+:BeatWidth]) begin
-            `TB_ERROR(("beat %0d of the flit sent at cycle %0d differs", next_out_beat,
-                       item.last_cycle))
+            `TB_ERROR(
+              ("beat %0d of the flit sent at cycle %0d differs", next_out_beat, item.last_cycle))
           end
           if (out_trailer !== item.sealed[ControlBit+:SlotWidth]) `TB_ERROR(("trailer differs"))
-          if (out_retry !== item.retry) `TB_ERROR(("retry mark %b, expected %b", out_retry,
-                                                   item.retry))
+          if (out_retry !== item.retry)
+            `TB_ERROR(("retry mark %b, expected %b", out_retry, item.retry))
           if (out_slots_zero !== (item.sealed[SlotBits-1:0] == '0)) begin
             `TB_ERROR(("slots zero %b is wrong", out_slots_zero))
           end
@@ -414,8 +415,8 @@ module tb_fec;
           2: value = 8'hFF;
           default: value = 8'($urandom_range(1, 255));
         endcase
-        send_flit(random_flit($urandom_range(0, 7) == 0), $urandom_range(0, 3) == 0,
-                  byte_error(position, value));
+        send_flit(random_flit($urandom_range(0, 7) == 0), $urandom_range(0, 3) == 0, byte_error(
+                  position, value));
       end
       if (position % 64 == 63) $display("single: bytes 0 to %0d done", position);
     end
@@ -435,8 +436,8 @@ module tb_fec;
           flit_t mask = burst_error(narrow, lane, offset, length);
           for (int c = 0; c < FecCodewords; c++) begin
             if (bad_bytes(mask, c) > 1) begin
-              `TB_ERROR(("burst of %0d at %0d on lane %0d hits codeword %0d twice", length,
-                         offset, lane, c))
+              `TB_ERROR(
+                ("burst of %0d at %0d on lane %0d hits codeword %0d twice", length, offset, lane, c))
             end
           end
           send_flit(random_flit(1'b0), 1'b0, mask);
@@ -446,10 +447,10 @@ module tb_fec;
                flits_sent, flits_corrected);
     end
     drain();
-    $display("burst %s: %0d bursts of 1 to %0d bits, %0d corrected, %0d bad", narrow ? "x8" : "x16",
-             flits_sent, MaxBurst, flits_corrected, flits_bad);
-    if (flits_corrected != flits_sent) `TB_ERROR(("%0d bursts not corrected",
-                                                  flits_sent - flits_corrected))
+    $display("burst %s: %0d bursts of 1 to %0d bits, %0d corrected, %0d bad",
+             narrow ? "x8" : "x16", flits_sent, MaxBurst, flits_corrected, flits_bad);
+    if (flits_corrected != flits_sent)
+      `TB_ERROR(("%0d bursts not corrected", flits_sent - flits_corrected))
   endtask
 
   task automatic run_double(int unsigned count);
@@ -480,27 +481,32 @@ module tb_fec;
       flit_t mask = '0;
       int unsigned kind = $urandom_range(0, 3);
       case (kind)
-        0: mask = byte_error($urandom_range(trailer_first, Flit256Bytes - 1),
-                             8'($urandom_range(1, 255)));
+        0:
+        mask =
+          byte_error($urandom_range(trailer_first, Flit256Bytes - 1), 8'($urandom_range(1, 255)));
         1: begin
           for (int c = 0; c < FecCodewords; c++) begin
             if ($urandom_range(0, 1) == 1 || c == 0) begin
-              mask = mask | byte_error(FecCodewords * $urandom_range(trailer_first / 4,
-                                                                     FecSymbols - 1) + c,
-                                       8'($urandom_range(1, 255)));
+              mask = mask | byte_error(
+                FecCodewords * $urandom_range(
+                  trailer_first / 4, FecSymbols - 1
+                ) + c,
+                8'($urandom_range(
+                  1, 255))
+              );
             end
           end
         end
-        2: mask = byte_error(Crc64Bytes + $urandom_range(0, 3), 8'($urandom_range(1, 255))) |
+        2:
+        mask = byte_error(Crc64Bytes + $urandom_range(0, 3), 8'($urandom_range(1, 255))) |
           byte_error(Crc64Bytes + 4 + $urandom_range(0, 3), 8'($urandom_range(1, 255)));
-        default: mask = byte_error(Flit256Bytes - 8 + $urandom_range(0, 7),
-                                   8'($urandom_range(1, 255)));
+        default:
+        mask = byte_error(Flit256Bytes - 8 + $urandom_range(0, 7), 8'($urandom_range(1, 255)));
       endcase
       send_flit(random_flit($urandom_range(0, 3) == 0), $urandom_range(0, 3) == 0, mask);
     end
     drain();
-    $display("trailer: %0d flits, %0d corrected, %0d bad", flits_sent, flits_corrected,
-             flits_bad);
+    $display("trailer: %0d flits, %0d corrected, %0d bad", flits_sent, flits_corrected, flits_bad);
   endtask
 
   // Back-to-back traffic with corrections, control flits, bad flits, cuts and clears
@@ -578,8 +584,7 @@ module tb_fec;
       end
       "cuts": begin
         run_stream(4000, 1'b1);
-        $display("cuts: %0d flits, %0d cut or dropped, %0d bad", flits_sent, flits_cut,
-                 flits_bad);
+        $display("cuts: %0d flits, %0d cut or dropped, %0d bad", flits_sent, flits_cut, flits_bad);
       end
       default: `TB_ERROR(("unknown scenario %s", scenario))
     endcase
