@@ -427,3 +427,187 @@ Registers
 CORR_STATUS bit 9, FEC_CORRECTED (RW1C), is set when the FEC corrects a flit.
 An uncorrectable flit sets CRC_ERROR (bit 0). IRQ_STATUS bit 4, FEC (RO), is
 FEC_LOG.VALID, and bit 1 (CORR) also covers FEC_CORRECTED.
+
+Transmit FEC
+------------
+
+``jy_fec_tx`` seals each flit as its beats pass through it. It holds the
+running CRC-64 and, for each codeword, the two-byte remainder of its symbols so
+far. Both registers are updated with every beat that has ``beat_valid_i``
+asserted, and beat 0 always starts from the initial state (CRC all ones,
+remainders zero), whatever the registers hold. Beats 0 to 2 leave the unit
+unchanged.
+
+At beat 3 the unit steps the CRC over the first 384 bits of the beat (bytes 192
+to 239 of the flit), XORs in the Retry mark when ``retry_i`` is asserted, and
+places the result in bits 447:384. It then divides each codeword's symbols of
+bytes 0 to 55 of the beat, the new CRC included, to form the check bytes in
+bits 511:448. Whatever ``data_i`` carries in bits 511:384 of beat 3 is
+replaced.
+
+``data_i`` to ``data_o`` is combinational and adds no cycle, so the caller
+places the register after it. The longest path, from ``beat_i`` through the
+CRC and the remainder of beat 3 to a check byte, takes about 0.77 ns at the
+slow corner in synthesis.
+
+.. list-table:: jy_fec_tx ports
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Clock, and reset (active low, asynchronous).
+   * - ``clear_i``
+     - in
+     - Returns both accumulators to the initial state.
+   * - ``beat_valid_i``
+     - in
+     - A beat is on ``data_i``, and the accumulators take it.
+   * - ``beat_i[1:0]``
+     - in
+     - Index of the beat within its flit.
+   * - ``retry_i``
+     - in
+     - With beat 3, the flit is a Retry flit and its CRC carries the mark.
+   * - ``data_i[511:0]``
+     - in
+     - The beat. Bits 511:384 of beat 3 are ignored.
+   * - ``data_o[511:0]``
+     - out
+     - The beat, with the CRC and the check bytes in place for beat 3.
+
+Receive FEC
+-----------
+
+``jy_fec_rx`` holds the beats of each flit, checks it, corrects it when it can
+and releases the flits in the order they arrived. The CRC residual (the CRC
+computed over bytes 0 to 239 XOR the CRC received) and each codeword's
+remainder are accumulated beat by beat with the same logic as the transmitter.
+At beat 3 the check bytes received are added to the remainders, which leaves a
+residue of zero for every codeword without error. The two syndromes of the
+decoding table are the residue evaluated at 1 and at 0x02.
+
+A flit whose residues are all zero bypasses correction. Any other flit goes
+through two more stages. The locate stage finds, for each codeword, the symbol
+in error from the log tables and the syndromes. The fix stage forms the error
+pattern, corrects the CRC residual by a table of each symbol bit's effect,
+checks it against zero and the Retry mark, writes the corrected bytes back
+into the hold and stores the outcome.
+
+.. list-table:: Receive FEC pipeline, from the cycle T in which beat 3 arrives
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - T
+     - Last step of the CRC and the remainders. An error-free flit stores its
+       outcome, good or bad.
+   * - T + 1
+     - An error-free flit releases beat 0. A flit with a nonzero residue is
+       located.
+   * - T + 2
+     - Correction, CRC check of the corrected flit, outcome stored.
+   * - T + 3
+     - A corrected flit releases beat 0.
+
+A good flit releases its four beats on consecutive cycles, with ``out_last_o``
+on beat 3. A control flit, one whose corrected unit 14 has bit 0 set, releases
+only beat 3 (``out_beat_o`` 3 and ``out_last_o`` asserted). A bad flit takes
+one cycle in the release order, in which ``bad_o`` pulses and nothing is
+released. ``corrected_o`` and ``fec_event_o`` pulse in the flit's first
+release cycle, or with ``bad_o``.
+
+A flit waits for the one ahead of it. At one beat per cycle a corrected flit
+starts 2 cycles late, and every flit behind it starts 2 cycles late as well,
+until a flit that takes one release cycle (a control flit or a bad flit), or a
+gap of 2 cycles without a beat, lets the release catch up. The delay never
+grows past 2 cycles, because a later correction overlaps the delay already
+taken.
+
+.. list-table:: Receive FEC timing
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycles after beat 3 arrives
+   * - Beat 0 of an error-free flit, or ``bad_o`` of a flit whose residues
+       are zero
+     - 1
+   * - Beat 0 of a corrected flit, or ``bad_o`` of a flit that failed
+       correction
+     - 3
+   * - Beat 0 of a flit behind a corrected flit
+     - at most 3
+
+The hold has room for three flits. A flit starts its release at most 3 cycles
+after its last beat, so it stays in the hold at most 10 cycles from its first
+beat to its last release. Flits arrive at least 4 cycles apart, so no more than
+three are held at once. A partial flit is written into the next free place and
+is dropped when a beat 0 arrives before it is complete, when a beat comes out of
+sequence (that beat is dropped with it), or when ``clear_i`` is asserted.
+``clear_i`` also drops every complete flit not yet released.
+
+``fec_event_o.cw_err`` has a bit set for each codeword with a nonzero residue.
+For a corrected flit ``fec_event_o.byte_index`` is the flit byte corrected in
+the lowest such codeword. For an uncorrectable flit ``uncorr`` is set and the
+byte index is zero. A flit whose residues are zero and whose CRC fails is
+reported by ``bad_o`` alone, with no FEC event.
+
+.. list-table:: jy_fec_rx ports
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Clock, and reset (active low, asynchronous).
+   * - ``clear_i``
+     - in
+     - Drops every flit held, complete or partial.
+   * - ``beat_valid_i``
+     - in
+     - A beat is on ``data_i``.
+   * - ``beat_i[1:0]``
+     - in
+     - Index of the beat within its flit.
+   * - ``data_i[511:0]``
+     - in
+     - The beat as received.
+   * - ``out_valid_o``
+     - out
+     - A beat of a good flit is released.
+   * - ``out_beat_o[1:0]``
+     - out
+     - Index of the beat released.
+   * - ``out_last_o``
+     - out
+     - The beat released is the flit's last.
+   * - ``out_data_o[511:0]``
+     - out
+     - The beat released, corrected.
+   * - ``out_trailer_o[127:0]``
+     - out
+     - Unit 14 of the flit released, corrected, valid with every release.
+   * - ``out_retry_o``
+     - out
+     - The CRC matched with the Retry mark.
+   * - ``out_slots_zero_o``
+     - out
+     - Slots 0 to 13 of the flit released are all zero.
+   * - ``bad_o``
+     - out
+     - Pulse in the flit's place in the order: uncorrectable, CRC bad after
+       correction, or CRC bad on a flit without FEC error.
+   * - ``fec_event_o``
+     - out
+     - Pulse for each corrected or uncorrectable flit, with its codewords in
+       error and byte.
+   * - ``corrected_o``
+     - out
+     - Pulse for a flit that needed a correction and passed its CRC.
