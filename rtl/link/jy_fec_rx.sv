@@ -129,6 +129,7 @@ module jy_fec_rx
   logic       [               7:0]                 fix_byte_q;
   logic       [    Crc64Width-1:0]                 fix_residual_q;
   flit_t                                           error_flit;
+  flit_t                                           fix_held;
   flit_t                                           fixed_flit;
   logic       [    Crc64Width-1:0]                 fix_delta;
   logic       [  FecCodewords-1:0][Crc64Width-1:0] cw_delta;
@@ -140,7 +141,15 @@ module jy_fec_rx
   // Release side
   logic       [HoldIndexWidth-1:0]                 read_q;
   logic       [BeatIndexWidth-1:0]                 release_beat_q;
+  flit_t                                           head_flit;
   logic                                            head_ready;
+  logic                                            head_bad;
+  logic                                            head_retry;
+  logic                                            head_zero;
+  logic                                            head_corrected;
+  logic                                            head_event;
+  logic       [  FecCodewords-1:0]                 head_cw_err;
+  logic       [               7:0]                 head_byte;
   logic                                            head_control;
   logic                                            head_first;
   logic                                            finish;
@@ -315,7 +324,15 @@ module jy_fec_rx
     end
   end
 
-  assign fixed_flit = hold_q[fix_hold_q] ^ error_flit;
+  // Pick the flit being fixed by compare, since three places leave a fourth index unused
+  always_comb begin
+    fix_held = hold_q[0];
+    for (int h = 1; h < HoldFlits; h++) begin
+      if (fix_hold_q == HoldIndexWidth'(h)) fix_held = hold_q[h];
+    end
+  end
+
+  assign fixed_flit = fix_held ^ error_flit;
 
   // Correct the CRC residual by table, one term per bit of each correction
   for (genvar c = 0; c < FecCodewords; c++) begin : g_fix
@@ -341,27 +358,51 @@ module jy_fec_rx
     (fixed_flit[SlotBits/BeatWidth][TrailerLow-1:0] == '0);
 
   // Release the oldest flit once its check is done
-  assign head_ready = ready_q[read_q];
-  assign head_control = hold_q[read_q][LastBeat][TrailerLow];
-  assign head_first = (release_beat_q == '0);
-  assign finish = head_ready && (bad_q[read_q] || head_control || (release_beat_q == LastBeat));
+  always_comb begin
+    head_flit = hold_q[0];
+    head_ready = ready_q[0];
+    head_bad = bad_q[0];
+    head_retry = retry_q[0];
+    head_zero = zero_q[0];
+    head_corrected = corrected_q[0];
+    head_event = event_q[0];
+    head_cw_err = cw_err_q[0];
+    head_byte = byte_q[0];
+    for (int h = 1; h < HoldFlits; h++) begin
+      if (read_q == HoldIndexWidth'(h)) begin
+        head_flit = hold_q[h];
+        head_ready = ready_q[h];
+        head_bad = bad_q[h];
+        head_retry = retry_q[h];
+        head_zero = zero_q[h];
+        head_corrected = corrected_q[h];
+        head_event = event_q[h];
+        head_cw_err = cw_err_q[h];
+        head_byte = byte_q[h];
+      end
+    end
+  end
 
-  assign out_valid_o = head_ready && !bad_q[read_q];
+  assign head_control = head_flit[LastBeat][TrailerLow];
+  assign head_first = (release_beat_q == '0);
+  assign finish = head_ready && (head_bad || head_control || (release_beat_q == LastBeat));
+
+  assign out_valid_o = head_ready && !head_bad;
   assign out_beat_o = head_control ? LastBeat : release_beat_q;
   assign out_last_o = out_valid_o && (head_control || (release_beat_q == LastBeat));
-  assign out_data_o = hold_q[read_q][out_beat_o];
-  assign out_trailer_o = hold_q[read_q][LastBeat][TrailerLow+:SlotWidth];
-  assign out_retry_o = retry_q[read_q];
-  assign out_slots_zero_o = zero_q[read_q];
-  assign bad_o = head_ready && bad_q[read_q];
-  assign corrected_o = out_valid_o && head_first && corrected_q[read_q];
+  assign out_data_o = head_flit[out_beat_o];
+  assign out_trailer_o = head_flit[LastBeat][TrailerLow+:SlotWidth];
+  assign out_retry_o = head_retry;
+  assign out_slots_zero_o = head_zero;
+  assign bad_o = head_ready && head_bad;
+  assign corrected_o = out_valid_o && head_first && head_corrected;
 
   always_comb begin
     fec_event_o = '0;
-    fec_event_o.valid = head_ready && head_first && event_q[read_q];
-    fec_event_o.uncorr = bad_q[read_q];
-    fec_event_o.cw_err = cw_err_q[read_q];
-    fec_event_o.byte_index = byte_q[read_q];
+    fec_event_o.valid = head_ready && head_first && head_event;
+    fec_event_o.uncorr = head_bad;
+    fec_event_o.cw_err = head_cw_err;
+    fec_event_o.byte_index = head_byte;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
