@@ -1,3 +1,6 @@
+# The properties are combinational, so depth 1 is a complete proof. The decode task takes two
+# lemmas: encoded, proved by its own task, and the split of the received word's residue, which
+# follows from the linear remainder steps that the two linear tasks prove.
 [tasks]
 encoded
 linear16
