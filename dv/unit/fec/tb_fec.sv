@@ -206,6 +206,20 @@ module tb_fec;
     return mask;
   endfunction
 
+  // Check the generated tables against the reference multiply
+  task automatic check_tables();
+    logic [7:0] power;
+    power = 8'h01;
+    for (int exponent = 0; exponent < 255; exponent++) begin
+      if (jy_gf_pkg::GfAntilog[exponent] !== power) `TB_ERROR(("antilog of %0d is wrong", exponent))
+      if (jy_gf_pkg::GfLog[power] !== 8'(exponent)) `TB_ERROR(("log of %h is wrong", power))
+      power = gf_mul(power, 8'h02);
+    end
+    if (power !== 8'h01 || jy_gf_pkg::GfAntilog[255] !== 8'h01)
+      `TB_ERROR(("0x02 is not of order 255"))
+    $display("tables: log and antilog of 255 powers of 0x02 checked");
+  endtask
+
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(negedge clk);
   endtask
@@ -562,6 +576,7 @@ module tb_fec;
     rst_n = 1'b1;
     wait_cycles(2);
     $display("scenario %s%s", scenario, x8 ? " at x8" : "");
+    check_tables();
 
     case (scenario)
       "seal": run_seal(2000);
