@@ -80,6 +80,7 @@ module tb_fec;
   longint flits_corrected = 0;
   longint flits_behind = 0;
   longint flits_cut = 0;
+  int unsigned resets = 0;
   int clean_delay_min = 1000;
   int clean_delay_max = 0;
   int corrected_extra_min = 1000;
@@ -407,6 +408,22 @@ module tb_fec;
     beat_valid = 1'b0;
   endtask
 
+  // Reset both units in mid-traffic, then send in the first cycle after the reset
+  task automatic pulse_reset();
+    @(negedge clk);
+    #0.1;
+    rst_n = 1'b0;
+    beat_valid = $urandom_range(0, 1);
+    beat = '0;
+    error_beat = '0;
+    expected.delete();
+    in_flit = 1'b0;
+    delayed_ahead = 1'b0;
+    resets++;
+    idle($urandom_range(1, 3));
+    rst_n = 1'b1;
+  endtask
+
   task automatic run_seal(int unsigned count);
     for (int unsigned i = 0; i < count; i++) begin
       send_flit(random_flit($urandom_range(0, 5) == 0), $urandom_range(0, 3) == 0, '0);
@@ -555,6 +572,7 @@ module tb_fec;
         flits_cut++;
       end
       if (with_cuts && $urandom_range(0, 99) == 0) pulse_clear();
+      if (with_cuts && $urandom_range(0, 199) == 0) pulse_reset();
       send_flit(random_flit(control), $urandom_range(0, 3) == 0, mask);
       if ($urandom_range(0, 15) == 0) idle($urandom_range(1, 4));
       if (i % 1000 == 999) begin
@@ -599,7 +617,9 @@ module tb_fec;
       end
       "cuts": begin
         run_stream(4000, 1'b1);
-        $display("cuts: %0d flits, %0d cut or dropped, %0d bad", flits_sent, flits_cut, flits_bad);
+        $display("cuts: %0d flits, %0d cut or dropped, %0d bad, %0d resets in traffic", flits_sent,
+                 flits_cut, flits_bad, resets);
+        if (resets == 0) `TB_ERROR(("no reset in traffic"))
       end
       default: `TB_ERROR(("unknown scenario %s", scenario))
     endcase
