@@ -583,6 +583,22 @@ module tb_fec;
     drain();
   endtask
 
+  // Every flit corrected or bad, back to back with no control flit, which keeps the hold fullest
+  task automatic run_pressure(int unsigned count);
+    for (int unsigned i = 0; i < count; i++) begin
+      flit_t mask;
+      mask = byte_error($urandom_range(0, Flit256Bytes - 1), 8'($urandom_range(1, 255)));
+      if ($urandom_range(0, 9) == 0) begin
+        mask = mask | byte_error(4 * $urandom_range(0, 63), 8'($urandom_range(1, 255))) |
+          byte_error(4 * $urandom_range(0, 63), 8'($urandom_range(1, 255)));
+      end
+      send_flit(random_flit(1'b0), $urandom_range(0, 3) == 0, mask);
+    end
+    drain();
+    $display("pressure: %0d flits, %0d corrected, %0d bad, corrected extra delay %0d to %0d",
+             flits_sent, flits_corrected, flits_bad, corrected_extra_min, corrected_extra_max);
+  endtask
+
   initial begin
     int seed_value;
     if ($value$plusargs("seed=%d", seed_value)) process::self().srandom(seed_value);
@@ -602,6 +618,7 @@ module tb_fec;
       "burst_x16": run_burst(1'b0);
       "burst_x8": run_burst(1'b1);
       "double": run_double(1500);
+      "pressure": run_pressure(3000);
       "trailer": run_trailer(1500);
       "stream": begin
         run_stream(6000, 1'b0);
