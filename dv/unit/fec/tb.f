@@ -10,4 +10,5 @@ ${JY_ROOT}/rtl/link/jy_fec_rx.sv
 ${JY_ROOT}/formal/jy_fec_decode_props.sv
 ${JY_ROOT}/formal/jy_fec_decode_formal.sv
 ${JY_ROOT}/formal/jy_fec_rem_formal.sv
+${JY_ROOT}/formal/jy_fec_rx_props.sv
 ${JY_ROOT}/dv/unit/fec/tb_fec.sv
