@@ -23,9 +23,11 @@ module jy_fec_rx
   output logic                            corrected_o
 );
 
-  // Three flits cover the longest stay of a flit in the hold (10 cycles) at one beat per cycle
-  localparam int unsigned HoldFlits = 3;
-  localparam int unsigned HoldIndexWidth = 2;
+  // Two flits are enough, because beats are replaced one at a time. A beat leaves at most 6 cycles
+  // after it arrived, and the same beat of the flit two places behind, which takes its place,
+  // arrives at least 8 cycles after it.
+  localparam int unsigned HoldFlits = 2;
+  localparam int unsigned HoldIndexWidth = 1;
   localparam int unsigned BeatBytes = BeatWidth / 8;
   localparam int unsigned BeatSymbols = BeatBytes / FecCodewords;
   localparam int unsigned LastSymbols = BeatSymbols - 2;
@@ -156,7 +158,8 @@ module jy_fec_rx
 
   // Take a beat 0 at any time, and a later beat only in sequence
   assign first_beat = (beat_i == '0);
-  assign accept = beat_valid_i && !clear_i && (first_beat || (partial_q && (beat_i == next_beat_q)));
+  assign accept = beat_valid_i && !clear_i &&
+    (first_beat || (partial_q && (beat_i == next_beat_q)));
   assign complete = accept && (beat_i == LastBeat);
 
   // Step the CRC and the remainders, from the initial state at beat 0
@@ -478,7 +481,6 @@ module jy_fec_rx
   end
 
   // Hold bound, order and single release
-  `JY_ASSERT(hold_room_a, (accept && first_beat) |-> !busy_q[write_q])
   `JY_ASSERT(complete_spacing_a, complete |-> !locate_valid_q && !fix_valid_q)
   `JY_ASSERT(fix_apart_a, (fix_valid_q && accept) |-> (fix_hold_q != write_q))
   `JY_ASSERT(release_busy_a, head_ready |-> busy_q[read_q])
@@ -491,6 +493,14 @@ module jy_fec_rx
   `JY_ASSERT_KNOWN(out_valid_known_a, {out_valid_o, bad_o, out_last_o})
 
 `ifdef JY_ASSERT_ON
+  // Replace a beat of a flit still held only once that beat has left
+  logic replaced_left;
+
+  assign replaced_left = (read_q == write_q) && ((beat_i < release_beat_q) ||
+    ((head_control || head_bad) && (beat_i != LastBeat)));
+
+  `JY_ASSERT(hold_room_a, (accept && busy_q[write_q]) |-> replaced_left)
+
   // Number the flits as they complete and as they leave
   logic [7:0] arrived_q;
   logic [7:0] finished_q;
