@@ -543,12 +543,15 @@ taken.
    * - Beat 0 of a flit behind a corrected flit
      - at most 3
 
-The hold has room for three flits. A flit starts its release at most 3 cycles
-after its last beat, so it stays in the hold at most 10 cycles from its first
-beat to its last release. Flits arrive at least 4 cycles apart, so no more than
-three are held at once. A partial flit is written into the next free place and
-is dropped when a beat 0 arrives before it is complete, when a beat comes out of
-sequence (that beat is dropped with it), or when ``clear_i`` is asserted.
+The hold has room for two flits, and a beat of a new flit is written over the
+same beat of the flit two places ahead as soon as that beat has left. A flit
+starts its release at most 3 cycles after its last beat, so beat ``m`` leaves
+at most 6 cycles after it arrived. Flits arrive at least 4 cycles apart, so
+beat ``m`` of the flit two places behind arrives at least 8 cycles after it,
+and 2 cycles to spare remain. A partial flit is written into the next place
+and is dropped when a beat 0 arrives before it is complete, when a beat comes
+out of sequence (that beat is dropped with it), or when ``clear_i`` is
+asserted.
 ``clear_i`` also drops every complete flit not yet released.
 
 ``fec_event_o.cw_err`` has a bit set for each codeword with a nonzero residue.
