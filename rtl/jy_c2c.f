@@ -26,6 +26,7 @@ ${JY_ROOT}/rtl/link/jy_credit.sv
 ${JY_ROOT}/rtl/link/jy_pack_owed.sv
 ${JY_ROOT}/rtl/link/jy_pack_assign.sv
 ${JY_ROOT}/rtl/link/jy_pack_build.sv
+${JY_ROOT}/rtl/link/jy_pack_beat.sv
 ${JY_ROOT}/rtl/link/jy_pack.sv
 ${JY_ROOT}/rtl/link/jy_rxq.sv
 ${JY_ROOT}/rtl/link/jy_unpack_decode.sv

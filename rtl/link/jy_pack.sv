@@ -20,9 +20,14 @@ module jy_pack
     output logic      [   NumClasses-1:0][2:0] credit_take_o,
     input  logic      [SeqCountWidth-1:0]      llr_free_i,
     input  logic                               go_i,
+    input  logic                               flit256_i = 1'b0,
+    input  logic      [BeatIndexWidth-1:0]     go_beat_i = '0,
     output logic                               flit_valid_o,
     output logic      [ PayloadWidth-1:0]      flit_payload_o,
     output logic                               flit_all_data_o,
+    output slot_fmt_e [ SlotsPerBeat-1:0]      beat_fmt_o,
+    output logic                               flit_sz_o,
+    output logic                               flit_be_o,
     output logic                               owed_zero_o
 );
 
@@ -65,9 +70,9 @@ module jy_pack
   logic asg_be_q;
   logic asg_sz_q;
   slot_fmt_e [SlotsPerFlit-1:0] asg_fmt_q;
-  logic [MaxMsgsPerFlit-1:0] asg_pos_valid_q;
-  logic [MaxMsgsPerFlit-1:0][2:0] asg_pos_class_q;
-  logic [MaxMsgsPerFlit-1:0][PtrWidth-1:0] asg_pos_entry_q;
+  logic [MsgsPerBeat-1:0] asg_pos_valid_q;
+  logic [MsgsPerBeat-1:0][2:0] asg_pos_class_q;
+  logic [MsgsPerBeat-1:0][PtrWidth-1:0] asg_pos_entry_q;
   logic [SlotsPerFlit-1:0] asg_chunk_mem_q;
   logic [SlotsPerFlit-1:0][PtrWidth-1:0] asg_chunk_entry_q;
   logic [SlotsPerFlit-1:0][ChunkNumWidth-1:0] asg_chunk_num_q;
@@ -97,6 +102,7 @@ module jy_pack
 
   // Assign slots from registered state
   logic [NumClasses-1:0][MaxHdrPerClass-1:0] ready_q;
+  logic finish_ok;
   logic header_open;
   logic data_open;
   logic build;
@@ -129,7 +135,8 @@ module jy_pack
   ) u_assign (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .enable_i         (go_i && !ll_clear_i),
+      .enable_i         (go_i && !ll_clear_i && !flit256_i),
+      .flit256_i        (flit256_i),
       .mdh_disable_i    (mdh_disable_i),
       .credit_ge_i      (credit_ge_i),
       .llr_free_i       (llr_free_i),
@@ -147,6 +154,7 @@ module jy_pack
       .owed_full_i      (owed_full_q),
       .owed_be_en_i     (owed_be_en_q),
       .owed_sent_i      (owed_sent_q),
+      .finish_ok_o      (finish_ok),
       .header_open_o    (header_open),
       .data_open_o      (data_open),
       .build_o          (build),
@@ -173,8 +181,80 @@ module jy_pack
       .owed_sent_next_o (owed_sent_next)
   );
 
+  // Assign beat slots from the same state
+  logic beat_build;
+  logic beat_positions;
+  slot_fmt_e [SlotsPerBeat-1:0] beat_fmt;
+  logic [MsgsPerBeat-1:0] beat_pos_valid;
+  logic [MsgsPerBeat-1:0][2:0] beat_pos_class;
+  logic [MsgsPerBeat-1:0][PtrWidth-1:0] beat_pos_entry;
+  logic [SlotsPerBeat-1:0] beat_chunk_mem;
+  logic [SlotsPerBeat-1:0][PtrWidth-1:0] beat_chunk_entry;
+  logic [SlotsPerBeat-1:0][ChunkNumWidth-1:0] beat_chunk_num;
+  logic [NumClasses-1:0] beat_eligible;
+  logic [NumClasses-1:0][TakeWidth-1:0] beat_taken;
+  logic [NumClasses-1:0][MaxHdrPerClass:0] beat_take_hot;
+  logic [1:0][TakeWidth-1:0] beat_release;
+  logic [OwedWidth-1:0] beat_owed_next;
+  logic [ItemCountWidth-1:0] beat_owed_items_next;
+  logic [OwedItems-1:0] beat_owed_mem_next;
+  logic [OwedItems-1:0][PtrWidth-1:0] beat_owed_entry_next;
+  logic [OwedItems-1:0] beat_owed_full_next;
+  logic [OwedItems-1:0] beat_owed_be_en_next;
+  logic [ChunkNumWidth-1:0] beat_owed_sent_next;
+
+  jy_pack_beat #(
+      .TxDepth  (TxDepth),
+      .OwedItems(OwedItems)
+  ) u_beat (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (ll_clear_i),
+      .enable_i         (go_i && !ll_clear_i && flit256_i),
+      .beat_i           (go_beat_i),
+      .mdh_disable_i    (mdh_disable_i),
+      .credit_ge_i      (credit_ge_i),
+      .llr_free_i       (llr_free_i),
+      .finish_ok_i      (finish_ok),
+      .ready_i          (ready_q),
+      .head_i           (head_q),
+      .older_i          (older_q),
+      .starve_i         (starve_q),
+      .pend_full_i      (head_full_q),
+      .pend_be_en_i     (head_be_en_q),
+      .owed_i           (owed_q),
+      .owed_items_i     (owed_items_q),
+      .owed_mem_i       (owed_mem_q),
+      .owed_entry_i     (owed_entry_q),
+      .owed_full_i      (owed_full_q),
+      .owed_be_en_i     (owed_be_en_q),
+      .owed_sent_i      (owed_sent_q),
+      .build_o          (beat_build),
+      .positions_o      (beat_positions),
+      .fmt_o            (beat_fmt),
+      .pos_valid_o      (beat_pos_valid),
+      .pos_class_o      (beat_pos_class),
+      .pos_entry_o      (beat_pos_entry),
+      .chunk_mem_o      (beat_chunk_mem),
+      .chunk_entry_o    (beat_chunk_entry),
+      .chunk_num_o      (beat_chunk_num),
+      .eligible_o       (beat_eligible),
+      .taken_o          (beat_taken),
+      .take_hot_o       (beat_take_hot),
+      .release_o        (beat_release),
+      .owed_next_o      (beat_owed_next),
+      .owed_items_next_o(beat_owed_items_next),
+      .owed_mem_next_o  (beat_owed_mem_next),
+      .owed_entry_next_o(beat_owed_entry_next),
+      .owed_full_next_o (beat_owed_full_next),
+      .owed_be_en_next_o(beat_owed_be_en_next),
+      .owed_sent_next_o (beat_owed_sent_next),
+      .flit_sz_o        (flit_sz_o),
+      .flit_be_o        (flit_be_o)
+  );
+
   // Take credits with the build. The take arrives late, so each result is formed for every
-  // take value and the one-hot take picks one.
+  // take value and the one-hot take picks one. At most one of the two builds is high.
   logic [NumClasses-1:0][TakeWidth-1:0] sent;
   logic [NumClasses-1:0][MaxHdrPerClass:0] sent_hot;
   logic [NumClasses-1:0][TakeWidth-1:0] freed;
@@ -182,12 +262,13 @@ module jy_pack
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      sent[c] = build ? taken[c] : '0;
-      sent_hot[c] = build ? take_hot[c] : (MaxHdrPerClass + 1)'(1);
+      sent[c] = build ? taken[c] : beat_build ? beat_taken[c] : '0;
+      sent_hot[c] = build ? take_hot[c] : beat_build ? beat_take_hot[c] :
+                                          (MaxHdrPerClass + 1)'(1);
       freed[c] = sent[c];
     end
-    freed[CiCacheData] = build ? release_count[0] : '0;
-    freed[CiMemData]   = build ? release_count[1] : '0;
+    freed[CiCacheData] = build ? release_count[0] : beat_build ? beat_release[0] : '0;
+    freed[CiMemData]   = build ? release_count[1] : beat_build ? beat_release[1] : '0;
   end
 
   // Move heads and unsent counts. The push arrives late from the port, so it only picks
@@ -415,12 +496,12 @@ module jy_pack
     end else if (ll_clear_i) begin
       pass_q   <= '0;
       starve_q <= '0;
-    end else if (build && !all_data) begin
+    end else if ((build && !all_data) || (beat_build && beat_positions)) begin
       for (int c = 0; c < NumClasses; c++) begin
-        if (!take_hot[c][0]) begin
+        if (!sent_hot[c][0]) begin
           pass_q[c]   <= '0;
           starve_q[c] <= 1'b0;
-        end else if (eligible[c] && !starve_q[c]) begin
+        end else if ((flit256_i ? beat_eligible[c] : eligible[c]) && !starve_q[c]) begin
           pass_q[c]   <= pass_q[c] + 1'b1;
           starve_q[c] <= (pass_q[c] == PassWidth'(StarveBound - 1));
         end
@@ -472,6 +553,14 @@ module jy_pack
       owed_full_q <= owed_full_next;
       owed_be_en_q <= owed_be_en_next;
       owed_sent_q <= owed_sent_next;
+    end else if (beat_build) begin
+      owed_q <= beat_owed_next;
+      owed_items_q <= beat_owed_items_next;
+      owed_mem_q <= beat_owed_mem_next;
+      owed_entry_q <= beat_owed_entry_next;
+      owed_full_q <= beat_owed_full_next;
+      owed_be_en_q <= beat_owed_be_en_next;
+      owed_sent_q <= beat_owed_sent_next;
     end
   end
 
@@ -490,18 +579,29 @@ module jy_pack
       asg_chunk_entry_q <= '0;
       asg_chunk_num_q <= '0;
     end else begin
-      asg_valid_q <= build;
+      asg_valid_q <= build || beat_build;
       if (build) begin
         asg_all_data_q <= all_data;
         asg_be_q <= be;
         asg_sz_q <= sz;
         asg_fmt_q <= fmt;
-        asg_pos_valid_q <= pos_valid;
-        asg_pos_class_q <= pos_class;
-        asg_pos_entry_q <= pos_entry;
+        asg_pos_valid_q <= {1'b0, pos_valid};
+        asg_pos_class_q <= {3'b000, pos_class};
+        asg_pos_entry_q <= {{PtrWidth{1'b0}}, pos_entry};
         asg_chunk_mem_q <= chunk_mem;
         asg_chunk_entry_q <= chunk_entry;
         asg_chunk_num_q <= chunk_num;
+      end else if (beat_build) begin
+        asg_all_data_q <= 1'b0;
+        asg_be_q <= 1'b0;
+        asg_sz_q <= 1'b0;
+        asg_fmt_q <= beat_fmt;
+        asg_pos_valid_q <= beat_pos_valid;
+        asg_pos_class_q <= beat_pos_class;
+        asg_pos_entry_q <= beat_pos_entry;
+        asg_chunk_mem_q <= beat_chunk_mem;
+        asg_chunk_entry_q <= beat_chunk_entry;
+        asg_chunk_num_q <= beat_chunk_num;
       end
     end
   end
@@ -513,6 +613,7 @@ module jy_pack
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (asg_valid_q),
+      .beat_i       (flit256_i),
       .all_data_i   (asg_all_data_q),
       .be_i         (asg_be_q),
       .sz_i         (asg_sz_q),
@@ -532,6 +633,7 @@ module jy_pack
 
   assign flit_valid_o = asg_valid_q;
   assign flit_all_data_o = asg_valid_q && asg_all_data_q;
+  assign beat_fmt_o = (flit256_i && asg_valid_q) ? asg_fmt_q : {SlotsPerBeat{SF_EMPTY}};
   assign owed_zero_o = (owed_q == '0);
 
   // Bound the opcodes sent
@@ -604,6 +706,10 @@ module jy_pack
     `JY_ASSERT(push_room_a, push[c] |-> room[c])
   end
   `JY_ASSERT(build_go_a, build |-> go_i && !ll_clear_i)
+  `JY_ASSERT(beat_build_go_a, beat_build |-> go_i && !ll_clear_i && flit256_i)
+  `JY_ASSERT(one_build_a, !(build && beat_build))
+  `JY_ASSERT(beat_payload_a, flit256_i && flit_valid_o |-> (beat_fmt_o != {SlotsPerBeat{SF_EMPTY}}))
+  `JY_ASSERT(beat_all_data_a, flit256_i |-> !flit_all_data_o)
   `JY_ASSERT(owed_bound_a, owed_q <= OwedWidth'(10))
   `JY_ASSERT(all_data_reserve_a, build && all_data |-> llr_free_i >= SeqCountWidth'(3))
   `JY_ASSERT(items_match_owed_a, (owed_items_q == '0) == (owed_q == '0))

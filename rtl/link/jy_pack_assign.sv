@@ -17,6 +17,7 @@ module jy_pack_assign
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
     input  logic                                              enable_i,
+    input  logic                                              flit256_i,
     input  logic                                              mdh_disable_i,
     input  logic      [    NumClasses-1:0][              3:0] credit_ge_i,
     input  logic      [ SeqCountWidth-1:0]                    llr_free_i,
@@ -34,6 +35,7 @@ module jy_pack_assign
     input  logic      [     OwedItems-1:0]                    owed_full_i,
     input  logic      [     OwedItems-1:0]                    owed_be_en_i,
     input  logic      [ ChunkNumWidth-1:0]                    owed_sent_i,
+    output logic                                              finish_ok_o,
     output logic                                              header_open_o,
     output logic                                              data_open_o,
     output logic                                              build_o,
@@ -67,6 +69,10 @@ module jy_pack_assign
   localparam int unsigned HeaderFree = 5;
   // Five plus ceil(10 / 4), for the most chunks a flit can leave owed
   localparam int unsigned DataFree = 8;
+  // Beats count the flit in progress as free, and the next flit carries every chunk owed
+  localparam int unsigned BeatFinishFree = 2;
+  localparam int unsigned BeatHeaderFree = 4;
+  localparam int unsigned BeatDataFree = 5;
 
   if (TxDepth < MaxHdrPerClass) begin : g_depth_check
     $error("jy_pack_assign: TxDepth must hold the most messages a class places in one flit");
@@ -84,14 +90,18 @@ module jy_pack_assign
       header_ok <= 1'b0;
       data_ok   <= 1'b0;
     end else begin
-      finish_ok <= llr_free_i >= SeqCountWidth'(FinishFree + 1);
+      finish_ok <= flit256_i ? (llr_free_i >= SeqCountWidth'(BeatFinishFree + 1)) :
+                               (llr_free_i >= SeqCountWidth'(FinishFree + 1));
       header_ok <= header_open_o;
       data_ok   <= data_open_o;
     end
   end
 
-  assign header_open_o = llr_free_i >= SeqCountWidth'(HeaderFree + 1);
-  assign data_open_o   = llr_free_i >= SeqCountWidth'(DataFree + 1);
+  assign finish_ok_o = finish_ok;
+  assign header_open_o = flit256_i ? (llr_free_i >= SeqCountWidth'(BeatHeaderFree + 1)) :
+                                     (llr_free_i >= SeqCountWidth'(HeaderFree + 1));
+  assign data_open_o = flit256_i ? (llr_free_i >= SeqCountWidth'(BeatDataFree + 1)) :
+                                   (llr_free_i >= SeqCountWidth'(DataFree + 1));
 
   // Count the chunks of one data message
   function automatic logic [ChunkNumWidth-1:0] chunk_count(logic full, logic be_en);
@@ -557,9 +567,13 @@ module jy_pack_assign
   assign chunk_entry_o = chunk_entry;
   assign eligible_o = eligible;
 
-  `JY_ASSERT(finish_reserve_a, finish_ok |-> llr_free_i >= SeqCountWidth'(FinishFree))
-  `JY_ASSERT(header_reserve_a, header_ok |-> llr_free_i >= SeqCountWidth'(HeaderFree))
-  `JY_ASSERT(data_reserve_a, data_ok |-> llr_free_i >= SeqCountWidth'(DataFree))
+  `JY_ASSERT(finish_reserve_a, finish_ok |-> llr_free_i >=
+             SeqCountWidth'(flit256_i ? BeatFinishFree : FinishFree))
+  `JY_ASSERT(header_reserve_a, header_ok |-> llr_free_i >=
+             SeqCountWidth'(flit256_i ? BeatHeaderFree : HeaderFree))
+  `JY_ASSERT(data_reserve_a, data_ok |-> llr_free_i >=
+             SeqCountWidth'(flit256_i ? BeatDataFree : DataFree))
+  `JY_ASSERT(flit_mode_a, build_o |-> !flit256_i)
   `JY_ASSERT(
       protocol_owed_paid_a,
       build_o && !all_data |-> (owed_i == '0) || (fmt_o[owed_i[1:0]] inside {SF_DATA, SF_BE}))

@@ -12,13 +12,14 @@ module jy_pack_build
     input  logic                                                             clk_i,
     input  logic                                                             rst_ni,
     input  logic                                                             valid_i,
+    input  logic                                                             beat_i,
     input  logic                                                             all_data_i,
     input  logic                                                             be_i,
     input  logic                                                             sz_i,
     input  slot_fmt_e [  SlotsPerFlit-1:0]                                   fmt_i,
-    input  logic      [MaxMsgsPerFlit-1:0]                                   pos_valid_i,
-    input  logic      [MaxMsgsPerFlit-1:0][              2:0]                pos_class_i,
-    input  logic      [MaxMsgsPerFlit-1:0][     PtrWidth-1:0]                pos_entry_i,
+    input  logic      [   MsgsPerBeat-1:0]                                   pos_valid_i,
+    input  logic      [   MsgsPerBeat-1:0][              2:0]                pos_class_i,
+    input  logic      [   MsgsPerBeat-1:0][     PtrWidth-1:0]                pos_entry_i,
     input  logic      [  SlotsPerFlit-1:0]                                   chunk_mem_i,
     input  logic      [  SlotsPerFlit-1:0][     PtrWidth-1:0]                chunk_entry_i,
     input  logic      [  SlotsPerFlit-1:0][ChunkNumWidth-1:0]                chunk_num_i,
@@ -30,10 +31,10 @@ module jy_pack_build
 );
 
   // Select messages by position
-  msg_t [MaxMsgsPerFlit-1:0] msg;
+  msg_t [MsgsPerBeat-1:0] msg;
 
   always_comb begin
-    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+    for (int p = 0; p < MsgsPerBeat; p++) begin
       msg[p] = '0;
       for (int c = 0; c < NumClasses; c++) begin
         if (pos_valid_i[p] && pos_class_i[p] == 3'(c)) msg[p] = hdr_i[c][pos_entry_i[p]];
@@ -87,7 +88,16 @@ module jy_pack_build
           payload_o[SlotWidth*s+:SlotWidth] = chunk[s];
         end
       end else begin
-        payload_o[SlotWidth-1:0] = {msg[0], header};
+        // Beat slot 0 is a generic slot, with its low message in the extra position
+        if (!beat_i) begin
+          payload_o[SlotWidth-1:0] = {msg[0], header};
+        end else begin
+          unique case (fmt_i[0])
+            SF_MSG: payload_o[SlotWidth-1:0] = {msg[0], msg[MsgsPerBeat-1]};
+            SF_DATA, SF_BE: payload_o[SlotWidth-1:0] = chunk[0];
+            default: payload_o[SlotWidth-1:0] = '0;
+          endcase
+        end
         for (int s = 1; s < SlotsPerFlit; s++) begin
           unique case (fmt_i[s])
             SF_MSG: payload_o[SlotWidth*s+:SlotWidth] = {msg[2*s], msg[2*s-1]};
@@ -99,8 +109,13 @@ module jy_pack_build
     end
   end
 
-  `JY_ASSERT(slot0_format_a, valid_i && !all_data_i |-> fmt_i[0] inside {SF_EMPTY, SF_MSG})
-  `JY_ASSERT(slot0_message_a, valid_i && !all_data_i |-> ((fmt_i[0] == SF_MSG) == pos_valid_i[0]))
+  `JY_ASSERT(slot0_format_a, valid_i && !all_data_i && !beat_i |->
+                             fmt_i[0] inside {SF_EMPTY, SF_MSG})
+  `JY_ASSERT(slot0_message_a, valid_i && !all_data_i && !beat_i |->
+                              ((fmt_i[0] == SF_MSG) == pos_valid_i[0]))
+  `JY_ASSERT(flit_positions_a, valid_i && !beat_i |-> !pos_valid_i[MsgsPerBeat-1])
+  `JY_ASSERT(beat_slot0_a, valid_i && beat_i |->
+                           ((fmt_i[0] == SF_MSG) == (pos_valid_i[0] || pos_valid_i[MsgsPerBeat-1])))
   `JY_ASSERT_KNOWN(payload_known_a, payload_o)
   for (genvar p = 0; p < MaxMsgsPerFlit; p++) begin : g_position_checks
     `JY_ASSERT(class_range_a, pos_valid_i[p] |-> (32'(pos_class_i[p]) < NumClasses))
