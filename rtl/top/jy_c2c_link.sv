@@ -81,6 +81,10 @@ module jy_c2c_link
   logic [PayloadWidth-1:0]                prot_payload;
   logic                                   prot_all_data;
   logic                                   tx_owed_zero;
+  // Beat outputs of the packer, read by the link layer once the 256-byte mode is wired
+  slot_fmt_e [SlotsPerBeat-1:0]           pack_beat_fmt_unused;
+  logic                                   pack_flit_sz_unused;
+  logic                                   pack_flit_be_unused;
   logic [SeqCountWidth-1:0]               llr_free;
   logic                                   up_valid;
   logic [PayloadWidth-1:0]                up_payload;
@@ -343,7 +347,12 @@ module jy_c2c_link
     .go_i           (pack_go),
     .flit_valid_o   (prot_valid),
     .flit_payload_o (prot_payload),
+    .flit256_i      (1'b0),
+    .go_beat_i      ('0),
     .flit_all_data_o(prot_all_data),
+    .beat_fmt_o     (pack_beat_fmt_unused),
+    .flit_sz_o      (pack_flit_sz_unused),
+    .flit_be_o      (pack_flit_be_unused),
     .owed_zero_o    (tx_owed_zero)
   );
 
