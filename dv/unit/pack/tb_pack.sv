@@ -5,14 +5,22 @@ module tb_pack;
 
   localparam int unsigned PhaseCycles = 3000;
   localparam int unsigned Phases = 9;
+  localparam int unsigned BeatPhases = 10;
   localparam int unsigned DrainCycles = 3000;
   localparam int unsigned FillCycles = 300;
-  localparam int unsigned WatchdogCycles = PhaseCycles * Phases + DrainCycles + FillCycles + 1000;
+  localparam int unsigned WatchdogCycles = PhaseCycles * BeatPhases + DrainCycles + FillCycles + 1000;
   localparam int unsigned LlrEntries = 256;
   localparam int unsigned FinishFree = 3;
   localparam int unsigned HeaderFree = 5;
   localparam int unsigned DataFree = 8;
   localparam int unsigned GearboxPeriod = 33;
+  localparam int unsigned LlrFlits = LlrEntries / BeatsPerFlit256;
+  localparam int unsigned BeatFinishFree = 2;
+  localparam int unsigned BeatHeaderFree = 4;
+  localparam int unsigned BeatDataFree = 5;
+  // Starvation bound plus four older starving classes plus the rest of a flit whose sz and be
+  // a starving data class does not match
+  localparam int unsigned BeatPassBound = StarveBound + NumClasses - 1 + BeatsPerFlit256 - 1;
 
   // Phase settings
   typedef struct {
@@ -28,6 +36,8 @@ module tb_pack;
     int unsigned full_pct;
     int unsigned be_pct;
     bit          clear;
+    bit          x8;
+    int unsigned flit_low_pct;
   } phase_t;
 
   // Build-cycle snapshot
@@ -45,6 +55,18 @@ module tb_pack;
     int unsigned owed;
     bit          eligible[NumClasses];
     int unsigned group_run[NumClasses][2][2];
+    bit          beat_slot;
+    int unsigned beat;
+    int unsigned go_beat;
+    int unsigned flit_id;
+    bit          new_flit;
+    bit          pending;
+    bit          grp_set;
+    bit          grp_full;
+    bit          grp_be;
+    int unsigned flit_data;
+    bit          placeable[NumClasses];
+    bit          fresh[NumClasses];
   } snap_t;
 
   logic clk = 1'b0;
@@ -62,6 +84,14 @@ module tb_pack;
   logic [PayloadWidth-1:0] flit_payload;
   logic flit_all_data;
   logic owed_zero;
+  logic flit256;
+  logic [BeatIndexWidth-1:0] go_beat;
+  slot_fmt_e [SlotsPerBeat-1:0] beat_fmt;
+  logic flit_sz;
+  logic flit_be;
+  logic beat_slot;
+  int unsigned beat_true;
+  int unsigned beat_flit;
 
   always #1 clk = ~clk;
 
@@ -81,9 +111,14 @@ module tb_pack;
       .credit_take_o  (credit_take),
       .llr_free_i     (llr_free),
       .go_i           (go),
+      .flit256_i      (flit256),
+      .go_beat_i      (go_beat),
       .flit_valid_o   (flit_valid),
       .flit_payload_o (flit_payload),
       .flit_all_data_o(flit_all_data),
+      .beat_fmt_o     (beat_fmt),
+      .flit_sz_o      (flit_sz),
+      .flit_be_o      (flit_be),
       .owed_zero_o    (owed_zero)
   );
 
@@ -115,6 +150,30 @@ module tb_pack;
   int unsigned stat_reserve_blocks;
   int unsigned stat_lines;
   int unsigned stat_line_cycles;
+
+  // Beat reference state
+  bit          grp_set;
+  bit          grp_full;
+  bit          grp_be;
+  int unsigned ref_last_beat;
+  int unsigned flit_data_headers;
+  bit          flit_content;
+  int unsigned completed             [NumClasses];
+  int unsigned beat_next;
+  bit          x8_toggle;
+  bit          flit_low;
+  int unsigned true_flit;
+  int unsigned go_flit;
+
+  // Beat statistics
+  int unsigned stat_beats;
+  int unsigned stat_chunk_beats;
+  int unsigned stat_line_beats;
+  int unsigned stat_idle_beat        [BeatsPerFlit256];
+  int unsigned stat_resume;
+  int unsigned stat_commits;
+  int unsigned stat_boundary_missed;
+  int unsigned stat_two_done;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
@@ -187,6 +246,8 @@ module tb_pack;
     p.full_pct = 50;
     p.be_pct = 30;
     p.clear = 1'b0;
+    p.x8 = 1'b0;
+    p.flit_low_pct = 0;
     case (index)
       1: begin
         p.name = "one class, four headers per flit";
@@ -249,6 +310,36 @@ module tb_pack;
         p.go_pct = 100;
         p.full_pct = 0;
         p.be_pct = 50;
+      end
+      default: ;
+    endcase
+    return p;
+  endfunction
+
+  // Phase table of the 256-byte mode, where go_pct is the share of beats with go high
+  function automatic phase_t beat_phase_setting(int unsigned index);
+    phase_t p;
+    p = phase_setting(index);
+    p.gearbox = 1'b0;
+    p.ack_max = LlrFlits;
+    p.flit_low_pct = 5;
+    case (index)
+      1: p.name = "one class, four messages per beat";
+      2: begin
+        p.name = "64-byte reads, a beat every cycle";
+        p.flit_low_pct = 0;
+      end
+      3: p.ack_max = 1;
+      6: begin
+        p.name = "one data header per flit, a beat every other cycle";
+        p.x8 = 1'b1;
+      end
+      8: p.be_pct = 30;
+      9: begin
+        p.name = "a beat every other cycle, go low for flits and beats";
+        p.x8 = 1'b1;
+        p.go_pct = 80;
+        p.flit_low_pct = 25;
       end
       default: ;
     endcase
@@ -325,6 +416,7 @@ module tb_pack;
     if (stream_sent == chunks_of(m)) begin
       void'(stream_q.pop_front());
       stream_sent = 0;
+      completed[class_index(m.hdr.cls)]++;
     end
   endfunction
 
@@ -511,6 +603,223 @@ module tb_pack;
     end
   endfunction
 
+  // First class in fill order that can place a message in the beat
+  function automatic int beat_choice(snap_t s);
+    int best;
+    bit any_starving;
+    best = -1;
+    any_starving = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (s.placeable[c] && pass_count[c] >= StarveBound) any_starving = 1'b1;
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      if (!s.placeable[c]) continue;
+      if (any_starving && pass_count[c] < StarveBound) continue;
+      if (best < 0 || s.head_cycle[c] < s.head_cycle[best]) best = c;
+    end
+    return best;
+  endfunction
+
+  // Follow the flit that a beat belongs to, as the packer sees it
+  function automatic void enter_beat(snap_t s);
+    ref_last_beat = s.go_beat;
+    grp_set = s.grp_set;
+    grp_full = s.grp_full;
+    grp_be = s.grp_be;
+    flit_data_headers = s.flit_data;
+  endfunction
+
+  // Take one message of a beat, setting the flit's sz and be at its first data header
+  function automatic void take_beat_message(msg_t m, ref int count[NumClasses],
+                                            ref int data_headers, ref int first_class);
+    int unsigned c;
+    if (m.cls == MC_NONE || int'(m.cls) > NumClasses) begin
+      fail($sformatf("message with class %0d", m.cls));
+      return;
+    end
+    c = class_index(m.cls);
+    if (first_class < 0) first_class = c;
+    if (index_has_data(c)) begin
+      data_headers++;
+      flit_data_headers++;
+      if (!grp_set && expect_q[c].size() != 0) begin
+        grp_set  = 1'b1;
+        grp_full = expect_q[c][0].full;
+        grp_be   = expect_q[c][0].be_en;
+      end
+    end
+    take_message(m, grp_be, grp_full, count);
+  endfunction
+
+  // Decode and check a beat built in the snapshot cycle
+  function automatic void check_beat(snap_t s);
+    int count[NumClasses];
+    int data_headers;
+    int first_class;
+    int want;
+    bit free_position;
+    bit any_message;
+    bit any_chunk;
+    bit chunk_seen;
+    int unsigned owed_start;
+    int unsigned slots;
+    int unsigned need;
+    int unsigned true_free;
+
+    stat_beats++;
+    enter_beat(s);
+    owed_start = owed;
+    slots = (s.go_beat == BeatsPerFlit256 - 1) ? SlotsLastBeat : SlotsPerBeat;
+    for (int c = 0; c < NumClasses; c++) begin
+      count[c] = 0;
+      completed[c] = 0;
+    end
+    data_headers = 0;
+    first_class = -1;
+    free_position = 1'b0;
+    any_message = 1'b0;
+    any_chunk = 1'b0;
+    chunk_seen = 1'b0;
+
+    if (!s.valid || !s.go || s.clear) fail("beat built without go or during a clear");
+    if (flit_all_data) fail("all-data flag in a beat");
+    if (owed_start >= slots) stat_chunk_beats++;
+
+    // Slots in order
+    for (int i = 0; i < SlotsPerBeat; i++) begin
+      logic [SlotWidth-1:0] slot;
+      slot = flit_payload[SlotWidth*i+:SlotWidth];
+      if (i >= slots) begin
+        if (beat_fmt[i] != SF_EMPTY || slot !== '0) fail($sformatf("slot %0d used in the last beat", i));
+        continue;
+      end
+      if (owed > 0) begin
+        take_chunk(beat_fmt[i], slot, 1'b0);
+        any_chunk = 1'b1;
+        chunk_seen = 1'b1;
+        continue;
+      end
+      case (beat_fmt[i])
+        SF_EMPTY: begin
+          free_position = 1'b1;
+          if (slot !== '0) fail("empty slot not zero");
+        end
+        SF_MSG: begin
+          msg_t lo;
+          msg_t hi;
+          lo = msg_t'(slot[MsgWidth-1:0]);
+          hi = msg_t'(slot[SlotWidth-1:MsgWidth]);
+          if (lo.cls == MC_NONE && hi.cls == MC_NONE) fail("message slot with no message");
+          if (lo.cls == MC_NONE && lo !== '0) fail("empty low half not zero");
+          if (hi.cls == MC_NONE && hi !== '0) fail("empty high half not zero");
+          if (lo.cls == MC_NONE || hi.cls == MC_NONE) free_position = 1'b1;
+          if (chunk_seen && owed_start == 0) stat_resume++;
+          if (lo.cls != MC_NONE) begin
+            any_message = 1'b1;
+            take_beat_message(lo, count, data_headers, first_class);
+          end
+          if (hi.cls != MC_NONE) begin
+            any_message = 1'b1;
+            take_beat_message(hi, count, data_headers, first_class);
+          end
+        end
+        default: fail($sformatf("slot %0d format %0d with nothing owed", i, beat_fmt[i]));
+      endcase
+    end
+    if (!any_message && !any_chunk) fail("beat built with nothing to carry");
+
+    // Counts, credits and completions
+    for (int c = 0; c < NumClasses; c++) begin
+      if (count[c] > MaxHdrPerClass) fail($sformatf("%0d messages of class %0d in a beat", count[c], c));
+      if (count[c] != s.take[c]) begin
+        fail($sformatf("class %0d: %0d messages, %0d credits taken", c, count[c], s.take[c]));
+      end
+      if (count[c] > s.credit[c]) fail($sformatf("class %0d sent beyond its credits", c));
+      if (count[c] == MaxHdrPerClass) stat_full_class_flits++;
+      if (completed[c] > 2) fail($sformatf("%0d data messages of class %0d completed in a beat", completed[c], c));
+      if (completed[c] == 2) stat_two_done++;
+    end
+    if (s.mdh && (data_headers > 1 || (data_headers == 1 && s.flit_data != 0))) begin
+      fail("several data headers in a flit with multiple data headers off");
+    end
+
+    // The flit's sz and be so far
+    if (flit_sz !== (grp_set && grp_full) || flit_be !== (grp_set && grp_be)) begin
+      fail($sformatf("flit sz %0d be %0d, first data header gives %0d %0d (set %0d)", flit_sz, flit_be,
+                     grp_full, grp_be, grp_set));
+    end
+
+    // Replay buffer thresholds, in flits
+    true_free = s.llr_free - s.pending;
+    need = (data_headers > 0) ? BeatDataFree : any_message ? BeatHeaderFree : BeatFinishFree;
+    if (true_free < need) fail($sformatf("beat built with %0d free flits, needs %0d", true_free, need));
+
+    // First message of the beat
+    if (owed_start < slots) begin
+      want = beat_choice(s);
+      if (want >= 0) begin
+        if (first_class < 0) begin
+          fail($sformatf("class %0d can place but the beat holds no message", want));
+        end else if (first_class != want) begin
+          fail($sformatf("first message of class %0d, first in fill order is %0d", first_class, want));
+        end
+        if (pass_count[want] >= StarveBound) stat_starved_headers++;
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        if (s.fresh[c] && count[c] != 0 && s.owed == 0) stat_idle_beat[s.go_beat]++;
+      end
+    end
+
+    // Nothing left behind while a message position is free
+    if (free_position) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        int unsigned room;
+        if (!s.eligible[c]) continue;
+        room = s.queued[c];
+        if (s.credit[c] < room) room = s.credit[c];
+        if (room > MaxHdrPerClass) room = MaxHdrPerClass;
+        if (!index_has_data(c)) begin
+          if (count[c] != room) begin
+            fail($sformatf("class %0d sent %0d of %0d with a free position", c, count[c], room));
+          end
+        end else if (s.mdh) begin
+          if (!s.grp_set && data_headers == 0) fail("data class eligible, none sent, a position free");
+        end else if (!grp_set) begin
+          fail($sformatf("data class %0d eligible, none sent, a position free", c));
+        end else begin
+          room = s.group_run[c][grp_full][grp_be];
+          if (s.credit[c] < room) room = s.credit[c];
+          if (room > MaxHdrPerClass) room = MaxHdrPerClass;
+          if (count[c] != room) begin
+            fail($sformatf("data class %0d sent %0d of %0d matching", c, count[c], room));
+          end
+        end
+      end
+    end
+
+    // Starvation counts, over beats with message positions
+    if (owed_start < slots) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (count[c] > 0) pass_count[c] = 0;
+        else if (s.eligible[c]) pass_count[c]++;
+        if (pass_count[c] > stat_max_pass) stat_max_pass = pass_count[c];
+        if (pass_count[c] > BeatPassBound) begin
+          fail($sformatf("class %0d passed over %0d beats", c, pass_count[c]));
+        end
+      end
+    end
+  endfunction
+
+  // Something to carry in the beat of the snapshot cycle
+  function automatic bit must_build_beat(snap_t s);
+    bit any;
+    if (!s.valid || !s.go || s.clear) return 1'b0;
+    if (s.owed > 0) return s.llr_view >= BeatFinishFree;
+    any = 1'b0;
+    for (int c = 0; c < NumClasses; c++) any |= s.placeable[c];
+    return any;
+  endfunction
+
   // Record the state a flit is built from
   function automatic snap_t take_snapshot();
     snap_t s;
@@ -530,8 +839,14 @@ module tb_pack;
         if (expect_cycle[c][i] < cycle) s.queued[c]++;
       end
       if (s.queued[c] != 0) s.head_cycle[c] = expect_cycle[c][0] * NumClasses + c;
-      s.eligible[c] = (s.queued[c] != 0) && (credit[c] != 0) && (llr_view >= HeaderFree) &&
-                      (!index_has_data(c) || llr_view >= DataFree);
+      if (flit256) begin
+        s.eligible[c] = (s.queued[c] != 0) && (credit[c] != 0) && (llr_view >= BeatHeaderFree) &&
+                        (!index_has_data(c) || llr_view >= BeatDataFree);
+      end else begin
+        s.eligible[c] = (s.queued[c] != 0) && (credit[c] != 0) && (llr_view >= HeaderFree) &&
+                        (!index_has_data(c) || llr_view >= DataFree);
+      end
+      s.fresh[c] = (s.queued[c] == 1) && (expect_cycle[c][0] + 1 == cycle);
       for (int f = 0; f < 2; f++) begin
         for (int b = 0; b < 2; b++) begin
           s.group_run[c][f][b] = 0;
@@ -539,6 +854,27 @@ module tb_pack;
             if (expect_q[c][i].full != f || expect_q[c][i].be_en != b) break;
             s.group_run[c][f][b]++;
           end
+        end
+      end
+    end
+
+    // Beat position and the flit's data group as the packer sees them
+    s.beat_slot = beat_slot;
+    s.beat = beat_true;
+    s.go_beat = go_beat;
+    s.flit_id = beat_flit;
+    s.pending = 1'b0;
+    s.new_flit = (s.go_beat <= ref_last_beat);
+    s.grp_set = !s.new_flit && grp_set;
+    s.grp_full = s.grp_set && grp_full;
+    s.grp_be = s.grp_set && grp_be;
+    s.flit_data = s.new_flit ? 0 : flit_data_headers;
+    for (int c = 0; c < NumClasses; c++) begin
+      s.placeable[c] = s.eligible[c];
+      if (index_has_data(c) && s.eligible[c]) begin
+        if (s.mdh) s.placeable[c] = !s.grp_set;
+        else if (s.grp_set) begin
+          s.placeable[c] = (expect_q[c][0].full == s.grp_full) && (expect_q[c][0].be_en == s.grp_be);
         end
       end
     end
@@ -565,11 +901,17 @@ module tb_pack;
     stream_q.delete();
     stream_sent = 0;
     owed = 0;
+    grp_set = 1'b0;
+    grp_full = 1'b0;
+    grp_be = 1'b0;
+    ref_last_beat = BeatsPerFlit256 - 1;
+    flit_data_headers = 0;
   endfunction
 
   // Per-cycle reference and stimulus
   int unsigned gearbox_count;
   int unsigned clear_count;
+  bit          commit_now;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -584,16 +926,46 @@ module tb_pack;
         end
       end
 
-      // Flit built last cycle
-      if (flit_valid) check_flit(snap);
-      else if (must_build(snap)) fail("packer held a flit that had something to carry");
-      if (!flit_valid && snap.valid && snap.go && !snap.clear && snap.llr_free < DataFree) begin
-        stat_reserve_blocks++;
+      // Flit or beat built last cycle
+      commit_now = 1'b0;
+      if (flit256) begin
+        if (snap.valid && snap.go && !snap.clear) begin
+          if (!snap.new_flit && snap.flit_id != go_flit) stat_boundary_missed++;
+          go_flit = snap.flit_id;
+        end
+        if (flit_valid) begin
+          check_beat(snap);
+        end else begin
+          if (must_build_beat(snap)) fail("packer held a beat that had something to carry");
+          if (snap.valid && snap.go && !snap.clear) enter_beat(snap);
+        end
+        if (!flit_valid && snap.valid && snap.go && !snap.clear && snap.llr_free < BeatDataFree) begin
+          stat_reserve_blocks++;
+        end
+
+        // Commit a flit with anything in it at its last beat
+        if (snap.beat_slot) begin
+          if (snap.beat == BeatsPerFlit256 - 1) begin
+            commit_now = flit_content || flit_valid;
+            flit_content = 1'b0;
+          end else begin
+            flit_content = flit_content || flit_valid;
+          end
+        end else if (flit_valid) begin
+          fail("beat built outside a beat slot");
+        end
+      end else begin
+        if (flit_valid) check_flit(snap);
+        else if (must_build(snap)) fail("packer held a flit that had something to carry");
+        if (!flit_valid && snap.valid && snap.go && !snap.clear && snap.llr_free < DataFree) begin
+          stat_reserve_blocks++;
+        end
       end
       if (owed_zero != (owed == 0)) fail($sformatf("owed_zero %0d with %0d owed", owed_zero, owed));
 
       // This cycle's build state, seeing last cycle's replay space less one
       snap = take_snapshot();
+      snap.pending = commit_now;
       llr_view = (llr_free > 0) ? llr_free - 1 : 0;
       if (ll_clear) flush_model();
 
@@ -606,21 +978,59 @@ module tb_pack;
         if (next > 1023) next = 1023;
         credit[c] <= next;
       end
-      begin
+      if (flit256) begin
         int unsigned unacked;
         int unsigned ack;
-        unacked = LlrEntries - llr_free + flit_valid;
+        bit slot;
+        bit high;
+        int unsigned index;
+
+        // Replay buffer in flits: a flit takes its entry when its last beat is out
+        unacked = LlrFlits - llr_free;
         ack = 0;
         if ($urandom_range(99, 0) < phase.ack_pct) begin
           ack = $urandom_range((unacked < phase.ack_max) ? unacked : phase.ack_max, 0);
         end
-        llr_free <= SeqCountWidth'(llr_free - flit_valid + ack);
+        if (commit_now && llr_free < 2) fail("replay buffer overwritten");
+        if (commit_now) stat_commits++;
+        llr_free <= SeqCountWidth'(llr_free - commit_now + ack);
+
+        // Beats every cycle or every other cycle, go low for whole flits or single beats
+        x8_toggle = phase.x8 ? !x8_toggle : 1'b1;
+        slot = x8_toggle;
+        index = beat_next;
+        high = 1'b0;
+        if (slot) begin
+          if (index == 0) begin
+            flit_low = ($urandom_range(99, 0) < phase.flit_low_pct);
+            true_flit++;
+          end
+          high = !flit_low && ($urandom_range(99, 0) < phase.go_pct);
+          beat_next = (index + 1) % BeatsPerFlit256;
+        end
+        beat_slot <= slot;
+        beat_true <= index;
+        beat_flit <= true_flit;
+        go <= high;
+        go_beat <= high ? BeatIndexWidth'(index) : BeatIndexWidth'($urandom_range(3, 0));
+        if (phase_index == 2 && slot) stat_line_beats++;
+      end else begin
+        begin
+          int unsigned unacked;
+          int unsigned ack;
+          unacked = LlrEntries - llr_free + flit_valid;
+          ack = 0;
+          if ($urandom_range(99, 0) < phase.ack_pct) begin
+            ack = $urandom_range((unacked < phase.ack_max) ? unacked : phase.ack_max, 0);
+          end
+          llr_free <= SeqCountWidth'(llr_free - flit_valid + ack);
+        end
+        if (llr_free < 1 + flit_valid) fail("replay buffer overwritten");
+        gearbox_count <= (gearbox_count == GearboxPeriod - 1) ? 0 : gearbox_count + 1;
+        go <= (phase.gearbox ? (gearbox_count != GearboxPeriod - 2) : 1'b1) && ($urandom_range(
+            99, 0
+        ) < phase.go_pct);
       end
-      if (llr_free < 1 + flit_valid) fail("replay buffer overwritten");
-      gearbox_count <= (gearbox_count == GearboxPeriod - 1) ? 0 : gearbox_count + 1;
-      go <= (phase.gearbox ? (gearbox_count != GearboxPeriod - 2) : 1'b1) && ($urandom_range(
-          99, 0
-      ) < phase.go_pct);
       mdh_disable <= phase.mdh;
       if (phase_index == 2) stat_line_cycles++;
 
@@ -659,7 +1069,24 @@ module tb_pack;
     gearbox_count = 0;
     clear_count = 0;
     phase_index = 0;
-    phase = phase_setting(0);
+    flit256 = $test$plusargs("flit256");
+    phase = flit256 ? beat_phase_setting(0) : phase_setting(0);
+    grp_set = 1'b0;
+    grp_full = 1'b0;
+    grp_be = 1'b0;
+    ref_last_beat = BeatsPerFlit256 - 1;
+    flit_data_headers = 0;
+    flit_content = 1'b0;
+    beat_next = 0;
+    x8_toggle = 1'b0;
+    flit_low = 1'b0;
+    true_flit = 0;
+    go_flit = 0;
+    beat_slot = 1'b0;
+    beat_true = 0;
+    beat_flit = 0;
+    go_beat = '0;
+    for (int b = 0; b < BeatsPerFlit256; b++) stat_idle_beat[b] = 0;
     snap = '{default: 0};
     for (int c = 0; c < NumClasses; c++) begin
       credit[c] = 0;
@@ -670,19 +1097,33 @@ module tb_pack;
     mdh_disable = 1'b0;
     tx_valid = '0;
     tx_msg = '0;
-    llr_free = SeqCountWidth'(LlrEntries);
+    llr_free = SeqCountWidth'(flit256 ? LlrFlits : LlrEntries);
     go = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
     // Run every phase
-    for (int p = 0; p < Phases; p++) begin
-      phase = phase_setting(p);
+    if (flit256) $display("256-byte flits, one beat per build");
+    for (int p = 0; p < (flit256 ? BeatPhases : Phases); p++) begin
+      phase = flit256 ? beat_phase_setting(p) : phase_setting(p);
       phase_index = p;
       $display("phase %0d: %s", p, phase.name);
       repeat (PhaseCycles) @(posedge clk);
-      $display("  flits %0d, all-data %0d, errors %0d", stat_flits, stat_all_data, errors);
-      if (p == 2) begin
+      if (flit256) begin
+        $display("  beats %0d, beats of chunks only %0d, errors %0d", stat_beats, stat_chunk_beats,
+                 errors);
+      end else begin
+        $display("  flits %0d, all-data %0d, errors %0d", stat_flits, stat_all_data, errors);
+      end
+      if (p == 2 && flit256) begin
+        $display("  64-byte lines %0d in %0d beats and %0d cycles: %0d.%03d lines per beat, %0d.%03d per cycle",
+                 stat_lines, stat_line_beats, stat_line_cycles, stat_lines / stat_line_beats,
+                 (stat_lines * 1000 / stat_line_beats) % 1000, stat_lines / stat_line_cycles,
+                 (stat_lines * 1000 / stat_line_cycles) % 1000);
+        if (stat_lines * 1000 < stat_line_cycles * 684) begin
+          fail("64-byte reads below 0.684 lines per cycle");
+        end
+      end else if (p == 2) begin
         $display("  64-byte lines %0d in %0d cycles: %0d.%03d lines per cycle", stat_lines,
                  stat_line_cycles, stat_lines / stat_line_cycles,
                  (stat_lines * 1000 / stat_line_cycles) % 1000);
@@ -703,7 +1144,9 @@ module tb_pack;
     phase.ack_pct = 100;
     phase.ack_max = LlrEntries;
     phase.clear = 1'b0;
-    phase_index = Phases;
+    phase.x8 = 1'b0;
+    phase.flit_low_pct = 0;
+    phase_index = flit256 ? BeatPhases : Phases;
     repeat (DrainCycles) @(posedge clk);
     for (int c = 0; c < NumClasses; c++) begin
       if (expect_q[c].size() != 0)
@@ -727,12 +1170,33 @@ module tb_pack;
     repeat (FillCycles - 34) @(posedge clk);
     if (expect_q[CiMemReqRsp].size() != 0) fail("Mem Req_Rsp queue not drained after the fill");
 
-    $display("flits %0d, all-data %0d, four-header flits %0d, starved header slots %0d",
-             stat_flits, stat_all_data, stat_full_class_flits, stat_starved_headers);
-    $display("flits held by the replay reserve %0d", stat_reserve_blocks);
-    $display("messages per class %0d %0d %0d %0d %0d, longest pass %0d, idle sends %0d",
-             stat_msgs[0], stat_msgs[1], stat_msgs[2], stat_msgs[3], stat_msgs[4], stat_max_pass,
-             stat_idle_latency);
+    if (flit256) begin
+      $display("beats %0d, chunk-only beats %0d, four-message beats %0d, starved first positions %0d",
+               stat_beats, stat_chunk_beats, stat_full_class_flits, stat_starved_headers);
+      $display("flits committed %0d, beats with two data messages of one class completed %0d",
+               stat_commits, stat_two_done);
+      $display("beats taking messages again after a data header's chunks %0d", stat_resume);
+      $display("beats held by the replay reserve %0d", stat_reserve_blocks);
+      $display("idle messages sent in the next beat, by beat 0 to 3: %0d %0d %0d %0d",
+               stat_idle_beat[0], stat_idle_beat[1], stat_idle_beat[2], stat_idle_beat[3]);
+      $display("flit boundaries passed with go low and no lower beat index after %0d",
+               stat_boundary_missed);
+      $display("messages per class %0d %0d %0d %0d %0d, longest run of beats passing a class %0d",
+               stat_msgs[0], stat_msgs[1], stat_msgs[2], stat_msgs[3], stat_msgs[4], stat_max_pass);
+      for (int b = 0; b < BeatsPerFlit256; b++) begin
+        if (stat_idle_beat[b] == 0) fail($sformatf("no idle message sent in beat %0d", b));
+      end
+      if (stat_resume == 0) fail("no beat took messages after a data header's chunks");
+    end else begin
+      $display("flits %0d, all-data %0d, four-header flits %0d, starved header slots %0d",
+               stat_flits, stat_all_data, stat_full_class_flits, stat_starved_headers);
+      $display("flits held by the replay reserve %0d", stat_reserve_blocks);
+    end
+    if (!flit256) begin
+      $display("messages per class %0d %0d %0d %0d %0d, longest pass %0d, idle sends %0d",
+               stat_msgs[0], stat_msgs[1], stat_msgs[2], stat_msgs[3], stat_msgs[4], stat_max_pass,
+               stat_idle_latency);
+    end
     if (stat_full_class_flits == 0) fail("no flit carried four headers of one class");
     if (stat_starved_headers == 0) fail("starvation bound never exercised");
     if (errors != 0) $fatal(1, "%0d errors", errors);
