@@ -59,6 +59,7 @@ module jy_pack_beat
 );
 
   localparam int unsigned PosWidth = 5;
+  localparam int unsigned PosIndexWidth = $clog2(MsgsPerBeat);
   localparam int unsigned SlotCountWidth = 3;
   localparam int unsigned ChunkSumWidth = 4;
   localparam int unsigned FinishFree = 2;
@@ -368,10 +369,10 @@ module jy_pack_beat
   logic [SlotsPerBeat-1:0][ChunkNumWidth-1:0] chunk_num;
 
   always_comb begin
-    int unsigned k;
+    logic [PosIndexWidth-1:0] k;
     int unsigned p;
     logic [ChunkSumWidth-1:0] index;
-    k = 0;
+    k = '0;
     p = 0;
     index = '0;
     fmt = {SlotsPerBeat{SF_EMPTY}};
@@ -415,7 +416,8 @@ module jy_pack_beat
                      (resume && s == SlotsPerBeat - 1)) begin
           // Place two messages
           for (int h = 0; h < MsgsPerSlot; h++) begin
-            k = (resume && s == SlotsPerBeat - 1) ? 2 + h : 2 * (s - int'(owed_low)) + h;
+            k = (resume && s == SlotsPerBeat - 1) ? PosIndexWidth'(2 + h) :
+                {2'(2'(s) - owed_low), 1'(h)};
             p = (s == 0) ? ((h == 0) ? MsgsPerBeat - 1 : 0) : 2 * s - 1 + h;
             if (seq_valid[k]) begin
               fmt[s] = SF_MSG;
