@@ -427,3 +427,142 @@ Registers
 CORR_STATUS bit 9, FEC_CORRECTED (RW1C), is set when the FEC corrects a flit.
 An uncorrectable flit sets CRC_ERROR (bit 0). IRQ_STATUS bit 4, FEC (RO), is
 FEC_LOG.VALID, and bit 1 (CORR) also covers FEC_CORRECTED.
+
+Packing beats
+-------------
+
+In this mode ``jy_pack`` builds one beat per cycle in which ``go_i`` is high,
+from the same class queues, ages, credits and owed stream as a 528-bit flit.
+``go_beat_i`` gives the index of that beat within its flit, and the beat comes
+out of the packer in the next cycle. A beat with ``go_i`` low is empty, and
+``go_beat_i`` is not read then.
+
+.. list-table:: Packer ports in this mode
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``flit256_i``
+     - in
+     - The link session uses 256-byte flits. Stable while the link is up.
+   * - ``go_beat_i``
+     - in
+     - Index (0 to 3) of the beat built in a cycle with ``go_i`` high.
+   * - ``flit_valid_o``
+     - out
+     - The beat built in the previous cycle carries at least one message or
+       chunk.
+   * - ``flit_payload_o``
+     - out
+     - The beat's four slots, slot ``k`` in bits ``128k+127:128k``. Beat 3
+       uses slots 0 and 1 only, and the rest is zero.
+   * - ``beat_fmt_o``
+     - out
+     - The slot formats of that beat, ``SF_EMPTY`` for every slot when
+       ``flit_valid_o`` is low.
+   * - ``flit_sz_o``, ``flit_be_o``
+     - out
+     - The ``sz`` and ``be`` of the flit that the beat belongs to, as its
+       first data header set them, and 0 while the flit has no data header.
+       They hold until the packer builds a beat of the next flit, so they
+       are right for the trailer even when ``go_i`` was low for the last
+       beat.
+   * - ``credit_take_o``
+     - out
+     - Messages of each class placed in the beat built in this cycle.
+   * - ``flit_all_data_o``
+     - out
+     - Always 0.
+
+Slot layout
+~~~~~~~~~~~
+
+A beat places its messages in fill order, two to a slot, from the first slot
+that no owed chunk takes. The slot that holds the first data header of the
+beat is the last message slot, and the slots after it carry its chunks. The
+one exception is a beat that starts with nothing owed and has one data header
+of 32 bytes without byte enables in slot 0, with no data header beside it.
+Its two chunks fill slots 1 and 2, and slot 3 takes the next two messages of
+the fill order. Any data header in slot 3 then leaves all of its chunks owed.
+
+A beat can complete at most two data messages in all, because every
+completion after the owed chunks needs a message slot and two chunk slots.
+The receive limit of two per class therefore holds without a check in the
+packer.
+
+Flits as the packer sees them
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The packer sees flit boundaries only through the beats that it builds. A beat
+starts a new flit, with ``sz`` and ``be`` free again, when its index is not
+above the index of the last beat built. If ``go_i`` stays low across a flit
+boundary and the next beat built has a higher index than the last one (beat 1
+built, then beat 2 of the next flit), the packer counts both flits as one. The
+data headers of the second flit then keep the first flit's ``sz`` and ``be``,
+which keeps the data headers of each flit alike, and ``flit_sz_o`` and ``flit_be_o`` can be 1 in a
+flit that carries no data header. A link layer that raises ``go_i`` in beat 0 of
+every flit that the packer fills never meets this case.
+
+With ``mdh_disable_i`` set, a flit carries at most one data header, counted
+over its four beats.
+
+Replay buffer thresholds
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+As in the 528-bit mode, the packer compares the thresholds with the
+``llr_free_i`` of the previous cycle less one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Beat
+     - ``llr_free_i`` seen
+     - Previous cycle
+   * - Only chunks
+     - 2 or more
+     - 3 or more
+   * - A message, no data header
+     - 4 or more
+     - 5 or more
+   * - A data header
+     - 5 or more
+     - 6 or more
+
+``llr_free_i`` leaves out the flit in progress. The comparison stays safe when
+the link layer takes a finished flit off ``llr_free_i`` a few cycles late,
+provided that at most one finished flit is still counted as free at any time.
+
+Starvation
+~~~~~~~~~~
+
+A beat passes a class over when the class is eligible, the beat starts with
+fewer chunks owed than it has slots, and the class places nothing. Beats of
+chunks only leave the counts alone. A class passed over by 8 beats is
+starving and goes first in fill order. A starving data class whose oldest
+message does not match the ``sz`` and ``be`` of the flit in progress can place
+nothing until a later flit starts, so it can also be passed over for the rest
+of that flit.
+
+Unit test
+~~~~~~~~~
+
+``tb_pack`` with ``+flit256`` (tests ``pack256_s1`` to ``pack256_s3``) checks
+every beat against a reference of these rules and of `Packing`_, with beats
+every cycle or every other cycle, ``go_i`` low for whole flits or single
+beats, random credits and a replay buffer of 64 flits. A flit takes its
+entry in the testbench's replay buffer one cycle after its last beat comes
+out, if it carried anything.
+
+.. list-table:: Beat results, seeds 1 to 3
+   :header-rows: 1
+   :widths: 64 36
+
+   * - Measurement
+     - Result
+   * - 64-byte reads, a beat every cycle
+     - 0.749 lines per beat and per cycle (19.2 GB/s at 400 MHz)
+   * - Longest run of beats passing an eligible class
+     - 11 (the testbench fails above 15)
