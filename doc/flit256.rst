@@ -487,9 +487,9 @@ of 32 bytes without byte enables in slot 0, with no data header beside it.
 Its two chunks fill slots 1 and 2, and slot 3 takes the next two messages of
 the fill order. Any data header in slot 3 then leaves all of its chunks owed.
 
-A beat can complete at most two data messages in all, because every
-completion after the owed chunks needs a message slot and two chunk slots.
-The receive limit of two per class therefore holds without a check in the
+A beat completes at most two data messages in all, because at most two are
+owed when it starts, and a message whose header it carries needs three of its
+slots. The receive limit of two per class therefore needs no check in the
 packer.
 
 Flits as the packer sees them
@@ -501,9 +501,10 @@ above the index of the last beat built. If ``go_i`` stays low across a flit
 boundary and the next beat built has a higher index than the last one (beat 1
 built, then beat 2 of the next flit), the packer counts both flits as one. The
 data headers of the second flit then keep the first flit's ``sz`` and ``be``,
-which keeps the data headers of each flit alike, and ``flit_sz_o`` and ``flit_be_o`` can be 1 in a
-flit that carries no data header. A link layer that raises ``go_i`` in beat 0 of
-every flit that the packer fills never meets this case.
+so the data headers of each flit still match, but ``flit_sz_o`` and
+``flit_be_o`` can be 1 in a flit that carries no data header. A link layer that
+raises ``go_i`` in beat 0 of every flit that the packer fills never meets this
+case.
 
 With ``mdh_disable_i`` set, a flit carries at most one data header, counted
 over its four beats.
@@ -519,8 +520,8 @@ As in the 528-bit mode, the packer compares the thresholds with the
    :widths: 52 24 24
 
    * - Beat
-     - ``llr_free_i`` seen
-     - Previous cycle
+     - Free flits needed
+     - ``llr_free_i`` a cycle earlier
    * - Only chunks
      - 2 or more
      - 3 or more
@@ -533,7 +534,8 @@ As in the 528-bit mode, the packer compares the thresholds with the
 
 ``llr_free_i`` leaves out the flit in progress. The comparison stays safe when
 the link layer takes a finished flit off ``llr_free_i`` a few cycles late,
-provided that at most one finished flit is still counted as free at any time.
+provided that it has done so by the cycle in which the last beat of the next
+flit is built.
 
 Starvation
 ~~~~~~~~~~
