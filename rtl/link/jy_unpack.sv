@@ -11,8 +11,12 @@ module jy_unpack
   input  logic                         clk_i,
   input  logic                         rst_ni,
   input  logic                         ll_clear_i,
+  input  logic                         flit256_i = 1'b0,
   input  logic                         flit_valid_i,
   input  logic      [PayloadWidth-1:0] flit_payload_i,
+  input  slot_fmt_e [SlotsPerBeat-1:0] flit_fmt_i = {SlotsPerBeat{SF_EMPTY}},
+  input  logic                         flit_sz_i = 1'b0,
+  input  logic                         flit_be_i = 1'b0,
   input  logic                         flit_all_data_i,
   input  logic      [   OwedWidth-1:0] flit_owed_i,
   output logic      [  NumClasses-1:0] rx_valid_o,
@@ -73,8 +77,12 @@ module jy_unpack
   jy_unpack_decode u_decode (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .flit256_i      (flit256_i),
     .flit_valid_i   (decode_valid),
     .flit_payload_i (flit_payload_i),
+    .flit_fmt_i     (flit_fmt_i),
+    .flit_sz_i      (flit_sz_i),
+    .flit_be_i      (flit_be_i),
     .flit_all_data_i(flit_all_data_i),
     .flit_owed_i    (flit_owed_i),
     .pend_valid_i   (pend_valid_q),
@@ -243,6 +251,7 @@ module jy_unpack
     `JY_ASSERT(pend_hold_a, !flit_valid_i && pend_valid_q[i] |=> $stable(
                {pend_hdr_q[i], pend_line_q[i], pend_be_q[i]}))
   end
+  `JY_ASSERT(mode_stable_a, !$stable(flit256_i) |-> !flit_valid_i && (pend_valid_q == '0))
   `JY_ASSERT(data_two_a, (data_count[0] <= 2'(Pending)) && (data_count[1] <= 2'(Pending)))
   `JY_ASSERT_KNOWN(rx_valid_known_a, rx_valid_o)
   `JY_ASSERT_KNOWN(overflow_known_a, overflow_o)

@@ -12,8 +12,12 @@ module jy_unpack_decode
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
+    input  logic                                             flit256_i,
     input  logic                                             flit_valid_i,
     input  logic      [PayloadWidth-1:0]                     flit_payload_i,
+    input  slot_fmt_e [SlotsPerBeat-1:0]                     flit_fmt_i,
+    input  logic                                             flit_sz_i,
+    input  logic                                             flit_be_i,
     input  logic                                             flit_all_data_i,
     input  logic      [   OwedWidth-1:0]                     flit_owed_i,
     input  logic      [     Pending-1:0]                     pend_valid_i,
@@ -38,10 +42,13 @@ module jy_unpack_decode
     output link_msg_t [             1:0][       Pending-1:0] data_msg_o
 );
 
+  localparam int unsigned Positions = MsgsPerBeat;
   localparam int unsigned Items = 5;
-  localparam int unsigned CountLeaves = 1 << $clog2(MaxMsgsPerFlit);
-  localparam int unsigned RankWidth = $clog2(MaxMsgsPerFlit + 1);
-  localparam int unsigned ChunkItems = 3;
+  localparam int unsigned CountLeaves = 1 << $clog2(Positions);
+  localparam int unsigned TotalWidth = $clog2(Positions + 1);
+  localparam int unsigned RankWidth = $clog2(Positions);
+  localparam int unsigned MergeItems = 4;
+  localparam int unsigned DataItems = 3;
 
   // Count the chunks of one data message
   function automatic logic [ChunkNumWidth-1:0] chunk_count(logic sz, logic be_en);
@@ -50,8 +57,8 @@ module jy_unpack_decode
 
   // Decode the flit header and message positions
   flit_hdr_t header;
-  logic [MaxMsgsPerFlit-1:0] pos_valid;
-  msg_t [MaxMsgsPerFlit-1:0] pos_msg;
+  logic [Positions-1:0] pos_valid;
+  msg_t [Positions-1:0] pos_msg;
   logic [SlotsPerFlit-1:0] is_chunk;
 
   assign header = flit_hdr_t'(flit_payload_i[FlitHdrWidth-1:0]);
@@ -60,35 +67,58 @@ module jy_unpack_decode
   logic unused_header;
   assign unused_header = ^{header.rsvd, header.crd, header.ak, header.ftype};
 
+  // Take formats, size and byte enables from the header or the beat
+  slot_fmt_e [SlotsPerFlit-1:0] fmt;
+  logic flit_sz;
+  logic flit_be;
+
+  assign fmt = flit256_i ? flit_fmt_i : header.fmt;
+  assign flit_sz = flit256_i ? flit_sz_i : header.sz;
+  assign flit_be = flit256_i ? flit_be_i : header.be;
+
   // Decode as if the flit were valid.
   // The flit valid carries the link layer state, so it is applied only to the message counts
-  // and to the enables of the pending line registers, after the whole decode.
+  // and to the enables of the pending line registers, after the whole decode. Position 2s+h is
+  // half h of slot s in both modes, and position 0 of a 528-bit flit is its header.
   always_comb begin
     pos_valid = '0;
-    pos_msg   = '0;
     is_chunk  = '0;
+    for (int s = 0; s < SlotsPerFlit; s++) begin
+      for (int h = 0; h < MsgsPerSlot; h++) begin
+        pos_msg[MsgsPerSlot*s+h] = msg_t'(flit_payload_i[SlotWidth*s+MsgWidth*h+:MsgWidth]);
+      end
+    end
     if (flit_all_data_i) begin
       is_chunk = '1;
     end else begin
-      pos_msg[0]   = msg_t'(flit_payload_i[SlotWidth-1:MsgWidth]);
-      pos_valid[0] = (header.fmt[0] == SF_MSG);
-      for (int s = 1; s < SlotsPerFlit; s++) begin
-        pos_msg[2*s-1] = msg_t'(flit_payload_i[SlotWidth*s+:MsgWidth]);
-        pos_msg[2*s]   = msg_t'(flit_payload_i[SlotWidth*s+MsgWidth+:MsgWidth]);
-        if (header.fmt[s] == SF_MSG) begin
-          pos_valid[2*s-1] = (pos_msg[2*s-1].cls != MC_NONE);
-          pos_valid[2*s]   = (pos_msg[2*s].cls != MC_NONE);
+      for (int s = 0; s < SlotsPerFlit; s++) begin
+        for (int h = 0; h < MsgsPerSlot; h++) begin
+          pos_valid[MsgsPerSlot*s+h] = (fmt[s] == SF_MSG) &&
+                                       (pos_msg[MsgsPerSlot*s+h].cls != MC_NONE);
         end
-        is_chunk[s] = (header.fmt[s] == SF_DATA) || (header.fmt[s] == SF_BE);
+        is_chunk[s] = (fmt[s] == SF_DATA) || (fmt[s] == SF_BE);
       end
+      pos_valid[0] = pos_valid[0] && flit256_i;
+      is_chunk[0]  = is_chunk[0] && flit256_i;
     end
   end
 
   // Count the set bits of a position vector by a tree of sums
-  function automatic logic [RankWidth-1:0] count_bits(logic [MaxMsgsPerFlit-1:0] bits);
+  function automatic logic [TotalWidth-1:0] count_bits(logic [Positions-1:0] bits);
+    logic [CountLeaves-1:0][TotalWidth-1:0] level;
+    level = '0;
+    for (int i = 0; i < Positions; i++) level[i] = TotalWidth'(bits[i]);
+    for (int width = CountLeaves / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) level[i] = level[2*i] + level[2*i+1];
+    end
+    return level[0];
+  endfunction
+
+  // Rank a position among the set bits below it, by the same tree at the narrower width
+  function automatic logic [RankWidth-1:0] rank_bits(logic [Positions-1:0] bits);
     logic [CountLeaves-1:0][RankWidth-1:0] level;
     level = '0;
-    for (int i = 0; i < MaxMsgsPerFlit; i++) level[i] = RankWidth'(bits[i]);
+    for (int i = 0; i < Positions; i++) level[i] = RankWidth'(bits[i]);
     for (int width = CountLeaves / 2; width >= 1; width = width / 2) begin
       for (int i = 0; i < width; i++) level[i] = level[2*i] + level[2*i+1];
     end
@@ -106,18 +136,18 @@ module jy_unpack_decode
 
   localparam int unsigned NewItems = Items - Pending;
 
-  logic [MaxMsgsPerFlit-1:0] is_data;
-  logic [NewItems-1:0][MaxMsgsPerFlit-1:0] new_pick;
+  logic [Positions-1:0] is_data;
+  logic [NewItems-1:0][Positions-1:0] new_pick;
 
   // Pick the new data headers by their rank in the flit.
   // Ranks from a tree of sums keep a running index, and its adders, off the item fields.
   always_comb begin
-    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+    for (int p = 0; p < Positions; p++) begin
       is_data[p] = pos_valid[p] && class_has_data(pos_msg[p].cls);
     end
-    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+    for (int p = 0; p < Positions; p++) begin
       logic [RankWidth-1:0] rank;
-      rank = count_bits(is_data & ((MaxMsgsPerFlit'(1) << p) - 1'b1));
+      rank = rank_bits(is_data & ((Positions'(1) << p) - 1'b1));
       for (int k = 0; k < NewItems; k++) new_pick[k][p] = is_data[p] && (rank == RankWidth'(k));
     end
   end
@@ -141,23 +171,27 @@ module jy_unpack_decode
     end
     for (int k = 0; k < NewItems; k++) begin
       item_valid[Pending+k] = |new_pick[k];
-      for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+      for (int p = 0; p < Positions; p++) begin
         item_hdr[Pending+k] = item_hdr[Pending+k] | ({MsgWidth{new_pick[k][p]}} & pos_msg[p]);
       end
-      item_sz[Pending+k] = item_valid[Pending+k] && header.sz;
-      item_be_en[Pending+k] = item_valid[Pending+k] && header.be;
+      item_sz[Pending+k] = item_valid[Pending+k] && flit_sz;
+      item_be_en[Pending+k] = item_valid[Pending+k] && flit_be;
     end
   end
 
-  // Route each chunk slot to an item
+  // Route each chunk slot to an item.
+  // A beat can also pass chunks to the second new line, when its first new slot holds two data
+  // headers and the first one's chunks end before the beat does.
   logic [ChunkNumWidth-1:0] left0;
   logic [ChunkNumWidth-1:0] left1;
+  logic [ChunkNumWidth-1:0] new_count;
   logic [SlotsPerFlit-1:0][1:0] chunk_item;
   logic [SlotsPerFlit-1:0][ChunkNumWidth-1:0] chunk_num;
 
   // Take the chunks still owed from their registers
   assign left0 = pend_left_i[0];
   assign left1 = pend_left_i[1];
+  assign new_count = chunk_count(flit_sz, flit_be);
 
   always_comb begin
     logic [ChunkNumWidth-1:0] ordinal;
@@ -169,9 +203,12 @@ module jy_unpack_decode
       end else if (4'(ordinal) < 4'(left0) + 4'(left1)) begin
         chunk_item[s] = 2'd1;
         chunk_num[s]  = pend_got_i[1] + ordinal - left0;
-      end else begin
+      end else if (!flit256_i || (4'(ordinal) < 4'(left0) + 4'(left1) + 4'(new_count))) begin
         chunk_item[s] = 2'd2;
         chunk_num[s]  = ordinal - left0 - left1;
+      end else begin
+        chunk_item[s] = 2'd3;
+        chunk_num[s]  = ordinal - left0 - left1 - new_count;
       end
       if (is_chunk[s]) ordinal = ordinal + 1'b1;
     end
@@ -187,7 +224,7 @@ module jy_unpack_decode
     merged_line = item_line;
     merged_be   = item_be;
     merged_got  = item_got;
-    for (int x = 0; x < ChunkItems; x++) begin
+    for (int x = 0; x < MergeItems; x++) begin
       for (int s = 0; s < SlotsPerFlit; s++) begin
         logic [ChunkWidth-1:0] slot;
         logic [1:0] position;
@@ -207,15 +244,15 @@ module jy_unpack_decode
 
   // Find the finished lines from the chunk total.
   // A pending line finishes once the chunks cover what it and the lines ahead of it still owe,
-  // and the first new line only when exactly its own chunks follow. This keeps the slot walk and
-  // the chunk sums off the data selects.
+  // and the first new line once they also cover its own. This keeps the slot walk and the chunk
+  // sums off the data selects. The second new line never finishes in the beat that brings it.
   logic [ChunkNumWidth:0] chunk_total;
   logic [ChunkNumWidth:0] owed_ahead;
   logic [Items-1:0] complete_merged;
 
   assign chunk_total = flit_all_data_i ? (ChunkNumWidth + 1)'(SlotsPerFlit) :
-                       (ChunkNumWidth + 1)'(is_chunk[1]) + (ChunkNumWidth + 1)'(is_chunk[2]) +
-                       (ChunkNumWidth + 1)'(is_chunk[3]);
+                       (ChunkNumWidth + 1)'(is_chunk[0]) + (ChunkNumWidth + 1)'(is_chunk[1]) +
+                       (ChunkNumWidth + 1)'(is_chunk[2]) + (ChunkNumWidth + 1)'(is_chunk[3]);
   assign owed_ahead = (ChunkNumWidth + 1)'(left0) + (ChunkNumWidth + 1)'(left1);
 
   always_comb begin
@@ -223,8 +260,7 @@ module jy_unpack_decode
     complete[0] = pend_valid_i[0] && (chunk_total >= (ChunkNumWidth + 1)'(left0));
     complete[1] = pend_valid_i[1] && (chunk_total >= owed_ahead);
     complete[Pending] = item_valid[Pending] &&
-                        (chunk_total == owed_ahead + (ChunkNumWidth + 1)'(chunk_count(
-                            header.sz, header.be)));
+                        (chunk_total >= owed_ahead + (ChunkNumWidth + 1)'(new_count));
     for (int x = 0; x < Items; x++) begin
       complete_merged[x] = item_valid[x] &&
                            (merged_got[x] == chunk_count(item_sz[x], item_be_en[x]));
@@ -232,28 +268,28 @@ module jy_unpack_decode
   end
 
   // Gather header messages per class in flit order
-  logic [NumClasses-1:0][MaxMsgsPerFlit-1:0] hdr_at;
+  logic [NumClasses-1:0][Positions-1:0] hdr_at;
 
   always_comb begin
     hdr_count_o = '0;
     hdr_msg_o = '0;
     for (int c = 0; c < NumClasses; c++) begin
-      logic [RankWidth-1:0] total;
-      for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+      logic [TotalWidth-1:0] total;
+      for (int p = 0; p < Positions; p++) begin
         hdr_at[c][p] = pos_valid[p] && !index_has_data(c) && (pos_msg[p].cls == msg_class_e'(c + 1));
       end
-      for (int p = 0; p < MaxMsgsPerFlit; p++) begin
-        logic [MaxMsgsPerFlit-1:0] earlier;
+      for (int p = 0; p < Positions; p++) begin
+        logic [Positions-1:0] earlier;
         logic [RankWidth-1:0] rank;
-        earlier = hdr_at[c] & ((MaxMsgsPerFlit'(1) << p) - 1'b1);
-        rank = count_bits(earlier);
+        earlier = hdr_at[c] & ((Positions'(1) << p) - 1'b1);
+        rank = rank_bits(earlier);
         for (int n = 0; n < MaxHdrPerClass; n++) begin
           if (hdr_at[c][p] && (rank == RankWidth'(n))) hdr_msg_o[c][n] = hdr_msg_o[c][n] | pos_msg[p];
         end
       end
       total = count_bits(hdr_at[c]);
       if (flit_valid_i) begin
-        hdr_count_o[c] = (total > RankWidth'(MaxHdrPerClass)) ? HdrCountWidth'(MaxHdrPerClass)
+        hdr_count_o[c] = (total > TotalWidth'(MaxHdrPerClass)) ? HdrCountWidth'(MaxHdrPerClass)
                                                                : HdrCountWidth'(total);
       end
     end
@@ -261,10 +297,10 @@ module jy_unpack_decode
 
   // Walk the positions for the gather check
   function automatic logic [NumClasses-1:0][HdrCountWidth-1:0] walk_counts(
-      logic [MaxMsgsPerFlit-1:0] valid, msg_t [MaxMsgsPerFlit-1:0] msg);
+      logic [Positions-1:0] valid, msg_t [Positions-1:0] msg);
     logic [NumClasses-1:0][HdrCountWidth-1:0] counts;
     counts = '0;
-    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+    for (int p = 0; p < Positions; p++) begin
       for (int c = 0; c < NumClasses; c++) begin
         if (valid[p] && !index_has_data(c) && (msg[p].cls == msg_class_e'(c + 1)) &&
             (counts[c] < HdrCountWidth'(MaxHdrPerClass))) begin
@@ -279,11 +315,11 @@ module jy_unpack_decode
   localparam int unsigned MsgBits = $bits(link_msg_t);
 
   logic [1:0][DataCountWidth-1:0] data_count;
-  logic [1:0][Pending-1:0][ChunkItems-1:0] data_pick;
-  link_msg_t [ChunkItems-1:0] item_msg;
+  logic [1:0][Pending-1:0][DataItems-1:0] data_pick;
+  link_msg_t [DataItems-1:0] item_msg;
 
   always_comb begin
-    for (int x = 0; x < ChunkItems; x++) begin
+    for (int x = 0; x < DataItems; x++) begin
       logic [LineBytes-1:0] carried;
       carried = item_sz[x] ? '1 : item_hdr[x].flag ? {{(LineBytes / 2) {1'b1}}, {(LineBytes / 2) {1'b0}}} :
                 {{(LineBytes / 2) {1'b0}}, {(LineBytes / 2) {1'b1}}};
@@ -298,11 +334,11 @@ module jy_unpack_decode
     data_count = '0;
     data_msg_o = '0;
     for (int d = 0; d < 2; d++) begin
-      logic [ChunkItems-1:0] finished;
-      for (int x = 0; x < ChunkItems; x++) begin
+      logic [DataItems-1:0] finished;
+      for (int x = 0; x < DataItems; x++) begin
         finished[x] = complete[x] && ((item_hdr[x].cls == MC_MEM_DATA) == (d == 1));
       end
-      for (int x = 0; x < ChunkItems; x++) begin
+      for (int x = 0; x < DataItems; x++) begin
         int unsigned rank;
         rank = 0;
         for (int y = 0; y < x; y++) rank = rank + 32'(finished[y]);
@@ -310,7 +346,7 @@ module jy_unpack_decode
       end
       for (int k = 0; k < Pending; k++) begin
         data_count[d] = data_count[d] + DataCountWidth'(|data_pick[d][k]);
-        for (int x = 0; x < ChunkItems; x++) begin
+        for (int x = 0; x < DataItems; x++) begin
           data_msg_o[d][k] = link_msg_t'(data_msg_o[d][k] |
                                          ({MsgBits{data_pick[d][k][x]}} & item_msg[x]));
         end
@@ -357,8 +393,8 @@ module jy_unpack_decode
 
   // Walk the items for the pick checks
   logic [2:0] waiting;
-  logic [NewItems-1:0][MaxMsgsPerFlit-1:0] new_reference;
-  logic [1:0][Pending-1:0][ChunkItems-1:0] data_reference;
+  logic [NewItems-1:0][Positions-1:0] new_reference;
+  logic [1:0][Pending-1:0][DataItems-1:0] data_reference;
   logic [Pending-1:0][Items-1:0] keep_reference;
 
   always_comb begin
@@ -366,7 +402,7 @@ module jy_unpack_decode
     logic [1:0][DataCountWidth-1:0] taken;
     new_reference = '0;
     next = 0;
-    for (int p = 0; p < MaxMsgsPerFlit; p++) begin
+    for (int p = 0; p < Positions; p++) begin
       if (pos_valid[p] && class_has_data(pos_msg[p].cls) && next < NewItems) begin
         new_reference[next][p] = 1'b1;
         next++;
@@ -374,7 +410,7 @@ module jy_unpack_decode
     end
     data_reference = '0;
     taken = '0;
-    for (int x = 0; x < ChunkItems; x++) begin
+    for (int x = 0; x < DataItems; x++) begin
       logic d;
       d = (item_hdr[x].cls == MC_MEM_DATA);
       if (complete[x] && taken[d] < DataCountWidth'(Pending)) begin
@@ -392,6 +428,77 @@ module jy_unpack_decode
     end
   end
 
+  // Walk the beat for the beat rule checks.
+  // While chunks are owed every slot carries the next one, except the absent slots at the end of
+  // a flit's last beat, which come as empty slots.
+  logic [NumClasses-1:0][TotalWidth-1:0] class_count;
+  logic [1:0][DataItems-1:0] finished_class;
+  logic beat_chunks_ok;
+  logic beat_route_ok;
+
+  always_comb begin
+    logic [Items-1:0][ChunkNumWidth-1:0] line_left;
+    logic [Items-1:0] line_be;
+    int unsigned head;
+    int unsigned tail;
+    logic absent;
+    class_count = '0;
+    for (int p = 0; p < Positions; p++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (pos_valid[p] && (pos_msg[p].cls == msg_class_e'(c + 1))) begin
+          class_count[c] = class_count[c] + 1'b1;
+        end
+      end
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int x = 0; x < DataItems; x++) begin
+        finished_class[d][x] = complete[x] && ((item_hdr[x].cls == MC_MEM_DATA) == (d == 1));
+      end
+    end
+    beat_route_ok = 1'b1;
+    for (int s = 0; s < SlotsPerFlit; s++) begin
+      if (is_chunk[s] && chunk_item[s] == 2'd3 && !item_valid[Pending+1]) beat_route_ok = 1'b0;
+    end
+    line_left = '0;
+    line_be = '0;
+    head = 0;
+    tail = 0;
+    absent = 1'b0;
+    beat_chunks_ok = 1'b1;
+    for (int i = 0; i < Pending; i++) begin
+      if (pend_valid_i[i]) begin
+        line_left[tail] = pend_left_i[i];
+        line_be[tail] = pend_be_en_i[i];
+        tail++;
+      end
+    end
+    for (int s = 0; s < SlotsPerFlit; s++) begin
+      if (absent) begin
+        if (fmt[s] != SF_EMPTY) beat_chunks_ok = 1'b0;
+      end else if (head < tail) begin
+        if (fmt[s] == SF_EMPTY && s >= SlotsLastBeat) begin
+          absent = 1'b1;
+        end else begin
+          if (fmt[s] != ((line_be[head] && line_left[head] == 1) ? SF_BE : SF_DATA)) begin
+            beat_chunks_ok = 1'b0;
+          end
+          line_left[head] = line_left[head] - 1'b1;
+          if (line_left[head] == '0) head++;
+        end
+      end else begin
+        if (fmt[s] == SF_DATA || fmt[s] == SF_BE) beat_chunks_ok = 1'b0;
+        for (int h = 0; h < MsgsPerSlot; h++) begin
+          if (pos_valid[MsgsPerSlot*s+h] && class_has_data(pos_msg[MsgsPerSlot*s+h].cls) &&
+              tail < Items) begin
+            line_left[tail] = new_count;
+            line_be[tail] = flit_be;
+            tail++;
+          end
+        end
+      end
+    end
+  end
+
   `JY_ASSERT(hdr_gather_a, hdr_count_o == (flit_valid_i ? walk_counts(pos_valid, pos_msg) : '0))
   // Check the registered owed chunks and the finished lines
   for (genvar i = 0; i < Pending; i++) begin : g_left_checks
@@ -406,5 +513,18 @@ module jy_unpack_decode
   `JY_ASSERT(all_data_owed_a, flit_valid_i && flit_all_data_i |-> (flit_owed_i >= OwedWidth'(4)))
   `JY_ASSERT(pending_bound_a, flit_valid_i |-> (waiting <= 3'(Pending)))
   `JY_ASSERT(pending_order_a, pend_valid_i[1] |-> pend_valid_i[0])
+
+  // Check the beat rules
+  for (genvar c = 0; c < NumClasses; c++) begin : g_beat_class_checks
+    `JY_ASSERT(beat_class_a, flit_valid_i && flit256_i |->
+               (class_count[c] <= TotalWidth'(MaxHdrPerClass)))
+  end
+  for (genvar d = 0; d < 2; d++) begin : g_beat_data_checks
+    `JY_ASSERT(beat_finish_a, flit_valid_i && flit256_i |->
+               ($countones(finished_class[d]) <= Pending))
+  end
+  `JY_ASSERT(beat_chunks_a, flit_valid_i && flit256_i |-> beat_chunks_ok)
+  `JY_ASSERT(beat_route_a, flit_valid_i && flit256_i |-> beat_route_ok)
+  `JY_ASSERT(beat_all_data_a, flit_valid_i && flit256_i |-> !flit_all_data_i)
 
 endmodule
