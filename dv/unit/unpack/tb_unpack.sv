@@ -40,6 +40,10 @@ module tb_unpack;
   logic [PayloadWidth-1:0] up_payload;
   logic up_all_data;
   logic [OwedWidth-1:0] up_owed;
+  logic flit256;
+  slot_fmt_e [SlotsPerBeat-1:0] up_fmt;
+  logic up_sz;
+  logic up_be;
   logic [NumClasses-1:0] rx_valid;
   logic [NumClasses-1:0] rx_ready;
   link_msg_t [NumClasses-1:0] rx_msg;
@@ -77,8 +81,12 @@ module tb_unpack;
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .ll_clear_i     (ll_clear),
+      .flit256_i      (flit256),
       .flit_valid_i   (up_valid),
       .flit_payload_i (up_payload),
+      .flit_fmt_i     (up_fmt),
+      .flit_sz_i      (up_sz),
+      .flit_be_i      (up_be),
       .flit_all_data_i(up_all_data),
       .flit_owed_i    (up_owed),
       .rx_valid_o     (rx_valid),
@@ -292,6 +300,9 @@ module tb_unpack;
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle <= cycle + 1;
+    end else if (flit256) begin
+      beat_cycle();
+      cycle <= cycle + 1;
     end else begin
       // Messages accepted by the packer
       for (int c = 0; c < NumClasses; c++) begin
@@ -373,6 +384,393 @@ module tb_unpack;
     end
   end
 
+  // Generate beats of 256-byte flits by the packing rules
+  localparam int unsigned BeatPhases = 8;
+  localparam int unsigned BeatPhaseCycles = 3000;
+  localparam int unsigned SizeKinds = 4;
+
+  typedef struct {
+    string       name;
+    int unsigned valid_pct[NumClasses];
+    int unsigned ready_pct;
+    int unsigned beat_pct;
+    int unsigned slot_pct;
+    int unsigned full_pct;
+    int unsigned be_pct;
+    bit          every_other;
+    bit          loose_size;
+    bit          clear;
+  } beat_phase_t;
+
+  // A data message whose chunks are still owed
+  typedef struct {
+    link_msg_t   msg;
+    int unsigned class_index;
+    int unsigned chunks;
+    int unsigned sent;
+    int unsigned beat_serial;
+    int unsigned flit_serial;
+    int unsigned rank_in_beat;
+  } line_t;
+
+  beat_phase_t beat_phase;
+  line_t       owed_lines         [$];
+  int unsigned beat_index;
+  int unsigned beat_serial;
+  int unsigned flit_serial;
+  logic        flit_sz;
+  logic        flit_be;
+  bit          beat_gap;
+
+  // Beat mode statistics
+  int unsigned stat_beats;
+  int unsigned stat_empty_beats;
+  int unsigned stat_eight_beats;
+  int unsigned stat_two_full_beats;
+  int unsigned stat_second_line_beats;
+  int unsigned stat_beat_spans        [SizeKinds];
+  int unsigned stat_flit_spans        [SizeKinds];
+
+  // Beat mode phase table
+  function automatic beat_phase_t beat_phase_setting(int unsigned index);
+    beat_phase_t p;
+    p.name = "random";
+    for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 40;
+    p.ready_pct = 70;
+    p.beat_pct = 80;
+    p.slot_pct = 60;
+    p.full_pct = 50;
+    p.be_pct = 30;
+    p.every_other = 1'b0;
+    p.loose_size = 1'b0;
+    p.clear = 1'b0;
+    case (index)
+      1: begin
+        p.name = "beats packed full of one class";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 0;
+        p.valid_pct[CiMemReqRsp] = 100;
+        p.ready_pct = 100;
+        p.beat_pct = 25;
+        p.slot_pct = 100;
+      end
+      2: begin
+        p.name = "beats packed full of two classes";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 0;
+        p.valid_pct[CiCacheReq] = 100;
+        p.valid_pct[CiCacheRsp] = 100;
+        p.ready_pct = 100;
+        p.beat_pct = 25;
+        p.slot_pct = 100;
+      end
+      3: begin
+        p.name = "data of one class across beats and flits";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 0;
+        p.valid_pct[CiMemData] = 100;
+        p.ready_pct = 100;
+        p.beat_pct = 100;
+        p.slot_pct = 100;
+        p.full_pct = 40;
+        p.be_pct = 50;
+      end
+      4: begin
+        p.name = "data of both classes among headers";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 20;
+        p.valid_pct[CiCacheData] = 100;
+        p.valid_pct[CiMemData] = 100;
+        p.ready_pct = 90;
+        p.beat_pct = 90;
+        p.slot_pct = 90;
+        p.full_pct = 50;
+        p.be_pct = 50;
+      end
+      5: begin
+        p.name = "link layer clear in traffic";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 60;
+        p.clear = 1'b1;
+      end
+      6: begin
+        p.name = "slow receiver";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 80;
+        p.ready_pct = 10;
+        p.slot_pct = 80;
+      end
+      7: begin
+        p.name = "beats every other cycle, size and byte enables loose without new data";
+        for (int c = 0; c < NumClasses; c++) p.valid_pct[c] = 50;
+        p.every_other = 1'b1;
+        p.loose_size = 1'b1;
+        p.beat_pct = 100;
+        p.slot_pct = 80;
+      end
+      default: ;
+    endcase
+    return p;
+  endfunction
+
+  // Start the generator empty
+  function automatic void beat_setup();
+    owed_lines.delete();
+    beat_index = 0;
+    beat_serial = 0;
+    flit_serial = 0;
+    flit_sz = 1'b0;
+    flit_be = 1'b0;
+    beat_gap = 1'b0;
+    beat_phase = beat_phase_setting(0);
+    stat_beats = 0;
+    stat_empty_beats = 0;
+    stat_eight_beats = 0;
+    stat_two_full_beats = 0;
+    stat_second_line_beats = 0;
+    for (int k = 0; k < SizeKinds; k++) begin
+      stat_beat_spans[k] = 0;
+      stat_flit_spans[k] = 0;
+    end
+  endfunction
+
+  // Chunks still owed by the lines in flight
+  function automatic int unsigned owed_chunks();
+    int unsigned total;
+    total = 0;
+    foreach (owed_lines[i]) total += owed_lines[i].chunks - owed_lines[i].sent;
+    return total;
+  endfunction
+
+  // Pick a class for one message position, or -1 for none
+  function automatic int beat_pick_class(int unsigned taken[NumClasses]);
+    int eligible[$];
+    for (int c = 0; c < NumClasses; c++) begin
+      if (credit[c] > 0 && taken[c] < MaxHdrPerClass &&
+          $urandom_range(99, 0) < beat_phase.valid_pct[c]) begin
+        eligible.push_back(c);
+      end
+    end
+    if (eligible.size() == 0) return -1;
+    return eligible[$urandom_range(eligible.size() - 1, 0)];
+  endfunction
+
+  // Draw a message of class c with the size and byte enables of the flit
+  function automatic link_msg_t beat_msg(int unsigned c);
+    link_msg_t m;
+    m = random_msg(c);
+    if (index_has_data(c)) begin
+      m.full  = flit_sz;
+      m.be_en = flit_be;
+      m.be    = flit_be ? {$urandom, $urandom} : '0;
+    end
+    return m;
+  endfunction
+
+  // Build the next beat of the flit, and return the formats and slots
+  function automatic void build_beat(output slot_fmt_e [SlotsPerBeat-1:0] formats,
+                                     output logic [PayloadWidth-1:0] payload,
+                                     output bit new_data);
+    int unsigned taken[NumClasses];
+    int unsigned slots;
+    int unsigned new_lines;
+    int unsigned messages;
+    int unsigned full_classes;
+    formats = {SlotsPerBeat{SF_EMPTY}};
+    payload = '0;
+    new_data = 1'b0;
+    new_lines = 0;
+    messages = 0;
+    foreach (taken[c]) taken[c] = 0;
+
+    // Set the flit's size and byte enables at its first beat
+    if (beat_index == 0) begin
+      flit_sz = ($urandom_range(99, 0) < beat_phase.full_pct);
+      flit_be = ($urandom_range(99, 0) < beat_phase.be_pct);
+    end
+    slots = (beat_index == BeatsPerFlit256 - 1) ? SlotsLastBeat : SlotsPerBeat;
+
+    for (int s = 0; s < slots; s++) begin
+      line_t arrived[$];
+      if (owed_lines.size() != 0) begin
+        // Place the next chunk owed
+        line_t line;
+        int unsigned position;
+        line = owed_lines[0];
+        if (line.msg.be_en && line.sent == line.chunks - 1) begin
+          formats[s] = SF_BE;
+          payload[SlotWidth*s+:SlotWidth] = SlotWidth'(line.msg.be);
+        end else begin
+          formats[s] = SF_DATA;
+          position = line.msg.full ? line.sent : 2 * line.msg.hdr.flag + line.sent;
+          payload[SlotWidth*s+:SlotWidth] = line.msg.data[ChunkWidth*position+:ChunkWidth];
+        end
+        if (line.beat_serial == beat_serial && line.rank_in_beat == 1) stat_second_line_beats++;
+        line.sent++;
+        if (line.sent == line.chunks) begin
+          int unsigned kind;
+          kind = 2 * line.msg.full + line.msg.be_en;
+          if (line.beat_serial != beat_serial) stat_beat_spans[kind]++;
+          if (line.flit_serial != flit_serial) stat_flit_spans[kind]++;
+          expect_q[line.class_index].push_back(line.msg);
+          void'(owed_lines.pop_front());
+        end else begin
+          owed_lines[0] = line;
+        end
+      end else if ($urandom_range(99, 0) < beat_phase.slot_pct) begin
+        // Fill a message slot, low half first
+        for (int h = 0; h < MsgsPerSlot; h++) begin
+          int c;
+          link_msg_t m;
+          c = beat_pick_class(taken);
+          if (c < 0) continue;
+          m = beat_msg(c);
+          taken[c]++;
+          messages++;
+          credit[c]--;
+          formats[s] = SF_MSG;
+          payload[SlotWidth*s+MsgWidth*h+:MsgWidth] = m.hdr;
+          if (index_has_data(c)) begin
+            line_t line;
+            line.msg = m;
+            line.class_index = c;
+            line.chunks = chunks_of(m.full, m.be_en);
+            line.sent = 0;
+            line.beat_serial = beat_serial;
+            line.flit_serial = flit_serial;
+            line.rank_in_beat = new_lines;
+            new_lines++;
+            new_data = 1'b1;
+            arrived.push_back(line);
+          end else begin
+            expect_q[c].push_back(m);
+          end
+        end
+      end
+      // Owe the chunks of the slot's data headers once the slot is read
+      foreach (arrived[i]) owed_lines.push_back(arrived[i]);
+    end
+
+    // Note full beats
+    full_classes = 0;
+    foreach (taken[c]) if (taken[c] == MaxHdrPerClass) full_classes++;
+    if (messages == MsgsPerBeat) stat_eight_beats++;
+    if (full_classes >= 2) stat_two_full_beats++;
+    if (formats == {SlotsPerBeat{SF_EMPTY}}) stat_empty_beats++;
+  endfunction
+
+  // Per-cycle reference and stimulus of the beat mode
+  task automatic beat_cycle();
+    // Messages delivered by the unpacker
+    for (int c = 0; c < NumClasses; c++) begin
+      if (rx_valid[c] && rx_ready[c]) check_delivery(c, rx_msg[c]);
+    end
+    if (overflow) fail("receive queue overflow");
+
+    // Coverage of the multi-write cases
+    if (up_valid) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (u_unpack.hdr_count[c] == 3'(MaxHdrPerClass)) stat_four_header_flits++;
+      end
+      if (u_unpack.data_count[0] == 2'd2 || u_unpack.data_count[1] == 2'd2) stat_two_data_flits++;
+    end
+
+    // Credits return as entries are freed
+    for (int c = 0; c < NumClasses; c++) credit[c] += free[c];
+
+    // Send a beat now and then
+    if (ll_clear) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        expect_q[c].delete();
+        credit[c] = QueueDepth[c];
+      end
+      owed_lines.delete();
+      beat_index = 0;
+      up_valid <= 1'b0;
+    end else if (!beat_gap && $urandom_range(99, 0) < beat_phase.beat_pct) begin
+      slot_fmt_e [SlotsPerBeat-1:0] formats;
+      logic [PayloadWidth-1:0] payload;
+      bit new_data;
+      up_owed <= OwedWidth'(owed_chunks());
+      build_beat(formats, payload, new_data);
+      up_valid <= 1'b1;
+      up_payload <= payload;
+      up_fmt <= formats;
+      up_all_data <= 1'b0;
+      if (beat_phase.loose_size && !new_data) begin
+        up_sz <= $urandom_range(1, 0);
+        up_be <= $urandom_range(1, 0);
+      end else begin
+        up_sz <= flit_sz;
+        up_be <= flit_be;
+      end
+      stat_beats++;
+      beat_serial++;
+      if (beat_index == BeatsPerFlit256 - 1) begin
+        beat_index = 0;
+        flit_serial++;
+      end else begin
+        beat_index++;
+      end
+      beat_gap = beat_phase.every_other;
+    end else begin
+      up_valid <= 1'b0;
+      beat_gap = 1'b0;
+    end
+
+    // Clear now and then
+    if (beat_phase.clear && clear_count == 0 && $urandom_range(999, 0) < 3) clear_count = 2;
+    ll_clear <= (clear_count != 0);
+    if (clear_count != 0) clear_count--;
+
+    // Backpressure
+    for (int c = 0; c < NumClasses; c++) rx_ready[c] <= ($urandom_range(99, 0) < beat_phase.ready_pct);
+  endtask
+
+  // Run the beat mode phases, drain and check
+  task automatic run_beats();
+    phase_index = Phases;
+    for (int p = 0; p < BeatPhases; p++) begin
+      beat_phase = beat_phase_setting(p);
+      $display("beat phase %0d: %s", p, beat_phase.name);
+      repeat (BeatPhaseCycles) @(posedge clk);
+      $display("  beats %0d, flits %0d, errors %0d", stat_beats, flit_serial, errors);
+    end
+
+    // Drain with the receiver always ready and the owed chunks sent
+    $display("drain");
+    for (int c = 0; c < NumClasses; c++) beat_phase.valid_pct[c] = 0;
+    beat_phase.ready_pct = 100;
+    beat_phase.beat_pct = 100;
+    beat_phase.every_other = 1'b0;
+    beat_phase.clear = 1'b0;
+    repeat (DrainCycles) @(posedge clk);
+    if (owed_lines.size() != 0) fail($sformatf("%0d lines still owe chunks", owed_lines.size()));
+    for (int c = 0; c < NumClasses; c++) begin
+      if (expect_q[c].size() != 0) begin
+        fail($sformatf("class %0d: %0d messages never delivered", c, expect_q[c].size()));
+      end
+      if (credit[c] != QueueDepth[c]) begin
+        fail($sformatf("class %0d: %0d of %0d credits back", c, credit[c], QueueDepth[c]));
+      end
+    end
+
+    $display("delivered per class %0d %0d %0d %0d %0d", stat_delivered[0], stat_delivered[1],
+             stat_delivered[2], stat_delivered[3], stat_delivered[4]);
+    $display("beats %0d, empty %0d, with eight messages %0d, with two classes at four %0d",
+             stat_beats, stat_empty_beats, stat_eight_beats, stat_two_full_beats);
+    $display("beats with four headers of a class %0d, with two data messages of a class %0d",
+             stat_four_header_flits, stat_two_data_flits);
+    $display("beats that pass chunks to their second new line %0d", stat_second_line_beats);
+    for (int k = 0; k < SizeKinds; k++) begin
+      $display("%0d-byte lines %s byte enables: %0d across beats, %0d across flits",
+               (k >= 2) ? 64 : 32, k[0] ? "with" : "without", stat_beat_spans[k],
+               stat_flit_spans[k]);
+      if (stat_flit_spans[k] == 0) fail("no line of this kind spanned two flits");
+      if (stat_beat_spans[k] == 0) fail("no line of this kind spanned two beats");
+    end
+    if (stat_four_header_flits == 0) fail("no beat carried four headers of one class");
+    if (stat_two_data_flits == 0) fail("no beat finished two data messages of one class");
+    if (stat_two_full_beats == 0) fail("no beat carried four messages of each of two classes");
+    if (stat_second_line_beats == 0) fail("no beat passed chunks to its second new line");
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+  endtask
+
   // Stop a run that never finishes
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) $fatal(1, "watchdog expired after %0d cycles", cycle);
@@ -402,8 +800,19 @@ module tb_unpack;
     up_payload = '0;
     up_all_data = 1'b0;
     up_owed = '0;
+    flit256 = $test$plusargs("flit256");
+    up_fmt = {SlotsPerBeat{SF_EMPTY}};
+    up_sz = 1'b0;
+    up_be = 1'b0;
+    beat_setup();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+
+    // Run the beat mode on its own
+    if (flit256) begin
+      run_beats();
+      $finish;
+    end
 
     // Run every phase
     for (int p = 0; p < Phases; p++) begin
