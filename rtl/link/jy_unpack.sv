@@ -74,10 +74,23 @@ module jy_unpack
     end
   end
 
+  // Register the mode.
+  // The mode only changes while the link layer is down, so a local copy keeps the training unit's
+  // register and its wire off the decode paths.
+  logic flit256_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flit256_q <= 1'b0;
+    end else begin
+      flit256_q <= flit256_i;
+    end
+  end
+
   jy_unpack_decode u_decode (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .flit256_i      (flit256_i),
+    .flit256_i      (flit256_q),
     .flit_valid_i   (decode_valid),
     .flit_payload_i (flit_payload_i),
     .flit_fmt_i     (flit_fmt_i),
@@ -251,7 +264,8 @@ module jy_unpack
     `JY_ASSERT(pend_hold_a, !flit_valid_i && pend_valid_q[i] |=> $stable(
                {pend_hdr_q[i], pend_line_q[i], pend_be_q[i]}))
   end
-  `JY_ASSERT(mode_stable_a, !$stable(flit256_i) |-> !flit_valid_i && (pend_valid_q == '0))
+  `JY_ASSERT(mode_stable_a, !$stable(flit256_i) |-> (pend_valid_q == '0))
+  `JY_ASSERT(mode_copy_a, flit_valid_i |-> (flit256_q == flit256_i))
   `JY_ASSERT(data_two_a, (data_count[0] <= 2'(Pending)) && (data_count[1] <= 2'(Pending)))
   `JY_ASSERT_KNOWN(rx_valid_known_a, rx_valid_o)
   `JY_ASSERT_KNOWN(overflow_known_a, overflow_o)

@@ -103,19 +103,9 @@ module jy_unpack_decode
     end
   end
 
-  // Count the set bits of a position vector by a tree of sums
-  function automatic logic [TotalWidth-1:0] count_bits(logic [Positions-1:0] bits);
-    logic [CountLeaves-1:0][TotalWidth-1:0] level;
-    level = '0;
-    for (int i = 0; i < Positions; i++) level[i] = TotalWidth'(bits[i]);
-    for (int width = CountLeaves / 2; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) level[i] = level[2*i] + level[2*i+1];
-    end
-    return level[0];
-  endfunction
-
-  // Rank a position among the set bits below it, by the same tree at the narrower width
-  function automatic logic [RankWidth-1:0] rank_bits(logic [Positions-1:0] bits);
+  // Count the set bits of a position vector by a tree of sums.
+  // Eight set bits wrap to zero. Only a beat that breaks the class limit has them.
+  function automatic logic [RankWidth-1:0] count_bits(logic [Positions-1:0] bits);
     logic [CountLeaves-1:0][RankWidth-1:0] level;
     level = '0;
     for (int i = 0; i < Positions; i++) level[i] = RankWidth'(bits[i]);
@@ -147,7 +137,7 @@ module jy_unpack_decode
     end
     for (int p = 0; p < Positions; p++) begin
       logic [RankWidth-1:0] rank;
-      rank = rank_bits(is_data & ((Positions'(1) << p) - 1'b1));
+      rank = count_bits(is_data & ((Positions'(1) << p) - 1'b1));
       for (int k = 0; k < NewItems; k++) new_pick[k][p] = is_data[p] && (rank == RankWidth'(k));
     end
   end
@@ -179,39 +169,49 @@ module jy_unpack_decode
     end
   end
 
-  // Route each chunk slot to an item.
-  // A beat can also pass chunks to the second new line, when its first new slot holds two data
-  // headers and the first one's chunks end before the beat does.
+  // Route each chunk slot to an item
   logic [ChunkNumWidth-1:0] left0;
   logic [ChunkNumWidth-1:0] left1;
-  logic [ChunkNumWidth-1:0] new_count;
   logic [SlotsPerFlit-1:0][1:0] chunk_item;
   logic [SlotsPerFlit-1:0][ChunkNumWidth-1:0] chunk_num;
+  logic [SlotsPerFlit-1:0][ChunkNumWidth-1:0] chunk_ordinal;
 
   // Take the chunks still owed from their registers
   assign left0 = pend_left_i[0];
   assign left1 = pend_left_i[1];
-  assign new_count = chunk_count(flit_sz, flit_be);
 
   always_comb begin
     logic [ChunkNumWidth-1:0] ordinal;
     ordinal = '0;
     for (int s = 0; s < SlotsPerFlit; s++) begin
+      chunk_ordinal[s] = ordinal;
       if (ordinal < left0) begin
         chunk_item[s] = 2'd0;
         chunk_num[s]  = pend_got_i[0] + ordinal;
       end else if (4'(ordinal) < 4'(left0) + 4'(left1)) begin
         chunk_item[s] = 2'd1;
         chunk_num[s]  = pend_got_i[1] + ordinal - left0;
-      end else if (!flit256_i || (4'(ordinal) < 4'(left0) + 4'(left1) + 4'(new_count))) begin
+      end else begin
         chunk_item[s] = 2'd2;
         chunk_num[s]  = ordinal - left0 - left1;
-      end else begin
-        chunk_item[s] = 2'd3;
-        chunk_num[s]  = ordinal - left0 - left1 - new_count;
       end
       if (is_chunk[s]) ordinal = ordinal + 1'b1;
     end
+  end
+
+  // Pass the chunks past the first new line to the second.
+  // Only one kind of beat has room for them: nothing owed at its start, two 32-byte data headers
+  // without byte enables in slot 0, slots 1 and 2 finishing the first and slot 3 starting the
+  // second. Spell this out so that no chunk sum reaches the first new line's selects.
+  logic [ChunkNumWidth-1:0] new_count;
+  logic [SlotsPerFlit-1:0] to_second;
+
+  assign new_count = chunk_count(flit_sz, flit_be);
+
+  always_comb begin
+    to_second = '0;
+    to_second[SlotsPerFlit-1] = flit256_i && (left0 == '0) && !flit_sz_i && !flit_be_i &&
+                                is_chunk[1] && is_chunk[2];
   end
 
   // Merge chunks into their lines
@@ -228,10 +228,22 @@ module jy_unpack_decode
       for (int s = 0; s < SlotsPerFlit; s++) begin
         logic [ChunkWidth-1:0] slot;
         logic [1:0] position;
+        logic take;
+        logic [ChunkNumWidth-1:0] number;
         slot = flit_payload_i[SlotWidth*s+:SlotWidth];
-        position = item_sz[x] ? chunk_num[s][1:0] : {item_hdr[x].flag, chunk_num[s][0]};
-        if (is_chunk[s] && chunk_item[s] == 2'(x)) begin
-          if (item_be_en[x] && chunk_num[s] == chunk_count(item_sz[x], 1'b0)) begin
+        if (x < Pending) begin
+          take   = chunk_item[s] == 2'(x);
+          number = chunk_num[s];
+        end else if (x == Pending) begin
+          take   = (chunk_item[s] == 2'(x)) && !to_second[s];
+          number = chunk_num[s];
+        end else begin
+          take   = to_second[s];
+          number = '0;
+        end
+        position = item_sz[x] ? number[1:0] : {item_hdr[x].flag, number[0]};
+        if (is_chunk[s] && take) begin
+          if (item_be_en[x] && number == chunk_count(item_sz[x], 1'b0)) begin
             merged_be[x] = slot[LineBytes-1:0];
           end else begin
             merged_line[x][ChunkWidth*position+:ChunkWidth] = slot;
@@ -274,7 +286,7 @@ module jy_unpack_decode
     hdr_count_o = '0;
     hdr_msg_o = '0;
     for (int c = 0; c < NumClasses; c++) begin
-      logic [TotalWidth-1:0] total;
+      logic [RankWidth-1:0] total;
       for (int p = 0; p < Positions; p++) begin
         hdr_at[c][p] = pos_valid[p] && !index_has_data(c) && (pos_msg[p].cls == msg_class_e'(c + 1));
       end
@@ -282,14 +294,14 @@ module jy_unpack_decode
         logic [Positions-1:0] earlier;
         logic [RankWidth-1:0] rank;
         earlier = hdr_at[c] & ((Positions'(1) << p) - 1'b1);
-        rank = rank_bits(earlier);
+        rank = count_bits(earlier);
         for (int n = 0; n < MaxHdrPerClass; n++) begin
           if (hdr_at[c][p] && (rank == RankWidth'(n))) hdr_msg_o[c][n] = hdr_msg_o[c][n] | pos_msg[p];
         end
       end
       total = count_bits(hdr_at[c]);
       if (flit_valid_i) begin
-        hdr_count_o[c] = (total > TotalWidth'(MaxHdrPerClass)) ? HdrCountWidth'(MaxHdrPerClass)
+        hdr_count_o[c] = (total > RankWidth'(MaxHdrPerClass)) ? HdrCountWidth'(MaxHdrPerClass)
                                                                : HdrCountWidth'(total);
       end
     end
@@ -457,7 +469,12 @@ module jy_unpack_decode
     end
     beat_route_ok = 1'b1;
     for (int s = 0; s < SlotsPerFlit; s++) begin
-      if (is_chunk[s] && chunk_item[s] == 2'd3 && !item_valid[Pending+1]) beat_route_ok = 1'b0;
+      logic second;
+      second = flit256_i && (left0 == '0) && (chunk_ordinal[s] >= new_count);
+      if (is_chunk[s] && ((to_second[s] != second) ||
+                          (second && !(item_valid[Pending+1] && chunk_item[s] == 2'd2)))) begin
+        beat_route_ok = 1'b0;
+      end
     end
     line_left = '0;
     line_be = '0;
