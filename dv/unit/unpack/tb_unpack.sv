@@ -44,6 +44,10 @@ module tb_unpack;
   slot_fmt_e [SlotsPerBeat-1:0] up_fmt;
   logic up_sz;
   logic up_be;
+  logic [BeatIndexWidth-1:0] go_beat;
+  slot_fmt_e [SlotsPerBeat-1:0] pack_fmt;
+  logic pack_sz;
+  logic pack_be;
   logic [NumClasses-1:0] rx_valid;
   logic [NumClasses-1:0] rx_ready;
   link_msg_t [NumClasses-1:0] rx_msg;
@@ -68,9 +72,14 @@ module tb_unpack;
       .credit_take_o  (credit_take),
       .llr_free_i     (SeqCountWidth'(256)),
       .go_i           (go),
+      .flit256_i      (flit256),
+      .go_beat_i      (go_beat),
       .flit_valid_o   (pack_valid),
       .flit_payload_o (pack_payload),
       .flit_all_data_o(pack_all_data),
+      .beat_fmt_o     (pack_fmt),
+      .flit_sz_o      (pack_sz),
+      .flit_be_o      (pack_be),
       .owed_zero_o    (owed_zero)
   );
 
@@ -386,8 +395,12 @@ module tb_unpack;
 
   // Generate beats of 256-byte flits by the packing rules
   localparam int unsigned BeatPhases = 8;
-  localparam int unsigned BeatPhaseCycles = 3000;
+  localparam int unsigned BeatPhaseCycles = 2500;
+  localparam int unsigned PackPhaseCycles = 2000;
+  localparam int unsigned BeatDrainCycles = 2000;
   localparam int unsigned SizeKinds = 4;
+  localparam int unsigned BeatWatchdogCycles = BeatPhases * (BeatPhaseCycles + PackPhaseCycles) +
+                                               2 * BeatDrainCycles + 1000;
 
   typedef struct {
     string       name;
@@ -421,6 +434,9 @@ module tb_unpack;
   logic        flit_sz;
   logic        flit_be;
   bit          beat_gap;
+  bit          beats_from_packer;
+  bit          flit_from_packer;
+  int unsigned pack_owed;
 
   // Beat mode statistics
   int unsigned stat_beats;
@@ -430,6 +446,9 @@ module tb_unpack;
   int unsigned stat_second_line_beats;
   int unsigned stat_beat_spans        [SizeKinds];
   int unsigned stat_flit_spans        [SizeKinds];
+  int unsigned stat_pack_beats;
+  int unsigned stat_pack_four_header;
+  int unsigned stat_pack_two_data;
 
   // Beat mode phase table
   function automatic beat_phase_t beat_phase_setting(int unsigned index);
@@ -516,6 +535,13 @@ module tb_unpack;
     flit_sz = 1'b0;
     flit_be = 1'b0;
     beat_gap = 1'b0;
+    beats_from_packer = 1'b0;
+    flit_from_packer = 1'b0;
+    pack_owed = 0;
+    go_beat = '0;
+    stat_pack_beats = 0;
+    stat_pack_four_header = 0;
+    stat_pack_two_data = 0;
     beat_phase = beat_phase_setting(0);
     stat_beats = 0;
     stat_empty_beats = 0;
@@ -655,6 +681,11 @@ module tb_unpack;
 
   // Per-cycle reference and stimulus of the beat mode
   task automatic beat_cycle();
+    if (beats_from_packer) begin
+      pack_beat_cycle();
+      return;
+    end
+
     // Messages delivered by the unpacker
     for (int c = 0; c < NumClasses; c++) begin
       if (rx_valid[c] && rx_ready[c]) check_delivery(c, rx_msg[c]);
@@ -721,25 +752,122 @@ module tb_unpack;
     for (int c = 0; c < NumClasses; c++) rx_ready[c] <= ($urandom_range(99, 0) < beat_phase.ready_pct);
   endtask
 
-  // Run the beat mode phases, drain and check
-  task automatic run_beats();
-    phase_index = Phases;
-    for (int p = 0; p < BeatPhases; p++) begin
-      beat_phase = beat_phase_setting(p);
-      $display("beat phase %0d: %s", p, beat_phase.name);
-      repeat (BeatPhaseCycles) @(posedge clk);
-      $display("  beats %0d, flits %0d, errors %0d", stat_beats, flit_serial, errors);
+  // Owed count after a beat, from its formats and the flit's size and byte enables
+  function automatic int unsigned beat_owed_after(int unsigned start,
+                                                  slot_fmt_e [SlotsPerBeat-1:0] formats,
+                                                  logic [PayloadWidth-1:0] payload, logic sz,
+                                                  logic be);
+    int unsigned run;
+    run = start;
+    for (int s = 0; s < SlotsPerBeat; s++) begin
+      if (formats[s] == SF_DATA || formats[s] == SF_BE) begin
+        run--;
+      end else if (formats[s] == SF_MSG) begin
+        for (int h = 0; h < MsgsPerSlot; h++) begin
+          msg_t m;
+          m = msg_t'(payload[SlotWidth*s+MsgWidth*h+:MsgWidth]);
+          if (class_has_data(m.cls)) run += chunks_of(sz, be);
+        end
+      end
+    end
+    return run;
+  endfunction
+
+  // Per-cycle reference and stimulus with beats from the packer
+  task automatic pack_beat_cycle();
+    // Messages accepted by the packer
+    for (int c = 0; c < NumClasses; c++) begin
+      if (tx_valid[c] && tx_ready[c]) expect_q[c].push_back(tx_msg[c]);
     end
 
-    // Drain with the receiver always ready and the owed chunks sent
+    // Messages delivered by the unpacker
+    for (int c = 0; c < NumClasses; c++) begin
+      if (rx_valid[c] && rx_ready[c]) check_delivery(c, rx_msg[c]);
+    end
+    if (overflow) fail("receive queue overflow");
+
+    // Coverage of the multi-write cases
+    if (up_valid) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (u_unpack.hdr_count[c] == 3'(MaxHdrPerClass)) stat_pack_four_header++;
+      end
+      if (u_unpack.data_count[0] == 2'd2 || u_unpack.data_count[1] == 2'd2) stat_pack_two_data++;
+    end
+
+    // Carry the packed beat one cycle, as the link layer does
+    if (pack_valid && !ll_clear) begin
+      if (pack_all_data) fail("packer marked a beat all-data");
+      stat_pack_beats++;
+      up_valid <= 1'b1;
+      up_payload <= pack_payload;
+      up_fmt <= pack_fmt;
+      up_sz <= pack_sz;
+      up_be <= pack_be;
+      up_all_data <= 1'b0;
+      up_owed <= OwedWidth'(pack_owed);
+      pack_owed = beat_owed_after(pack_owed, pack_fmt, pack_payload, pack_sz, pack_be);
+    end else begin
+      up_valid <= 1'b0;
+    end
+
+    // Credits return as entries are freed
+    for (int c = 0; c < NumClasses; c++) begin
+      if (credit_take[c] > credit[c]) fail($sformatf("class %0d took more credits than held", c));
+      credit[c] = credit[c] - credit_take[c] + free[c];
+    end
+
+    // Clear both ends now and then
+    if (ll_clear) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        expect_q[c].delete();
+        credit[c] = QueueDepth[c];
+      end
+      pack_owed = 0;
+      beat_index = 0;
+      beat_gap = 1'b0;
+      up_valid <= 1'b0;
+    end
+    if (beat_phase.clear && clear_count == 0 && $urandom_range(999, 0) < 3) clear_count = 2;
+    ll_clear <= (clear_count != 0);
+    if (clear_count != 0) clear_count--;
+
+    // Build beats in order, a whole flit from the packer or none, with a beat left out now and then
+    if (beat_gap || ll_clear) begin
+      go <= 1'b0;
+      beat_gap = 1'b0;
+    end else begin
+      if (beat_index == 0) flit_from_packer = ($urandom_range(99, 0) < beat_phase.beat_pct);
+      go <= flit_from_packer && (beat_index == 0 || $urandom_range(99, 0) < 90);
+      go_beat <= BeatIndexWidth'(beat_index);
+      beat_index = (beat_index + 1) % BeatsPerFlit256;
+      beat_gap = beat_phase.every_other;
+    end
+
+    // Backpressure and producers
+    for (int c = 0; c < NumClasses; c++) begin
+      rx_ready[c] <= ($urandom_range(99, 0) < beat_phase.ready_pct);
+      if (!tx_valid[c] || tx_ready[c]) begin
+        if ($urandom_range(99, 0) < beat_phase.valid_pct[c]) begin
+          tx_valid[c] <= 1'b1;
+          tx_msg[c]   <= random_msg(c);
+        end else begin
+          tx_valid[c] <= 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // Drain with the receiver always ready and the owed chunks sent, and check that all arrived
+  task automatic drain_beats();
     $display("drain");
     for (int c = 0; c < NumClasses; c++) beat_phase.valid_pct[c] = 0;
     beat_phase.ready_pct = 100;
     beat_phase.beat_pct = 100;
     beat_phase.every_other = 1'b0;
     beat_phase.clear = 1'b0;
-    repeat (DrainCycles) @(posedge clk);
+    repeat (BeatDrainCycles) @(posedge clk);
     if (owed_lines.size() != 0) fail($sformatf("%0d lines still owe chunks", owed_lines.size()));
+    if (pack_owed != 0) fail($sformatf("the packer still owes %0d chunks", pack_owed));
     for (int c = 0; c < NumClasses; c++) begin
       if (expect_q[c].size() != 0) begin
         fail($sformatf("class %0d: %0d messages never delivered", c, expect_q[c].size()));
@@ -748,9 +876,21 @@ module tb_unpack;
         fail($sformatf("class %0d: %0d of %0d credits back", c, credit[c], QueueDepth[c]));
       end
     end
-
     $display("delivered per class %0d %0d %0d %0d %0d", stat_delivered[0], stat_delivered[1],
              stat_delivered[2], stat_delivered[3], stat_delivered[4]);
+  endtask
+
+  // Run the beat mode phases from the generator, then from the packer
+  task automatic run_beats();
+    phase_index = Phases;
+    $display("256-byte flits, beats from the testbench's generator");
+    for (int p = 0; p < BeatPhases; p++) begin
+      beat_phase = beat_phase_setting(p);
+      $display("beat phase %0d: %s", p, beat_phase.name);
+      repeat (BeatPhaseCycles) @(posedge clk);
+      $display("  beats %0d, flits %0d, errors %0d", stat_beats, flit_serial, errors);
+    end
+    drain_beats();
     $display("beats %0d, empty %0d, with eight messages %0d, with two classes at four %0d",
              stat_beats, stat_empty_beats, stat_eight_beats, stat_two_full_beats);
     $display("beats with four headers of a class %0d, with two data messages of a class %0d",
@@ -767,13 +907,34 @@ module tb_unpack;
     if (stat_two_data_flits == 0) fail("no beat finished two data messages of one class");
     if (stat_two_full_beats == 0) fail("no beat carried four messages of each of two classes");
     if (stat_second_line_beats == 0) fail("no beat passed chunks to its second new line");
+
+    // Switch to the packer's beats on the drained link
+    $display("256-byte flits, beats from the packer");
+    beats_from_packer = 1'b1;
+    beat_index = 0;
+    for (int p = 0; p < BeatPhases; p++) begin
+      beat_phase = beat_phase_setting(p);
+      phase.full_pct = beat_phase.full_pct;
+      phase.be_pct = beat_phase.be_pct;
+      phase.alternate = 1'b0;
+      $display("packer phase %0d: %s", p, beat_phase.name);
+      repeat (PackPhaseCycles) @(posedge clk);
+      $display("  beats %0d, errors %0d", stat_pack_beats, errors);
+    end
+    drain_beats();
+    $display("packer beats %0d, with four headers of a class %0d, with two data messages of a class %0d",
+             stat_pack_beats, stat_pack_four_header, stat_pack_two_data);
+    if (stat_pack_four_header == 0) fail("no packed beat carried four headers of one class");
+    if (stat_pack_two_data == 0) fail("no packed beat finished two data messages of one class");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
   endtask
 
   // Stop a run that never finishes
   always @(posedge clk) begin
-    if (cycle > WatchdogCycles) $fatal(1, "watchdog expired after %0d cycles", cycle);
+    if (cycle > (flit256 ? BeatWatchdogCycles : WatchdogCycles)) begin
+      $fatal(1, "watchdog expired after %0d cycles", cycle);
+    end
   end
 
   initial begin
