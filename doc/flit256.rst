@@ -568,3 +568,104 @@ out, if it carried anything.
      - 0.749 lines per beat and per cycle (19.2 GB/s at 400 MHz)
    * - Longest run of beats passing an eligible class
      - 11 (the testbench fails above 15)
+
+Unpacking beats
+---------------
+
+In this mode ``jy_unpack`` takes one beat of four generic slots in each cycle
+in which ``flit_valid_i`` is high, and delivers its messages into the same
+receive queues as in the 528-bit mode. The link layer passes every beat of a
+protocol flit that has passed its check, in order, and no beat of a control
+flit. The slot formats come with the beat, so the unpacker never reads a flit
+header.
+
+.. list-table:: Unpacker inputs in this mode
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Port
+     - Meaning
+   * - ``flit256_i``
+     - The link session uses 256-byte flits. The unpacker takes it through a
+       register, so it must be stable from the cycle before the first beat,
+       and it may change only while no line waits for chunks.
+   * - ``flit_valid_i``
+     - One beat.
+   * - ``flit_payload_i``
+     - The beat's four slots, slot ``k`` in bits ``128k+127:128k``. Beat 3
+       carries slots 12 and 13 in slots 0 and 1, and zero above.
+   * - ``flit_fmt_i``
+     - The formats of the four slots, ``SF_EMPTY`` for the two absent slots
+       of beat 3.
+   * - ``flit_sz_i``, ``flit_be_i``
+     - The flit's ``sz`` and ``be``. They are read only in a beat that
+       carries a data header.
+   * - ``flit_owed_i``
+     - Chunks owed at the start of the beat, counted on across beats and
+       flits.
+   * - ``flit_all_data_i``
+     - 0.
+
+Message position ``2k+h`` of a beat is half ``h`` of slot ``k``, and the
+unpacker delivers the messages of each class in position order. Timing is as
+in the 528-bit mode. A message that finds its queue empty raises
+``rx_valid_o`` in the cycle after its beat, and a data message leaves only
+after the beat that brings its last chunk. A data message can wait for chunks
+across any number of beats and flits in the two line-assembly registers,
+which always suffice, because a message slot is read only while nothing is
+owed, so every line still waiting at the end of a beat comes from its last
+message slot.
+
+The unpacker relies on the slot rules of this chapter and does not check
+them. Its assertions fail on a beat that carries more than four messages of
+one class, that completes more than two data messages of one class, or that
+has a slot other than the next chunk while chunks are owed. Because the
+unpacker does not know the beat index, it accepts ``SF_EMPTY`` in place of an
+owed chunk only in slots 2 and 3 with every later slot of the beat empty, as
+in beat 3.
+
+``tb_unpack`` with ``+flit256`` (tests ``unpack256_s1`` and ``unpack256_s2``)
+first drives beats from a generator of these rules, written in the testbench,
+and then, on the drained link, the beats of ``jy_pack`` a cycle after the
+packer builds them. It checks every delivered message, with its data and byte
+enables, against the messages sent, in order within each class, under random
+receive backpressure and link layer clears. The generator's phases cover full
+beats of one class and of two classes, data of one and of both data classes,
+beats every other cycle, and ``flit_sz_i`` and ``flit_be_i`` random in beats
+without a data header. The packer's phases are the same traffic shapes.
+
+.. list-table:: Beat results, seeds 1 and 2
+   :header-rows: 1
+   :widths: 64 18 18
+
+   * - Measurement
+     - Seed 1
+     - Seed 2
+   * - Generator beats
+     - 15,226
+     - 15,194
+   * - Beats with four messages of each of two classes
+     - 466
+     - 452
+   * - Beats with four headers of one class
+     - 1,612
+     - 1,574
+   * - Beats completing two data messages of one class
+     - 626
+     - 638
+   * - Beats that pass a chunk to their second new data header
+     - 221
+     - 204
+   * - Lines across a flit boundary (32 bytes, 32 bytes with byte
+       enables, 64 bytes, 64 bytes with byte enables)
+     - 688, 518, 780, 550
+     - 674, 526, 793, 557
+   * - Packer beats
+     - 7,693
+     - 7,572
+   * - Packer beats with four headers of one class
+     - 694
+     - 708
+   * - Packer beats completing two data messages of one class
+     - 91
+     - 101
