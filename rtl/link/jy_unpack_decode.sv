@@ -99,6 +99,7 @@ module jy_unpack_decode
         is_chunk[s] = (fmt[s] == SF_DATA) || (fmt[s] == SF_BE);
       end
       pos_valid[0] = pos_valid[0] && flit256_i;
+      pos_valid[1] = (fmt[0] == SF_MSG) && ((pos_msg[1].cls != MC_NONE) || !flit256_i);
       is_chunk[0]  = is_chunk[0] && flit256_i;
     end
   end
@@ -256,8 +257,10 @@ module jy_unpack_decode
 
   // Find the finished lines from the chunk total.
   // A pending line finishes once the chunks cover what it and the lines ahead of it still owe,
-  // and the first new line once they also cover its own. This keeps the slot walk and the chunk
-  // sums off the data selects. The second new line never finishes in the beat that brings it.
+  // and the first new line only when exactly its own chunks follow. This keeps the slot walk and
+  // the chunk sums off the data selects. A beat can also bring the second new line's first chunk,
+  // so there the first new line finishes once the chunks cover its own. The second new line never
+  // finishes in the beat that brings it.
   logic [ChunkNumWidth:0] chunk_total;
   logic [ChunkNumWidth:0] owed_ahead;
   logic [Items-1:0] complete_merged;
@@ -271,8 +274,9 @@ module jy_unpack_decode
     complete = '0;
     complete[0] = pend_valid_i[0] && (chunk_total >= (ChunkNumWidth + 1)'(left0));
     complete[1] = pend_valid_i[1] && (chunk_total >= owed_ahead);
-    complete[Pending] = item_valid[Pending] &&
-                        (chunk_total >= owed_ahead + (ChunkNumWidth + 1)'(new_count));
+    complete[Pending] = item_valid[Pending] && (flit256_i ?
+                        (chunk_total >= owed_ahead + (ChunkNumWidth + 1)'(new_count)) :
+                        (chunk_total == owed_ahead + (ChunkNumWidth + 1)'(new_count)));
     for (int x = 0; x < Items; x++) begin
       complete_merged[x] = item_valid[x] &&
                            (merged_got[x] == chunk_count(item_sz[x], item_be_en[x]));
