@@ -723,8 +723,8 @@ module tb_unpack;
       up_fmt <= formats;
       up_all_data <= 1'b0;
       if (beat_phase.loose_size && !new_data) begin
-        up_sz <= $urandom_range(1, 0);
-        up_be <= $urandom_range(1, 0);
+        up_sz <= 1'($urandom_range(1, 0));
+        up_be <= 1'($urandom_range(1, 0));
       end else begin
         up_sz <= flit_sz;
         up_be <= flit_be;
