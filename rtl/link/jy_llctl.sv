@@ -139,6 +139,12 @@ module jy_llctl
   logic          [     AckWidth-1:0] rx_ack_count;
   logic                              rx_crc_event;
   uncorr_event_t                     rx_uncorr;
+  // Beat formats and sizes for the unpacker, which only the 256-byte flit mode reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_fmt_e     [ SlotsPerBeat-1:0] rx_up_fmt;
+  logic                              rx_up_sz;
+  logic                              rx_up_be;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   jy_llctl_rx #(
       .Role   (Role),
@@ -149,8 +155,17 @@ module jy_llctl
       .clear_i         (llr_clear_o),
       .enable_i        (state_q != LL_ERROR && !down_entry_q),
       .init_only_i     (state_q == LL_DOWN),
+      .flit256_i       (1'b0),
       .flit_valid_i    (rx_flit_valid_i),
       .flit_i          (rx_flit_i),
+      .beat_valid_i    (1'b0),
+      .beat_index_i    ('0),
+      .beat_last_i     (1'b0),
+      .beat_data_i     ('0),
+      .beat_trailer_i  ('0),
+      .beat_retry_i    (1'b0),
+      .beat_slots_zero_i(1'b0),
+      .beat_bad_i      (1'b0),
       .discard_i       (rx_discard_i),
       .ack_room_i      (ack_room_i),
       .good_o          (rx_good),
@@ -171,6 +186,9 @@ module jy_llctl
       .up_payload_o    (up_payload_o),
       .up_all_data_o   (up_all_data_o),
       .up_owed_o       (up_owed_o),
+      .up_fmt_o        (rx_up_fmt),
+      .up_sz_o         (rx_up_sz),
+      .up_be_o         (rx_up_be),
       .class_absent_o  (class_absent_o),
       .crc_event_o     (rx_crc_event),
       .uncorr_event_o  (rx_uncorr)

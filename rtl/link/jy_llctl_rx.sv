@@ -13,8 +13,21 @@ module jy_llctl_rx
   input  logic                                               clear_i,
   input  logic                                               enable_i,
   input  logic                                               init_only_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                                               flit256_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                               flit_valid_i,
   input  logic          [    FlitWidth-1:0]                  flit_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                                               beat_valid_i,
+  input  logic          [BeatIndexWidth-1:0]                 beat_index_i,
+  input  logic                                               beat_last_i,
+  input  logic          [    BeatWidth-1:0]                  beat_data_i,
+  input  logic          [    SlotWidth-1:0]                  beat_trailer_i,
+  input  logic                                               beat_retry_i,
+  input  logic                                               beat_slots_zero_i,
+  input  logic                                               beat_bad_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                               discard_i,
   input  logic          [SeqCountWidth-1:0]                  ack_room_i,
   output logic                                               good_o,
@@ -35,6 +48,9 @@ module jy_llctl_rx
   output logic          [ PayloadWidth-1:0]                  up_payload_o,
   output logic                                               up_all_data_o,
   output logic          [    OwedWidth-1:0]                  up_owed_o,
+  output slot_fmt_e     [ SlotsPerBeat-1:0]                  up_fmt_o,
+  output logic                                               up_sz_o,
+  output logic                                               up_be_o,
   output logic                                               class_absent_o,
   output logic                                               crc_event_o,
   output uncorr_event_t                                      uncorr_event_o
@@ -657,6 +673,11 @@ module jy_llctl_rx
   end
 
   assign uncorr_event_o = uncorr_event;
+
+  // Hold the 256-byte flit mode off until its decode is in
+  assign up_fmt_o = '{default: SF_EMPTY};
+  assign up_sz_o  = 1'b0;
+  assign up_be_o  = 1'b0;
 
   // Receive invariants
   `JY_ASSERT(one_kind_a, flit_valid_i |-> !(crc_good && retry_crc_good))
