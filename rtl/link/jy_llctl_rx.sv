@@ -8,52 +8,48 @@ module jy_llctl_rx
   parameter role_e Role    = ROLE_DEVICE,
   parameter bit    CacheEn = 1'b1
 ) (
-  input  logic                                               clk_i,
-  input  logic                                               rst_ni,
-  input  logic                                               clear_i,
-  input  logic                                               enable_i,
-  input  logic                                               init_only_i,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic                                               flit256_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                               flit_valid_i,
-  input  logic          [    FlitWidth-1:0]                  flit_i,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic                                               beat_valid_i,
-  input  logic          [BeatIndexWidth-1:0]                 beat_index_i,
-  input  logic                                               beat_last_i,
-  input  logic          [    BeatWidth-1:0]                  beat_data_i,
-  input  logic          [    SlotWidth-1:0]                  beat_trailer_i,
-  input  logic                                               beat_retry_i,
-  input  logic                                               beat_slots_zero_i,
-  input  logic                                               beat_bad_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                               discard_i,
-  input  logic          [SeqCountWidth-1:0]                  ack_room_i,
-  output logic                                               good_o,
-  output logic                                               retryable_good_o,
-  output logic                                               accept_o,
-  output logic                                               crc_error_o,
-  output logic                                               retry_valid_o,
-  output logic          [    SlotWidth-1:0]                  retry_slot_o,
-  output logic                                               init_rcvd_o,
-  output logic                                               wrap_valid_o,
-  output logic          [     SeqWidth-1:0]                  wrap_o,
-  output logic          [              3:0]                  version_o,
-  output logic                                               ack_valid_o,
-  output logic          [     AckWidth-1:0]                  ack_count_o,
-  output logic                                               credit_valid_o,
-  output logic          [   NumClasses-1:0][CreditWidth-1:0] credit_o,
-  output logic                                               up_valid_o,
-  output logic          [ PayloadWidth-1:0]                  up_payload_o,
-  output logic                                               up_all_data_o,
-  output logic          [    OwedWidth-1:0]                  up_owed_o,
-  output slot_fmt_e     [ SlotsPerBeat-1:0]                  up_fmt_o,
-  output logic                                               up_sz_o,
-  output logic                                               up_be_o,
-  output logic                                               class_absent_o,
-  output logic                                               crc_event_o,
-  output uncorr_event_t                                      uncorr_event_o
+  input  logic                                                clk_i,
+  input  logic                                                rst_ni,
+  input  logic                                                clear_i,
+  input  logic                                                enable_i,
+  input  logic                                                init_only_i,
+  input  logic                                                flit256_i,
+  input  logic                                                flit_valid_i,
+  input  logic          [     FlitWidth-1:0]                  flit_i,
+  input  logic                                                beat_valid_i,
+  input  logic          [BeatIndexWidth-1:0]                  beat_index_i,
+  input  logic                                                beat_last_i,
+  input  logic          [     BeatWidth-1:0]                  beat_data_i,
+  input  logic          [     SlotWidth-1:0]                  beat_trailer_i,
+  input  logic                                                beat_retry_i,
+  input  logic                                                beat_slots_zero_i,
+  input  logic                                                beat_bad_i,
+  input  logic                                                discard_i,
+  input  logic          [ SeqCountWidth-1:0]                  ack_room_i,
+  output logic                                                good_o,
+  output logic                                                retryable_good_o,
+  output logic                                                accept_o,
+  output logic                                                crc_error_o,
+  output logic                                                retry_valid_o,
+  output logic          [     SlotWidth-1:0]                  retry_slot_o,
+  output logic                                                init_rcvd_o,
+  output logic                                                wrap_valid_o,
+  output logic          [      SeqWidth-1:0]                  wrap_o,
+  output logic          [               3:0]                  version_o,
+  output logic                                                ack_valid_o,
+  output logic          [      AckWidth-1:0]                  ack_count_o,
+  output logic                                                credit_valid_o,
+  output logic          [    NumClasses-1:0][CreditWidth-1:0] credit_o,
+  output logic                                                up_valid_o,
+  output logic          [  PayloadWidth-1:0]                  up_payload_o,
+  output logic                                                up_all_data_o,
+  output logic          [     OwedWidth-1:0]                  up_owed_o,
+  output slot_fmt_e     [  SlotsPerBeat-1:0]                  up_fmt_o,
+  output logic                                                up_sz_o,
+  output logic                                                up_be_o,
+  output logic                                                class_absent_o,
+  output logic                                                crc_event_o,
+  output uncorr_event_t                                       uncorr_event_o
 );
 
   localparam int unsigned ClassCountWidth = 3;
@@ -77,6 +73,10 @@ module jy_llctl_rx
   assign crc_rx = flit_i[FlitWidth-1:PayloadWidth];
   assign slot0 = payload[SlotWidth-1:0];
   assign upper_zero = (payload[PayloadWidth-1:SlotWidth] == '0);
+
+  // Flits of the 528-bit mode
+  logic flit_valid;
+  assign flit_valid = flit_valid_i && !flit256_i;
 
   jy_crc16 u_crc (
     .payload_i(payload),
@@ -464,17 +464,21 @@ module jy_llctl_rx
   end
 
   // Classify the flit for the retry logic
-  assign good_o = enable_i && flit_valid_i && (crc_good || (retry_crc_good && retry_fixed_ok));
+  logic flit_good;
+  logic flit_retryable_good;
+  logic flit_retry_valid;
+  logic flit_crc_error;
+  logic flit_accept;
+  assign flit_good = enable_i && flit_valid && (crc_good || (retry_crc_good && retry_fixed_ok));
   // Take only INIT.Param while down
   // The check reads the control fields alone. The slot walk only decides a protocol flit, which
   // is never INIT.Param, and keeping it off this term keeps it off every accept.
   logic init_flit;
   assign init_flit = is_control && is_init && !ctl_malformed && !ctl_unknown;
-  assign retryable_good_o = enable_i && flit_valid_i && crc_good && (!init_only_i || init_flit);
-  assign retry_valid_o = enable_i && flit_valid_i && retry_crc_good && retry_fixed_ok;
-  assign crc_error_o = enable_i && flit_valid_i && !crc_good && !(retry_crc_good && retry_fixed_ok);
-  assign retry_slot_o = slot0;
-  assign accept_o = retryable_good_o && !discard_i;
+  assign flit_retryable_good = enable_i && flit_valid && crc_good && (!init_only_i || init_flit);
+  assign flit_retry_valid = enable_i && flit_valid && retry_crc_good && retry_fixed_ok;
+  assign flit_crc_error = enable_i && flit_valid && !crc_good && !(retry_crc_good && retry_fixed_ok);
+  assign flit_accept = flit_retryable_good && !discard_i;
 
   // Check the acknowledgment against the flits it may free. The room comes from registers, so
   // the compare runs beside the CRC tree.
@@ -490,7 +494,7 @@ module jy_llctl_rx
   always_comb begin
     uncorr_d = '0;
     uncorr_d.info = slot0[31:0];
-    if (accept_o) begin
+    if (flit_accept) begin
       if (!init_rcvd_q && !init_flit) begin
         uncorr_d.valid = 1'b1;
         uncorr_d.cause = UE_EARLY_PROTO;
@@ -538,10 +542,10 @@ module jy_llctl_rx
 
   // Take INIT.Param on the control fields alone, which decide every refusal of a control flit
   logic init_take;
-  assign init_take = accept_o && init_flit && !init_rcvd_q && !wrap_low;
+  assign init_take = flit_accept && init_flit && !init_rcvd_q && !wrap_low;
 
-  assign take_data = accept_o && !is_control && init_rcvd_q;
-  assign take_control = accept_o && is_control && is_llcrd && init_rcvd_q;
+  assign take_data = flit_accept && !is_control && init_rcvd_q;
+  assign take_control = flit_accept && is_control && is_llcrd && init_rcvd_q;
 
   logic                                              wrap_valid_q;
   logic          [    SeqWidth-1:0]                  wrap_q;
@@ -591,7 +595,7 @@ module jy_llctl_rx
       credit_valid_q <= 1'b0;
       up_valid_q <= 1'b0;
       class_absent_q <= 1'b0;
-      crc_event_q <= crc_error_o;
+      crc_event_q <= flit_crc_error;
       uncorr_valid_q <= uncorr_d.valid;
       uncorr_cause_q <= uncorr_d.cause;
       info_field_q <= uncorr_d.valid && (uncorr_d.cause == UE_MSG_FIELD);
@@ -611,7 +615,7 @@ module jy_llctl_rx
         end
 
         // Set the valid bits without the refusal, which masks them a cycle later
-        if (accept_o) begin
+        if (flit_accept) begin
           owed_q <= owed_pick;
           owed_be_q <= owed_be_pick;
           wrap_valid_q <= is_control && is_init;
@@ -626,6 +630,92 @@ module jy_llctl_rx
     end
   end
 
+  // Check the beats of 256-byte flits
+  logic                                              beat_good;
+  logic                                              beat_retryable_good;
+  logic                                              beat_accept;
+  logic                                              beat_crc_error;
+  logic                                              beat_retry_valid;
+  logic                                              beat_init_rcvd;
+  logic                                              beat_wrap_valid;
+  logic          [    SeqWidth-1:0]                  beat_wrap;
+  logic          [             3:0]                  beat_version;
+  logic                                              beat_last;
+  logic                                              beat_ack_valid;
+  logic          [    AckWidth-1:0]                  beat_ack_count;
+  logic                                              beat_credit_valid;
+  logic          [  NumClasses-1:0][CreditWidth-1:0] beat_credits;
+  logic                                              beat_load;
+  logic                                              beat_up_valid;
+  logic          [   BeatWidth-1:0]                  beat_payload;
+  slot_fmt_e     [SlotsPerBeat-1:0]                  beat_fmt;
+  logic                                              beat_sz;
+  logic                                              beat_be;
+  logic          [   OwedWidth-1:0]                  beat_owed;
+  logic                                              beat_class_absent;
+  logic                                              beat_crc_event;
+  uncorr_event_t                                     beat_uncorr;
+  logic          [ MsgsPerBeat-1:0]                  beat_msg_allowed;
+
+  // Check each message of the beat against the flit's sz and be
+  always_comb begin
+    // Only sz and be of the trailer are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    flit256_hdr_t trailer;
+    /* verilator lint_on UNUSEDSIGNAL */
+    trailer = flit256_hdr_t'(beat_trailer_i);
+    for (int p = 0; p < MsgsPerBeat; p++) begin
+      beat_msg_allowed[p] =
+        msg_allowed(msg_t'(beat_data_i[p*MsgWidth+:MsgWidth]), trailer.sz, trailer.be);
+    end
+  end
+
+  jy_llctl_rx256 #(
+    .CacheEn(CacheEn)
+  ) u_beat (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .clear_i           (clear_i),
+    .enable_i          (enable_i),
+    .init_only_i       (init_only_i),
+    .flit256_i         (flit256_i),
+    .beat_valid_i      (beat_valid_i),
+    .beat_index_i      (beat_index_i),
+    .beat_last_i       (beat_last_i),
+    .beat_data_i       (beat_data_i),
+    .beat_trailer_i    (beat_trailer_i),
+    .beat_retry_i      (beat_retry_i),
+    .beat_slots_zero_i (beat_slots_zero_i),
+    .beat_bad_i        (beat_bad_i),
+    .beat_msg_allowed_i(beat_msg_allowed),
+    .discard_i         (discard_i),
+    .ack_room_i        (ack_room_i),
+    .good_o            (beat_good),
+    .retryable_good_o  (beat_retryable_good),
+    .accept_o          (beat_accept),
+    .crc_error_o       (beat_crc_error),
+    .retry_valid_o     (beat_retry_valid),
+    .init_rcvd_o       (beat_init_rcvd),
+    .wrap_valid_o      (beat_wrap_valid),
+    .wrap_o            (beat_wrap),
+    .version_o         (beat_version),
+    .last_beat_o       (beat_last),
+    .ack_valid_o       (beat_ack_valid),
+    .ack_count_o       (beat_ack_count),
+    .credit_valid_o    (beat_credit_valid),
+    .credit_o          (beat_credits),
+    .next_load_o       (beat_load),
+    .next_valid_o      (beat_up_valid),
+    .next_payload_o    (beat_payload),
+    .next_fmt_o        (beat_fmt),
+    .next_sz_o         (beat_sz),
+    .next_be_o         (beat_be),
+    .next_owed_o       (beat_owed),
+    .class_absent_o    (beat_class_absent),
+    .crc_event_o       (beat_crc_event),
+    .uncorr_event_o    (beat_uncorr)
+  );
+
   // Load the acknowledgment, credit and payload fields of every flit
   // They are read only beside their valid bits, so a flit that is not taken may leave them
   // changed. This keeps the CRC and field checks off the enable of the whole field.
@@ -635,33 +725,40 @@ module jy_llctl_rx
       credit_q <= '0;
       up_all_data_q <= 1'b0;
       up_owed_q <= '0;
-    end else if (flit_valid_i) begin
-      ack_count_q <= ack_count;
-      credit_q <= credits;
-      up_all_data_q <= is_all_data;
-      up_owed_q <= owed_q;
+    end else begin
+      if (flit_valid) begin
+        ack_count_q <= ack_count;
+        credit_q <= credits;
+        up_all_data_q <= is_all_data;
+        up_owed_q <= owed_q;
+      end
+      if (beat_last) begin
+        ack_count_q <= beat_ack_count;
+        credit_q <= beat_credits;
+      end
+      if (beat_load) begin
+        up_all_data_q <= 1'b0;
+        up_owed_q <= beat_owed;
+      end
     end
   end
 
   // Payload register without reset
   always_ff @(posedge clk_i) begin
-    if (flit_valid_i) up_payload_q <= payload;
+    if (flit_valid) up_payload_q <= payload;
+    if (beat_load) up_payload_q <= beat_payload;
   end
 
-  assign init_rcvd_o = init_rcvd_q;
-  assign wrap_valid_o = wrap_valid_q && !uncorr_valid_q;
-  assign wrap_o = wrap_q;
-  assign version_o = version_q;
-  assign ack_valid_o = ack_valid_q && !uncorr_valid_q;
-  assign ack_count_o = ack_count_q;
-  assign credit_valid_o = credit_valid_q && !uncorr_valid_q;
-  assign credit_o = credit_q;
-  assign up_valid_o = up_valid_q && !uncorr_valid_q;
-  assign up_payload_o = up_payload_q;
-  assign up_all_data_o = up_all_data_q;
-  assign up_owed_o = up_owed_q;
-  assign class_absent_o = class_absent_q && !uncorr_valid_q;
-  assign crc_event_o = crc_event_q;
+  logic flit_wrap_valid;
+  logic flit_ack_valid;
+  logic flit_credit_valid;
+  logic flit_up_valid;
+  logic flit_class_absent;
+  assign flit_wrap_valid = wrap_valid_q && !uncorr_valid_q;
+  assign flit_ack_valid = ack_valid_q && !uncorr_valid_q;
+  assign flit_credit_valid = credit_valid_q && !uncorr_valid_q;
+  assign flit_up_valid = up_valid_q && !uncorr_valid_q;
+  assign flit_class_absent = class_absent_q && !uncorr_valid_q;
   // Pick the logged information after the register
   // The cause priority then drives a few register bits rather than the select of the whole field.
   always_comb begin
@@ -672,50 +769,94 @@ module jy_llctl_rx
     else uncorr_event.info = info_slot_q;
   end
 
-  assign uncorr_event_o = uncorr_event;
+  // Register the beat fields for the unpacker
+  logic                         beat_up_valid_q;
+  slot_fmt_e [SlotsPerBeat-1:0] up_fmt_q;
+  logic                         up_sz_q;
+  logic                         up_be_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_up_valid_q <= 1'b0;
+      up_fmt_q <= '{default: SF_EMPTY};
+      up_sz_q <= 1'b0;
+      up_be_q <= 1'b0;
+    end else begin
+      beat_up_valid_q <= beat_up_valid;
+      if (beat_load) begin
+        up_fmt_q <= beat_fmt;
+        up_sz_q  <= beat_sz;
+        up_be_q  <= beat_be;
+      end
+    end
+  end
 
-  // Hold the 256-byte flit mode off until its decode is in
-  assign up_fmt_o = '{default: SF_EMPTY};
-  assign up_sz_o  = 1'b0;
-  assign up_be_o  = 1'b0;
+  // Merge the two modes
+  // Each output of the 528-bit mode keeps its own cone, and the other mode is ORed in after it,
+  // because that mode holds every term low while the other is in use.
+  assign good_o = flit_good || beat_good;
+  assign retryable_good_o = flit_retryable_good || beat_retryable_good;
+  assign accept_o = flit_accept || beat_accept;
+  assign crc_error_o = flit_crc_error || beat_crc_error;
+  assign retry_valid_o = flit_retry_valid || beat_retry_valid;
+  assign retry_slot_o = flit256_i ? beat_trailer_i : slot0;
+  assign init_rcvd_o = init_rcvd_q || beat_init_rcvd;
+  assign wrap_valid_o = flit_wrap_valid || beat_wrap_valid;
+  assign wrap_o = flit256_i ? beat_wrap : wrap_q;
+  assign version_o = flit256_i ? beat_version : version_q;
+  assign ack_valid_o = flit_ack_valid || beat_ack_valid;
+  assign ack_count_o = ack_count_q;
+  assign credit_valid_o = flit_credit_valid || beat_credit_valid;
+  assign credit_o = credit_q;
+  assign up_valid_o = flit_up_valid || beat_up_valid_q;
+  assign up_payload_o = up_payload_q;
+  assign up_all_data_o = up_all_data_q;
+  assign up_owed_o = up_owed_q;
+  assign up_fmt_o = up_fmt_q;
+  assign up_sz_o = up_sz_q;
+  assign up_be_o = up_be_q;
+  assign class_absent_o = flit_class_absent || beat_class_absent;
+  assign crc_event_o = crc_event_q || beat_crc_event;
+  assign uncorr_event_o = flit256_i ? beat_uncorr : uncorr_event;
 
   // Receive invariants
-  `JY_ASSERT(one_kind_a, flit_valid_i |-> !(crc_good && retry_crc_good))
+  `JY_ASSERT(one_kind_a, flit_valid |-> !(crc_good && retry_crc_good))
   `JY_ASSERT(protocol_owed_small_a,
-             (up_valid_o && !up_all_data_o) |-> (up_owed_o < ChunksPerAllData))
-  `JY_ASSERT(control_no_owed_a, (accept_o && is_control && !malformed) |-> (owed_q == '0))
-  `JY_ASSERT(accept_after_init_a, up_valid_o |-> init_rcvd_q)
-  `JY_ASSERT(ack_within_room_a, ack_valid_o |-> (SeqCountWidth'(ack_count_q) <= $past(ack_room_i)))
-  `JY_ASSERT(wrap_allowed_a, wrap_valid_o |-> (wrap_q >= SeqWidth'(MinWrap)))
-  `JY_ASSERT(msg_field_refused_a, (accept_o && msg_field_bad) |-> uncorr_d.valid)
-  `JY_ASSERT(refused_passes_nothing_a,
-             (accept_o && uncorr_d.valid) |=> !(up_valid_o || ack_valid_o || credit_valid_o))
-  `JY_ASSERT(no_refused_msg_up_a, (up_valid_o && !up_all_data_o) |-> (msgs_refused(up_payload_o
+             (flit_up_valid && !up_all_data_q) |-> (up_owed_q < ChunksPerAllData))
+  `JY_ASSERT(control_no_owed_a, (flit_accept && is_control && !malformed) |-> (owed_q == '0))
+  `JY_ASSERT(accept_after_init_a, flit_up_valid |-> init_rcvd_q)
+  `JY_ASSERT(ack_within_room_a, flit_ack_valid |-> (SeqCountWidth'(ack_count_q) <= $past
+                                (ack_room_i)))
+  `JY_ASSERT(wrap_allowed_a, flit_wrap_valid |-> (wrap_q >= SeqWidth'(MinWrap)))
+  `JY_ASSERT(msg_field_refused_a, (flit_accept && msg_field_bad) |-> uncorr_d.valid)
+  `JY_ASSERT(
+    refused_passes_nothing_a,
+    (flit_accept && uncorr_d.valid) |=> !(flit_up_valid || flit_ack_valid || flit_credit_valid))
+  `JY_ASSERT(no_refused_msg_up_a, (flit_up_valid && !up_all_data_q) |-> (msgs_refused(up_payload_q
                                   ) == '0))
   // The masked valid bits and the fields loaded on every flit match the form that loaded them only
   // for a flit that was taken
   logic taken;
-  assign taken = accept_o && !uncorr_d.valid && !clear_i;
-  `JY_ASSERT(up_valid_as_before_a, 1'b1 |=> (up_valid_o == $past(taken && take_data)))
-  `JY_ASSERT(credit_valid_as_before_a, 1'b1 |=> (credit_valid_o == $past
+  assign taken = flit_accept && !uncorr_d.valid && !clear_i;
+  `JY_ASSERT(up_valid_as_before_a, 1'b1 |=> (flit_up_valid == $past(taken && take_data)))
+  `JY_ASSERT(credit_valid_as_before_a, 1'b1 |=> (flit_credit_valid == $past
                                        (taken && (take_data || take_control))))
-  `JY_ASSERT(ack_valid_as_before_a, 1'b1 |=> (ack_valid_o == $past
+  `JY_ASSERT(ack_valid_as_before_a, 1'b1 |=> (flit_ack_valid == $past
                                     (taken && (take_data || take_control) && (ack_count != '0))))
-  `JY_ASSERT(wrap_valid_as_before_a, 1'b1 |=> (wrap_valid_o == $past
+  `JY_ASSERT(wrap_valid_as_before_a, 1'b1 |=> (flit_wrap_valid == $past
                                      (taken && is_control && is_init)))
-  `JY_ASSERT(class_absent_as_before_a, 1'b1 |=> (class_absent_o == $past
+  `JY_ASSERT(class_absent_as_before_a, 1'b1 |=> (flit_class_absent == $past
                                        (taken && take_data && absent_seen)))
-  `JY_ASSERT(credit_field_a, credit_valid_o |-> (credit_o == $past(credits)))
-  `JY_ASSERT(uncorr_as_before_a, $past(rst_ni) |-> (uncorr_event_o === $past(uncorr_d)))
-  `JY_ASSERT(refused_as_before_a, uncorr_d.valid == (accept_o && flit_refused))
+  `JY_ASSERT(credit_field_a, flit_credit_valid |-> (credit_q == $past(credits)))
+  `JY_ASSERT(uncorr_as_before_a, $past(rst_ni) |-> (uncorr_event === $past(uncorr_d)))
+  `JY_ASSERT(refused_as_before_a, uncorr_d.valid == (flit_accept && flit_refused))
   `JY_ASSERT(init_take_as_before_a,
-             init_take == (accept_o && !uncorr_d.valid && is_control && is_init))
+             init_take == (flit_accept && !uncorr_d.valid && is_control && is_init))
   `JY_ASSERT(up_fields_as_before_a,
-             up_valid_o |-> ({up_payload_o, up_all_data_o, up_owed_o} == $past
+             flit_up_valid |-> ({up_payload_q, up_all_data_q, up_owed_q} == $past
              ({payload, is_all_data, owed_q})))
-  `JY_ASSERT(slot_checks_as_before_a, flit_valid_i |-> (proto_malformed == walk_malformed))
+  `JY_ASSERT(slot_checks_as_before_a, flit_valid |-> (proto_malformed == walk_malformed))
   logic slot_owed_checked;
-  assign slot_owed_checked = flit_valid_i && !is_all_data && !walk_malformed;
+  assign slot_owed_checked = flit_valid && !is_all_data && !walk_malformed;
   `JY_ASSERT(slot_owed_as_before_a,
              slot_owed_checked |-> ((owed_next == walk_owed) && (absent_seen == walk_absent)))
   `JY_ASSERT(init_flit_as_before_a,
@@ -728,8 +869,13 @@ module jy_llctl_rx
   assign owed_be_direct = clear_i ? 1'b0 : ((taken && !is_control) ? owed_be_next : owed_be_q);
   `JY_ASSERT(owed_as_before_a, $past(rst_ni) |-> ({owed_q, owed_be_q} == $past
                                ({owed_direct, owed_be_direct})))
-  `JY_ASSERT(ack_field_a, ack_valid_o |-> (ack_count_o == $past(ack_count)))
-  `JY_ASSERT_KNOWN(up_valid_known_a, up_valid_o)
-  `JY_ASSERT_KNOWN(rx_events_known_a, {retryable_good_o, crc_error_o, retry_valid_o})
+  `JY_ASSERT(ack_field_a, flit_ack_valid |-> (ack_count_q == $past(ack_count)))
+  `JY_ASSERT_KNOWN(up_valid_known_a, flit_up_valid)
+  `JY_ASSERT_KNOWN(rx_events_known_a, {flit_retryable_good, flit_crc_error, flit_retry_valid})
+
+  // Keep the modes apart, and pass each beat four cycles after it arrived
+  `JY_ASSERT(modes_apart_a, !(flit_up_valid && beat_up_valid_q) && !(flit_good && beat_good))
+  `JY_ASSERT(beat_delay_a, beat_up_valid_q |-> $past(beat_valid_i && flit256_i, BeatsPerFlit256))
+  `JY_ASSERT_KNOWN(beat_up_valid_known_a, beat_up_valid_q)
 
 endmodule

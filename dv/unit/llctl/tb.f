@@ -6,6 +6,7 @@ ${JY_ROOT}/rtl/common/jy_ram_pkg.sv
 ${JY_ROOT}/rtl/common/jy_ram_1p_macro.sv
 ${JY_ROOT}/rtl/common/jy_ram_1p.sv
 ${JY_ROOT}/rtl/link/jy_crc16.sv
+${JY_ROOT}/rtl/link/jy_llctl_rx256.sv
 ${JY_ROOT}/rtl/link/jy_llctl_rx.sv
 ${JY_ROOT}/rtl/link/jy_llctl.sv
 ${JY_ROOT}/rtl/link/jy_llr.sv

@@ -42,6 +42,9 @@ module tb_llctl_fields
   logic          [PayloadWidth-1:0]                  up_payload;
   logic                                              up_all_data;
   logic          [   OwedWidth-1:0]                  up_owed;
+  slot_fmt_e     [SlotsPerBeat-1:0]                  up_fmt;
+  logic                                              up_sz;
+  logic                                              up_be;
   logic                                              class_absent;
   logic                                              crc_event;
   uncorr_event_t                                     uncorr;
@@ -57,36 +60,48 @@ module tb_llctl_fields
     .Role   (Role),
     .CacheEn(CacheEn)
   ) u_rx (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .clear_i         (1'b0),
-    .enable_i        (1'b1),
-    .init_only_i     (1'b0),
-    .flit_valid_i    (flit_valid),
-    .flit_i          (flit),
-    .discard_i       (1'b0),
-    .ack_room_i      (SeqCountWidth'(255)),
-    .good_o          (good),
-    .retryable_good_o(retryable_good),
-    .accept_o        (accept),
-    .crc_error_o     (crc_error),
-    .retry_valid_o   (retry_valid),
-    .retry_slot_o    (retry_slot),
-    .init_rcvd_o     (init_rcvd),
-    .wrap_valid_o    (wrap_valid),
-    .wrap_o          (wrap),
-    .version_o       (version),
-    .ack_valid_o     (ack_valid),
-    .ack_count_o     (ack_count),
-    .credit_valid_o  (credit_valid),
-    .credit_o        (credit),
-    .up_valid_o      (up_valid),
-    .up_payload_o    (up_payload),
-    .up_all_data_o   (up_all_data),
-    .up_owed_o       (up_owed),
-    .class_absent_o  (class_absent),
-    .crc_event_o     (crc_event),
-    .uncorr_event_o  (uncorr)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .clear_i          (1'b0),
+    .enable_i         (1'b1),
+    .init_only_i      (1'b0),
+    .flit256_i        (1'b0),
+    .flit_valid_i     (flit_valid),
+    .flit_i           (flit),
+    .beat_valid_i     (1'b0),
+    .beat_index_i     ('0),
+    .beat_last_i      (1'b0),
+    .beat_data_i      ('0),
+    .beat_trailer_i   ('0),
+    .beat_retry_i     (1'b0),
+    .beat_slots_zero_i(1'b0),
+    .beat_bad_i       (1'b0),
+    .discard_i        (1'b0),
+    .ack_room_i       (SeqCountWidth'(255)),
+    .good_o           (good),
+    .retryable_good_o (retryable_good),
+    .accept_o         (accept),
+    .crc_error_o      (crc_error),
+    .retry_valid_o    (retry_valid),
+    .retry_slot_o     (retry_slot),
+    .init_rcvd_o      (init_rcvd),
+    .wrap_valid_o     (wrap_valid),
+    .wrap_o           (wrap),
+    .version_o        (version),
+    .ack_valid_o      (ack_valid),
+    .ack_count_o      (ack_count),
+    .credit_valid_o   (credit_valid),
+    .credit_o         (credit),
+    .up_valid_o       (up_valid),
+    .up_payload_o     (up_payload),
+    .up_all_data_o    (up_all_data),
+    .up_owed_o        (up_owed),
+    .up_fmt_o         (up_fmt),
+    .up_sz_o          (up_sz),
+    .up_be_o          (up_be),
+    .class_absent_o   (class_absent),
+    .crc_event_o      (crc_event),
+    .uncorr_event_o   (uncorr)
   );
 
   // Stop a run that hangs
@@ -254,9 +269,9 @@ module tb_llctl_fields
   endtask
 
   // Place messages at positions of a protocol flit, with the chunks of any data message after it
-  function automatic logic [PayloadWidth-1:0] build_flit(
-    msg_t msgs[MsgPositions], logic [MsgPositions-1:0] present, logic sz, logic be,
-    output bit owed_be[$]);
+  function automatic logic [PayloadWidth-1:0] build_flit(msg_t msgs[MsgPositions],
+                                                         logic [MsgPositions-1:0] present, logic sz,
+                                                         logic be, output bit owed_be[$]);
     logic [PayloadWidth-1:0] payload;
     flit_hdr_t header;
     owed_be.delete();
@@ -288,9 +303,8 @@ module tb_llctl_fields
   endfunction
 
   // Place messages in message order, skipping the slots that carry their chunks
-  function automatic logic [PayloadWidth-1:0] build_ordered(msg_t list[$], logic sz, logic be,
-                                                            output msg_t placed[$],
-                                                            output bit owed_be[$]);
+  function automatic logic [PayloadWidth-1:0] build_ordered(
+    msg_t list[$], logic sz, logic be, output msg_t placed[$], output bit owed_be[$]);
     logic [PayloadWidth-1:0] payload;
     flit_hdr_t header;
     int unsigned next;
@@ -327,8 +341,8 @@ module tb_llctl_fields
   endfunction
 
   // Send one message alone and check its outcome
-  task automatic check_one(msg_t msg, int unsigned position, logic sz, logic be,
-                           bit expect_refused, string what);
+  task automatic check_one(msg_t msg, int unsigned position, logic sz, logic be, bit expect_refused,
+                           string what);
     msg_t msgs[MsgPositions];
     logic [MsgPositions-1:0] present;
     uncorr_event_t event_seen;
@@ -399,9 +413,9 @@ module tb_llctl_fields
             field_e field;
             field = field_e'(f);
             msg   = set_field(legal_msg(cls, 1'(sz)), field, variant);
-            check_one(msg, position, 1'(sz), legal_be(msg), field_zero(cls, field, 1'(sz)) ||
-                      size_refused(cls, 1'(sz)), $sformatf("field %s sz %0d value %0d",
-                                                           field.name(), sz, variant));
+            check_one(msg, position, 1'(sz), legal_be(msg), field_zero(cls, field, 1'(sz)
+                      ) || size_refused(cls, 1'(sz)), $sformatf(
+                      "field %s sz %0d value %0d", field.name(), sz, variant));
             position = (position + 1) % MsgPositions;
           end
         end
@@ -488,8 +502,8 @@ module tb_llctl_fields
             msg_t msg;
             msg = legal_msg(MC_MEM_DATA, 1'(sz));
             msg.opcode = OpcodeWidth'(op);
-            check_one(msg, position, 1'(sz), 1'(be), msg_refused(msg, 1'(sz), 1'(be)),
-                      $sformatf("opcode %0d be %0d sz %0d", op, be, sz));
+            check_one(msg, position, 1'(sz), 1'(be), msg_refused(msg, 1'(sz), 1'(be)), $sformatf(
+                      "opcode %0d be %0d sz %0d", op, be, sz));
           end
         end
       end
@@ -532,7 +546,9 @@ module tb_llctl_fields
         msg_class_e cls;
         msg_t msg;
         do begin
-          unique case ($urandom_range(CacheEn ? 3 : 1))
+          unique case ($urandom_range(
+            CacheEn ? 3 : 1
+          ))
             0: cls = MC_MEM_DATA;
             1: cls = MC_MEM_REQ_RSP;
             2: cls = MC_CACHE_REQ;
@@ -597,8 +613,8 @@ module tb_llctl_fields
       refused_count++;
       if (!event_seen.valid || event_seen.cause != UE_MALFORMED || passed_on) begin
         failures++;
-        $error("tb_llctl_fields: malformed flit with opcode %0d against be %0b gave cause %0d",
-               op, be, event_seen.cause);
+        $error("tb_llctl_fields: malformed flit with opcode %0d against be %0b gave cause %0d", op,
+               be, event_seen.cause);
       end
     end
   endtask
