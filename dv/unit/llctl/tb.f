@@ -1,6 +1,7 @@
 +incdir+${JY_ROOT}/rtl/common
 ${JY_ROOT}/rtl/pkg/jy_pkg.sv
 ${JY_ROOT}/rtl/pkg/jy_reg_pkg.sv
+${JY_ROOT}/rtl/link/jy_fec_pkg.sv
 ${JY_ROOT}/rtl/common/jy_ram_pkg.sv
 -f ${JY_ROOT}/rtl/common/macros/macros.f
 ${JY_ROOT}/rtl/common/jy_ram_1p_macro.sv
@@ -18,5 +19,8 @@ ${JY_ROOT}/dv/unit/llctl/tb_llctl_llrb64.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_fields.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_fields_nocache.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_fields_host.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl_rx256.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl_rx256_nocache.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl_rx256_host.sv
 ${JY_ROOT}/formal/jy_credit_props.sv
 ${JY_ROOT}/formal/jy_llr_props.sv
