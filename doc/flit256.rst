@@ -427,3 +427,135 @@ Registers
 CORR_STATUS bit 9, FEC_CORRECTED (RW1C), is set when the FEC corrects a flit.
 An uncorrectable flit sets CRC_ERROR (bit 0). IRQ_STATUS bit 4, FEC (RO), is
 FEC_LOG.VALID, and bit 1 (CORR) also covers FEC_CORRECTED.
+
+Link layer receive
+------------------
+
+``jy_llctl_rx`` takes the beats that ``jy_fec_rx`` releases. Each beat comes
+from a flit that has passed the FEC and its CRC, and the beats of a protocol
+flit arrive in order on consecutive cycles. The decode checks the slots of each
+beat as it arrives, against the chunks owed at the start of that beat, and
+checks the trailer with the last beat. A flit is accepted or refused whole, so
+the decode holds every beat until the last one has been checked. It then
+passes the beats to ``jy_unpack`` one per cycle, each with the formats of its
+four slots, the flit's ``sz`` and ``be`` and the chunks owed at the start of
+the beat. The last beat carries slots 12 and 13 in bits 255:0, zeros above
+them, and ``SF_EMPTY`` as the format of its two upper slots.
+
+Timing
+~~~~~~
+
+Cycles count from the cycle in which ``jy_fec_rx`` releases beat 0 of a
+protocol flit. A control flit is released as its last beat alone, and the
+outcome of a flit that fails the FEC or the CRC (``beat_bad_i``) comes in the
+cycle of that pulse.
+
+.. list-table:: Receive decode timing
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Output
+     - Cycle
+   * - ``retryable_good_o``, ``accept_o``, ``retry_valid_o``,
+       ``crc_error_o`` and ``retry_slot_o`` (unit 14), once per flit
+     - 3, with the last beat
+   * - Acknowledgment, credits, wrap value, ``class_absent_o`` and the
+       uncorrectable event of the flit
+     - 4
+   * - ``up_valid_o`` of beat ``m``
+     - 4 + ``m``
+
+The sequence number is taken at the last beat, and ``discard_i`` is read in
+that cycle for the whole flit. In the 528-bit mode a flit reaches ``jy_unpack``
+one cycle after it arrives. In this mode the first beat takes three cycles
+more, because the last beat, which arrives three cycles after it, must be
+checked first. This holds the messages of a flit's first beat back by three
+cycles against the receive target, and ``jy_fec_rx`` adds a cycle of its own,
+so the target can be met only if the other units of the path save those
+cycles.
+
+Checks and their causes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every check of the 528-bit mode applies, and a flit that fails several is
+logged with the first cause in the order of :ref:`values-from-far-end`. The
+table gives the checks of this mode and what ERR_INFO holds.
+
+.. list-table:: Received checks of 256-byte flits
+   :header-rows: 1
+   :widths: 46 20 34
+
+   * - Check
+     - Outcome
+     - ERR_INFO
+   * - A retryable flit other than INIT.Param before the first INIT.Param,
+       including an INIT.Param that fails a check below
+     - ``UE_EARLY_PROTO``
+     - Unit 14 bits 31:0
+   * - An INIT.Param after the first one, whatever its fields
+     - ``UE_SECOND_INIT``
+     - Unit 14 bits 31:0
+   * - A control type other than LLCRD, INIT and Retry, an LLCRD subtype
+       other than 0 or an INIT subtype other than 1
+     - ``UE_UNKNOWN_CTL``
+     - Unit 14 bits 31:0
+   * - A reserved trailer bit set (bits 1, 7:4, 63:58 and 127:114)
+     - ``UE_MALFORMED``
+     - Unit 14 bits 31:0
+   * - A format code of 4 to 7 in any of the 14 slots, or a slot that breaks
+       the owed-count rules: a slot other than ``SF_DATA`` where a chunk is
+       owed, ``SF_BE`` anywhere but the last chunk of a message with ``be``,
+       ``SF_DATA`` or ``SF_BE`` where nothing is owed
+     - ``UE_MALFORMED``
+     - Unit 14 bits 31:0
+   * - A bit set in bits 127:64 of a byte-enable chunk, in an empty slot or
+       in an empty half, an ``SF_MSG`` slot with no message, or class 6 or 7
+     - ``UE_MALFORMED``
+     - Unit 14 bits 31:0
+   * - More than four messages of one class in one beat
+     - ``UE_MALFORMED``
+     - Unit 14 bits 31:0
+   * - A control flit with a fixed field wrong, a bit of slots 0 to 13 set,
+       LLCRD Acknowledge bit 3 set, or an LLCRD or INIT.Param where chunks
+       are owed. A Retry slot with the plain CRC, whatever its subtype.
+     - ``UE_MALFORMED``
+     - Unit 14 bits 31:0
+   * - INIT.Param wrap value outside 22 to 63
+     - ``UE_WRAP_VALUE``
+     - Unit 14 bits 31:0
+   * - Opcodes, the Zero fields of the host to device messages, the size of
+       Cache Data and the Mem Data opcode against ``be``, with ``sz`` and
+       ``be`` from the trailer
+     - ``UE_MSG_FIELD``
+     - Bits 31:0 of the first refused message, in the order slot 0 low,
+       slot 0 high, up to slot 13 high
+   * - The trailer's ``ack``, or an LLCRD's Full_Ack, above the room for
+       acknowledgments
+     - ``UE_ACK_RANGE``
+     - Bit 16 set for an LLCRD, bits 15:8 the acknowledgment, 7:0 the room
+   * - The Retry CRC on a flit that is not a Retry flit with every fixed bit
+       right and slots 0 to 13 zero
+     - CRC error
+     - None
+   * - A flit that ``jy_fec_rx`` reports as bad
+     - CRC error
+     - None
+
+Note that the message order runs through the beats, so a refused message in
+beat 0 is logged ahead of one in beat 2. An LLCRD is taken as in the 528-bit
+mode, with its Full_Ack and credits, although this end never sends one in
+this mode. A refused, discarded or bad flit passes no beat, acknowledgment or
+credit, and the owed count keeps the value it had before the flit.
+
+The testbench ``tb_llctl_rx256`` drives ``jy_llctl_rx`` alone in this mode
+with flits built from this chapter and sealed with the CRC and check bytes
+(tests ``llctl256_fields``, ``llctl256_fields_nocache`` and
+``llctl256_fields_host``). It sends every opcode, every Zero field with three
+values, both sizes and both Mem Data opcodes against both ``be`` values at
+each of the 28 message positions, each reserved trailer bit, each bad format
+code in each slot, broken owed-count rules at random slots after a flit that
+leaves chunks owed, four and five messages of one class per beat, every Retry
+flit with good and faulty fields, INIT.Param with wrap values inside and
+outside 22 to 63, bad and discarded flits, and a stream of 400 random flits
+back to back, in which it checks every beat passed, its formats and the
+chunks owed at its start.

@@ -821,7 +821,10 @@ tag, entry or register field, or states that the order is free.
        ``MEM_WR_PTL`` in a flit whose ``be`` is 0 (:ref:`values-from-far-end`)
      - The flit that holds it is refused as ``UE_MSG_FIELD``. None of the
        flit's messages reaches AXI4 or the cache ports, and the link goes
-       down.
+       down. With 256-byte flits ``sz`` and ``be`` come from the trailer,
+       and none of the messages in any of the flit's four beats is passed
+       on, including those in the beats ahead of the refused message
+       (:ref:`flit256`).
    * - Completions of different tags
      - R and B are taken in any order, and ``RD_DATA``, ``CMP`` and
        ``CMP_INV`` go to the host in any order.

@@ -713,6 +713,9 @@ malformed flit keeps ``UE_MALFORMED``, also when a write disagrees with
      - Host role, which checks only the opcodes of the device to host
        messages
 
+``tb_llctl_rx256`` checks the same decode with 256-byte flits, as
+:ref:`flit256` describes.
+
 In ``llctl_corrupt_proto`` the replayed copy reaches the receiver 103 cycles
 after the corrupted flit, with 88 cycles of wire in the loop and no PHY
 pipeline. The top-level tests measure the replay target with the PHY.
