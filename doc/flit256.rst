@@ -469,10 +469,11 @@ The sequence number is taken at the last beat, and ``discard_i`` is read in
 that cycle for the whole flit. In the 528-bit mode a flit reaches ``jy_unpack``
 one cycle after it arrives. In this mode the first beat takes three cycles
 more, because the last beat, which arrives three cycles after it, must be
-checked first. This holds the messages of a flit's first beat back by three
-cycles against the receive target, and ``jy_fec_rx`` adds a cycle of its own,
-so the target can be met only if the other units of the path save those
-cycles.
+checked first. The 528-bit mode takes 5 cycles from a flit's last lane word to
+its messages (``c2c_latency``). Adding the cycle of ``jy_fec_rx`` and these
+three gives 9 cycles plus the deskew for the messages of the first beat and 12
+for the last, against the targets of 6 and 9, unless the lane receiver saves
+cycles in this mode. The known issues list this.
 
 Checks and their causes
 ~~~~~~~~~~~~~~~~~~~~~~~
