@@ -122,16 +122,13 @@ module jy_llctl_rx256
 
   // A chunk of an earlier flit is its message's byte-enable chunk, counted from the last one
   function automatic logic be_from_end(logic [OwedWidth-1:0] left, logic sz, logic be);
-    if (!be) return 1'b0;
-    if (sz) return left inside {6'd1, 6'd6};
-    return left inside {6'd1, 6'd4, 6'd7, 6'd10};
+    return be && (sz ? (left inside {6'd1, 6'd6}) : (left inside {6'd1, 6'd4, 6'd7, 6'd10}));
   endfunction
 
   // A chunk of this flit is its message's byte-enable chunk, counted from the first one
   function automatic logic be_from_start(logic [OwedWidth-1:0] index, logic sz, logic be);
-    if (!be) return 1'b0;
-    if (sz) return index inside {6'd4, 6'd9, 6'd14};
-    return index inside {6'd2, 6'd5, 6'd8, 6'd11, 6'd14};
+    return be && (sz ? (index inside {6'd4, 6'd9, 6'd14}) :
+                  (index inside {6'd2, 6'd5, 6'd8, 6'd11, 6'd14}));
   endfunction
 
   // Check the slots of this beat against the chunks owed ahead of each
