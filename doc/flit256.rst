@@ -473,7 +473,7 @@ checked first. The 528-bit mode takes 5 cycles from a flit's last lane word to
 its messages (``c2c_latency``). Adding the cycle of ``jy_fec_rx`` and these
 three gives 9 cycles plus the deskew for the messages of the first beat and 12
 for the last, against the targets of 6 and 9, unless the lane receiver saves
-cycles in this mode. The known issues list this.
+cycles in this mode. This is listed among the known issues.
 
 Checks and their causes
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -551,9 +551,10 @@ credit, and the owed count keeps the value it had before the flit.
 The testbench ``tb_llctl_rx256`` drives ``jy_llctl_rx`` alone in this mode
 with flits built from this chapter and sealed with the CRC and check bytes
 (tests ``llctl256_fields``, ``llctl256_fields_nocache`` and
-``llctl256_fields_host``). It sends every opcode, every Zero field with three
-values, both sizes and both Mem Data opcodes against both ``be`` values at
-each of the 28 message positions, each reserved trailer bit, each bad format
+``llctl256_fields_host``). It sends every opcode and every Zero field with
+three values at message positions in turn, both sizes and both Mem Data
+opcodes against both ``be`` values at each of the 28 message positions,
+refused messages in several beats of one flit, each reserved trailer bit, each bad format
 code in each slot, broken owed-count rules at random slots after a flit that
 leaves chunks owed, four and five messages of one class per beat, every Retry
 flit with good and faulty fields, INIT.Param with wrap values inside and
