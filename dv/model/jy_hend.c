@@ -65,6 +65,8 @@ void jy_hend_tick(int64_t cycle, const svBitVecVal *rx_words, int rx_lock, int s
   hend.ticks++;
 }
 
+int hend_flit256(void) { return !hend.in_reset && hlink_flit256(); }
+
 int jy_hend_link_down(void) { return hend.in_reset || !hlink_up(); }
 
 int64_t jy_hend_get(const char *name) { return hend_get(name); }

@@ -65,6 +65,18 @@ void hlink_rx_flit(const hflit_t *flit, int64_t last_cycle);
 void hlink_phy_up(void);
 void hlink_phy_down(void);
 
+/* 256-byte flits. The PHY sets the mode of the session as training enters DESKEWED with a fresh link layer,
+   and then passes 512-bit beats, indexed from the start of data, in place of 528-bit flits. Every
+   hlink_tx_beat call fills one beat. */
+void hlink_set_flit256(int enable);
+int hlink_flit256(void);
+int hlink_flit256_capable(void);
+void hlink_tx_beat(uint32_t *beat, unsigned index);
+void hlink_rx_beat(const uint32_t *beat, unsigned index, int64_t cycle);
+
+/* Link layer instance that the calls above act on, 0 for the host end */
+void hlink_select(int end);
+
 /* Fresh flag of this end for the hellos, and the far end's fresh flag rising */
 int hlink_fresh(void);
 void hlink_far_fresh(void);

@@ -6,6 +6,7 @@
 #include <stdlib.h>
 #include "jy_hend.h"
 #include "jy_flit.h"
+#include "jy_fec.h"
 
 #define LLRB_MAX 256
 #define RETRY_FRAMES 4
@@ -21,6 +22,9 @@
 #define RX_QUEUE_DEPTH 1024
 #define REQ_HISTORY 4
 #define CREDIT_MAX 1023
+#define FLIT256_MAX (LLRB_MAX / 4)
+#define FLIT256_WRAP 63
+#define TRAILER_ACK_MAX 255
 
 /*
  * Pipeline delays of the host end, matching the stage budgets of the device.
@@ -33,6 +37,13 @@
 #define RX_CHECK_DELAY 1
 /* Its messages are slot-decoded in the next cycle and pass a two-cycle port register */
 #define RX_DELIVER_DELAY 3
+/* A 256-byte flit adds a cycle for the syndromes, and a correction two more */
+#define RX_FEC_DELAY 1
+#define RX_CORRECT_DELAY 2
+
+/* Source of a 256-byte flit, chosen at beat 0 */
+enum { SRC_FILLED, SRC_REPLAY, SRC_INIT, SRC_PACK };
+enum { TX256_NONE, TX256_FIXED, TX256_PACK };
 
 enum { LL_DOWN, LL_INIT, LL_ACTIVE, LL_ERROR };
 enum { LR_NORMAL, LR_REQ, LR_WAIT };
@@ -98,6 +109,13 @@ typedef struct {
   int64_t cycle;
 } rx_pipe_t;
 
+/* A checked 256-byte flit waiting in the receive hold */
+typedef struct {
+  flit256_t flit;
+  fec_result_t result;
+  int64_t cycle;
+} rx256_pipe_t;
+
 typedef struct {
   /* Settings */
   int cache_en;
@@ -108,6 +126,8 @@ typedef struct {
   unsigned ack_threshold;
   unsigned flush_time;
   unsigned expect_far_wrap;
+  unsigned wrap528;
+  int flit256_capable;
 
   /* Link layer state */
   int64_t cycle;
@@ -206,13 +226,48 @@ typedef struct {
   int64_t delivered[NUM_CLASSES];
   int64_t kind_sent[NUM_HKINDS];
 
+  /* 256-byte flits: the mode of the session, and the replay and receive copies of its flits */
+  int flit256;
+  flit256_t replay256[FLIT256_MAX];
+  flit256_t rx_copy256[FLIT256_MAX];
+
+  /* 256-byte flits: the flit being sent, built beat by beat when the packer fills it */
+  int tx256;
+  unsigned tx_beat;
+  flit256_t tx_flit;
+  int tx_content;
+  int tx_data_set;
+  int tx_sz;
+  int tx_be;
+
+  /* 256-byte flits: beats gathered on receive, and the hold that releases checked flits in order */
+  flit256_t rx_flit;
+  unsigned rx_beats;
+  rx256_pipe_t rx256_pipe[RX_PIPE];
+  int rx256_head;
+  int rx256_count;
+  int64_t rx_hold_free;
+  int64_t rx_last_arrival;
+  unsigned rx_beat_delay;
+
+  /* 256-byte flits: counters */
+  int64_t fec_corrected;
+  int64_t fec_uncorrectable;
+  int64_t partial_dropped;
+  int64_t idle_unsent;
+  int64_t ack_only_sent;
+  int64_t finished_early;
+
   /* Planned faults */
   hfault_t faults[MAX_HFAULTS];
   int fault_count;
 } hlink_t;
 
-static hlink_t hlink_state;
-static hlink_t *hl = &hlink_state;
+/* The host end uses the first instance, and the loopback test of the mode runs two against each other */
+static hlink_t hlink_states[2];
+static hlink_t *hl = &hlink_states[0];
+
+void hlink_select(int end) { hl = &hlink_states[end & 1]; }
 
 static const char *const class_names[NUM_CLASSES] = {"Cache Req", "Cache Rsp", "Cache Data", "Mem Req_Rsp",
                                                      "Mem Data"};
@@ -285,7 +340,10 @@ static void clear_session(void) {
   hl->session++;
 }
 
+static void finish_flit256(void);
+
 static void enter_down(void) {
+  finish_flit256();
   clear_session();
   hl->state = LL_DOWN;
   hl->fresh = 1;
@@ -311,6 +369,10 @@ void hlink_start(void) {
     depth = LLRB_MAX;
   }
   hl->wrap = (unsigned)depth - 1;
+  hl->wrap528 = hl->wrap;
+
+  /* The mode needs a wrap value of at least 22 in flits of four rows */
+  hl->flit256_capable = depth / 4 - 1 >= MIN_WRAP;
   for (int c = 0; c < NUM_CLASSES; c++) {
     char name[32];
     int cache = c <= CI_CACHE_DATA;
@@ -335,6 +397,13 @@ void hlink_start(void) {
 void hlink_reset(void) {
   hl->phy_up = 0;
   hl->rx_pipe_count = 0;
+  hl->rx256_count = 0;
+  hl->rx_beats = 0;
+  hl->rx_hold_free = 0;
+  hl->tx256 = TX256_NONE;
+  hl->tx_beat = 0;
+  hl->flit256 = 0;
+  hl->wrap = hl->wrap528;
   hl->ue_cause = UE_NONE;
   enter_down();
 }
@@ -435,15 +504,19 @@ static void seal(hflit_t *flit, int retry) {
   flit->w[16] = retry ? crc ^ RETRY_CRC_MARK : crc;
 }
 
-/* Write a retryable flit to the replay buffer as it is sent */
-static void store(const hflit_t *flit) {
+/* Take the next sequence number for a retryable flit as it is sent */
+static unsigned take_seq(void) {
+  unsigned seq = hl->wr_seq;
   if (hl->unacked >= hl->wrap) {
     model_error("hlink: replay buffer overrun, %u flits unacknowledged with wrap value %u", hl->unacked, hl->wrap);
   }
-  hl->replay[hl->wr_seq] = *flit;
   hl->wr_seq = seq_next(hl->wr_seq, hl->wrap);
   hl->unacked++;
+  return seq;
 }
+
+/* Write a retryable flit to the replay buffer as it is sent */
+static void store(const hflit_t *flit) { hl->replay[take_seq()] = *flit; }
 
 static void send_retry(hflit_t *flit, unsigned subtype) {
   static const int kinds[] = {HK_IDLE, HK_REQ, HK_ACK, HK_FRAME};
@@ -524,21 +597,21 @@ static void tx_pop(int index) {
   hl->tx_count[index]--;
 }
 
-/* Next owed chunk, taken from the oldest data message */
-static void take_chunk(hflit_t *flit, unsigned slot, int all_data) {
+/* Next owed chunk, taken from the oldest data message into a slot; returns its format */
+static unsigned next_chunk(uint32_t *words) {
   tx_owed_t *owed = &hl->tx_owed[hl->tx_owed_head];
-  uint32_t *words = &flit->w[4 * slot];
+  unsigned format;
   if (owed->next < owed->data_chunks) {
     unsigned first = owed->msg.full ? 4u * (unsigned)owed->next
                                     : 8u * msg_flag(owed->msg.hdr) + 4u * (unsigned)owed->next;
     memcpy(words, &owed->msg.data.w[first], 4 * sizeof(uint32_t));
-    if (!all_data) flit_set_bits(flit->w, 4 + 3 * slot, 3, SF_DATA);
+    format = SF_DATA;
   } else {
     words[0] = (uint32_t)owed->msg.be;
     words[1] = (uint32_t)(owed->msg.be >> 32);
     words[2] = 0;
     words[3] = 0;
-    if (!all_data) flit_set_bits(flit->w, 4 + 3 * slot, 3, SF_BE);
+    format = SF_BE;
   }
   owed->next++;
   hl->tx_owed_chunks--;
@@ -546,6 +619,12 @@ static void take_chunk(hflit_t *flit, unsigned slot, int all_data) {
     hl->tx_owed_head = (hl->tx_owed_head + 1) % OWED_RING;
     hl->tx_owed_count--;
   }
+  return format;
+}
+
+static void take_chunk(hflit_t *flit, unsigned slot, int all_data) {
+  unsigned format = next_chunk(&flit->w[4 * slot]);
+  if (!all_data) flit_set_bits(flit->w, 4 + 3 * slot, 3, format);
 }
 
 static void owe(const port_msg_t *msg) {
@@ -702,13 +781,13 @@ static int credits_pending(void) {
   return 0;
 }
 
-void hlink_tx_flit(hflit_t *flit) {
-  hl->flits_sent++;
-
+/* Source of the next flit ahead of the packer: filler, a Retry flit, a replayed flit or INIT.Param. SRC_PACK
+   leaves the flit to the packer, and SRC_REPLAY gives the replay buffer entry in replay_index. */
+static int choose_source(hflit_t *flit, unsigned *replay_index) {
   /* Nothing but filler outside a session or with the PHY down */
   if (!hl->phy_up || hl->state == LL_DOWN || hl->state == LL_ERROR) {
     send_retry(flit, RT_IDLE);
-    return;
+    return SRC_FILLED;
   }
 
   /* Start a Retry sequence, the remote one first because its replay holds new flits back */
@@ -721,7 +800,7 @@ void hlink_tx_flit(hflit_t *flit) {
     if (hl->frames_sent < RETRY_FRAMES) {
       hl->frames_sent++;
       send_retry(flit, RT_FRAME);
-      return;
+      return SRC_FILLED;
     }
     if (hl->sequence == SEQ_ACK) {
       send_retry(flit, RT_ACK);
@@ -737,32 +816,43 @@ void hlink_tx_flit(hflit_t *flit) {
       hl->retries++;
     }
     hl->sequence = SEQ_NONE;
-    return;
+    return SRC_FILLED;
   }
 
   /* Replay, with the CRC each flit was stored with */
   if (hl->replaying) {
     (void)fault_for(HK_REPLAY);
-    *flit = hl->replay[hl->replay_seq];
+    *replay_index = hl->replay_seq;
     hl->replay_seq = seq_next(hl->replay_seq, hl->wrap);
     hl->replaying = hl->replay_seq != hl->replay_end;
     hl->replayed++;
-    return;
+    return SRC_REPLAY;
   }
 
   /* No new flit while a Retry.Ack and its replay are owed */
   if (hl->ack_due) {
     send_retry(flit, RT_IDLE);
-    return;
+    return SRC_FILLED;
   }
 
   if (hl->state == LL_INIT) {
     if (hl->init_due && !hl->init_sent && free_entries() >= 4) {
       send_init(flit);
-      return;
+      return SRC_INIT;
     }
     send_retry(flit, RT_IDLE);
-    return;
+    return SRC_FILLED;
+  }
+  return SRC_PACK;
+}
+
+void hlink_tx_flit(hflit_t *flit) {
+  unsigned replay_index = 0;
+  hl->flits_sent++;
+  switch (choose_source(flit, &replay_index)) {
+    case SRC_REPLAY: *flit = hl->replay[replay_index]; return;
+    case SRC_PACK: break;
+    default: return;
   }
 
   /* Active: the packer first, then LLCRD on its two triggers */
@@ -777,6 +867,177 @@ void hlink_tx_flit(hflit_t *flit) {
     }
   }
   send_retry(flit, RT_IDLE);
+}
+
+/* A control flit of the 528-bit format moved into unit 14 of a 256-byte flit, slots 0 to 13 zero */
+static void control256(flit256_t *out, const hflit_t *control, int retry) {
+  memset(out, 0, sizeof *out);
+  memcpy(&out->w[4 * TRAILER_UNIT], control->w, 4 * sizeof(uint32_t));
+  flit256_seal(out, retry);
+}
+
+/* Unit 14 as slot 0 of a 528-bit flit, so the control slot checks of that mode apply unchanged */
+static void control_view(hflit_t *view, const flit256_t *flit) {
+  memset(view, 0, sizeof *view);
+  memcpy(view->w, flit256_unit(flit, TRAILER_UNIT), 4 * sizeof(uint32_t));
+}
+
+static int slots256_zero(const flit256_t *flit) {
+  for (unsigned k = 0; k < 4 * FLIT256_SLOTS; k++) {
+    if (flit->w[k]) return 0;
+  }
+  return 1;
+}
+
+/* Fill the slots of one beat of the flit being built, messages only when allowed */
+static void pack_beat(unsigned beat, int messages_allowed) {
+  int64_t ready_by = hl->cycle + 1 - TX_TAKE_DELAY;
+  int placed[NUM_CLASSES] = {0};
+  int blocked[NUM_CLASSES] = {0};
+  unsigned free = free_entries();
+  unsigned first = 4 * beat;
+  unsigned last = beat == BEATS_PER_FLIT256 - 1 ? FLIT256_SLOTS - 1 : first + 3;
+  uint32_t *trailer = &hl->tx_flit.w[4 * TRAILER_UNIT];
+
+  for (unsigned slot = first; slot <= last; slot++) {
+    int in_slot = 0;
+
+    /* A slot reached while chunks are owed carries the next one */
+    if (hl->tx_owed_chunks) {
+      if (free < 2) break;
+      flit_set_bits(trailer, HDR256_FMT + 3 * slot, 3, next_chunk(&hl->tx_flit.w[4 * slot]));
+      hl->tx_content = 1;
+      continue;
+    }
+
+    /* Two messages to a slot, oldest class first */
+    for (unsigned half = 0; half < 2 && messages_allowed && free >= 4; half++) {
+      int c = pick_class(ready_by, placed, hl->tx_data_set, hl->tx_sz, hl->tx_be, blocked, free >= 5);
+      tx_entry_t *entry;
+      if (c < 0) break;
+      entry = tx_at(c, placed[c]);
+      placed[c]++;
+      if (is_data_class(c)) {
+        if (!hl->tx_data_set) {
+          hl->tx_data_set = 1;
+          hl->tx_sz = entry->msg.full;
+          hl->tx_be = entry->msg.be_en;
+        }
+        owe(&entry->msg);
+      }
+      flit_set_bits64(hl->tx_flit.w, 128 * slot + 64 * half, entry->msg.hdr);
+      in_slot++;
+    }
+    if (!in_slot) break;
+    flit_set_bits(trailer, HDR256_FMT + 3 * slot, 3, SF_MSG);
+    hl->tx_content = 1;
+  }
+
+  /* Take the placed messages and their credits */
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    for (int i = 0; i < placed[c]; i++) tx_pop(c);
+    hl->tx_credit[c] -= placed[c];
+    hl->messages_sent[c] += placed[c];
+  }
+}
+
+/* Decide the kind of a packer flit at its last beat, form the trailer, and commit a retryable flit */
+static void close_flit(void) {
+  uint32_t *trailer = &hl->tx_flit.w[4 * TRAILER_UNIT];
+  unsigned free = free_entries();
+  int due = (hl->ack_pending >= hl->ack_threshold && hl->ack_pending > 0) || hl->flush_count >= hl->flush_time;
+  int returns = hl->ack_pending > 0 || credits_pending();
+  int ack_only = !hl->tx_content && due && returns && free >= (hl->ack_pending ? 2u : 4u);
+
+  /* Nothing to carry: Retry.Idle, whose rows are not committed */
+  if (!hl->tx_content && !ack_only) {
+    flit256_retry_idle(&hl->tx_flit);
+    hl->kind_sent[HK_IDLE]++;
+    hl->idle_unsent++;
+    return;
+  }
+
+  /* Every acknowledgment owed and every pending credit return */
+  {
+    unsigned ack = hl->ack_pending > TRAILER_ACK_MAX ? TRAILER_ACK_MAX : hl->ack_pending;
+    hl->ack_pending -= ack;
+    flit_set_bits(trailer, HDR256_ACK, 8, ack);
+  }
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    int64_t credits = hl->rx_return[c] > CREDIT_MAX ? CREDIT_MAX : hl->rx_return[c];
+    flit_set_bits(trailer, HDR256_CRD + 10 * (unsigned)c, 10, (uint64_t)credits);
+    hl->rx_return[c] -= credits;
+    hl->credits_granted[c] += credits;
+  }
+  flit_set_bits(trailer, HDR256_BE, 1, (uint64_t)hl->tx_be);
+  flit_set_bits(trailer, HDR256_SZ, 1, (uint64_t)hl->tx_sz);
+  if (ack_only) hl->ack_only_sent++;
+  (void)fault_for(HK_PROTO);
+  flit256_seal(&hl->tx_flit, 0);
+  hl->replay256[take_seq()] = hl->tx_flit;
+  hl->flush_count = 0;
+}
+
+/* Start a flit at beat 0 */
+static void start_flit256(void) {
+  hflit_t control;
+  unsigned replay_index = 0;
+  unsigned seq = hl->wr_seq;
+  hl->flits_sent++;
+  hl->tx256 = TX256_FIXED;
+  switch (choose_source(&control, &replay_index)) {
+    case SRC_REPLAY: hl->tx_flit = hl->replay256[replay_index]; return;
+    case SRC_INIT:
+      control256(&hl->tx_flit, &control, 0);
+      hl->replay256[seq] = hl->tx_flit;
+      return;
+    case SRC_PACK: break;
+    default: control256(&hl->tx_flit, &control, 1); return;
+  }
+  hl->tx256 = TX256_PACK;
+  memset(&hl->tx_flit, 0, sizeof hl->tx_flit);
+  hl->tx_content = 0;
+  hl->tx_data_set = 0;
+  hl->tx_sz = 0;
+  hl->tx_be = 0;
+}
+
+/* A begun packer flit is finished at once: owed chunks go on in their slots, no new message joins, and the
+   flit is committed if it is retryable. The PHY drops the beats it does not take. */
+static void finish_flit256(void) {
+  if (hl->tx256 != TX256_PACK) return;
+  hl->finished_early++;
+  model_note("hlink: flit interrupted before beat %u at cycle %lld, finished and %s", hl->tx_beat,
+             (long long)hl->cycle, hl->tx_content ? "committed" : "left uncommitted if nothing is due");
+  for (unsigned beat = hl->tx_beat; beat < BEATS_PER_FLIT256; beat++) pack_beat(beat, 0);
+  close_flit();
+  hl->tx256 = TX256_FIXED;
+}
+
+/* Fill the beat that the lane PHY takes in this cycle, beat index counted from the start of data */
+void hlink_tx_beat(uint32_t *beat, unsigned index) {
+  if (hl->tx256 == TX256_NONE || index == 0) {
+    if (hl->tx256 != TX256_NONE && hl->tx_beat != 0) {
+      model_error("hlink: beat 0 taken with beat %u of a flit still to send", hl->tx_beat);
+    }
+    hl->tx_beat = 0;
+    if (index == 0) {
+      start_flit256();
+    } else {
+      /* The PHY came up in the middle of its own filler flit */
+      flit256_retry_idle(&hl->tx_flit);
+      hl->tx256 = TX256_FIXED;
+      hl->tx_beat = index;
+    }
+  }
+  if (index != hl->tx_beat) model_error("hlink: beat %u taken where beat %u was due", index, hl->tx_beat);
+  if (hl->tx256 == TX256_PACK) {
+    pack_beat(index, 1);
+    if (index == BEATS_PER_FLIT256 - 1) close_flit();
+  }
+  memcpy(beat, &hl->tx_flit.w[BEAT_WORDS * index], BEAT_WORDS * sizeof(uint32_t));
+  hl->tx_beat = (index + 1) % BEATS_PER_FLIT256;
+  if (hl->tx_beat == 0) hl->tx256 = TX256_NONE;
 }
 
 /* Receive: a data message has all its chunks */
@@ -797,7 +1058,7 @@ static void rx_deliver(int index, const port_msg_t *msg) {
   entry = &hl->rx_queue[index][(hl->rx_head[index] + hl->rx_count[index]) % RX_QUEUE_DEPTH];
   hl->rx_count[index]++;
   entry->msg = *msg;
-  entry->due = hl->cycle + RX_DELIVER_DELAY;
+  entry->due = hl->cycle + RX_DELIVER_DELAY + hl->rx_beat_delay;
 }
 
 /* Receive: opcodes that the device may send */
@@ -1024,9 +1285,20 @@ static void rx_control(const uint32_t *w) {
       go_error(UE_WRAP_VALUE, "INIT.Param wrap value below 22 (link layer Values received from the far end)");
       return;
     }
+    if (hl->flit256 && wrap > FLIT256_WRAP) {
+      go_error(UE_WRAP_VALUE, "INIT.Param wrap value above 63 with 256-byte flits (256-byte flits, Replay buffer)");
+      return;
+    }
     if (version != LINK_VERSION) model_error("hlink: INIT.Param link version %u, expected %u", version, LINK_VERSION);
-    if (hl->expect_far_wrap && wrap != hl->expect_far_wrap) {
+    if (hl->expect_far_wrap && !hl->flit256 && wrap != hl->expect_far_wrap) {
       model_error("hlink: INIT.Param wrap value %u, expected LLRB_DEPTH - 1 = %u", wrap, hl->expect_far_wrap);
+    }
+    if (hl->expect_far_wrap && hl->flit256) {
+      unsigned expected = (hl->expect_far_wrap + 1) / 4 - 1;
+      if (expected > FLIT256_WRAP) expected = FLIT256_WRAP;
+      if (wrap != expected) {
+        model_error("hlink: INIT.Param wrap value %u with 256-byte flits, expected %u", wrap, expected);
+      }
     }
     hl->init_received = 1;
     hl->far_wrap = wrap;
@@ -1036,6 +1308,7 @@ static void rx_control(const uint32_t *w) {
     go_error(UE_EARLY_PROTO, "retryable flit before INIT.Param (link layer Initialization)");
     return;
   }
+  if (hl->flit256) model_error("hlink: device sent an LLCRD with 256-byte flits (256-byte flits, Kinds of flit)");
   {
     unsigned full_ack = (flit_bits(w, 16, 8) & 0xf7) | (flit_bits(w, 1, 1) << 3);
     if (!rx_acks(full_ack)) return;
@@ -1187,6 +1460,211 @@ static void rx_flit(const hflit_t *flit) {
   }
 }
 
+/* Protocol flit of 256 bytes that passed its CRC and was accepted */
+static void rx_protocol256(const flit256_t *flit) {
+  const uint32_t *trailer = flit256_unit(flit, TRAILER_UNIT);
+  int be = (int)flit_bits(trailer, HDR256_BE, 1);
+  int sz = (int)flit_bits(trailer, HDR256_SZ, 1);
+  unsigned ack = flit_bits(trailer, HDR256_ACK, 8);
+  int per_class[NUM_CLASSES] = {0};
+  int returns = ack != 0;
+  int carried = 0;
+  if (!hl->init_received) {
+    go_error(UE_EARLY_PROTO, "protocol flit before INIT.Param (link layer Initialization)");
+    return;
+  }
+  if (flit_bits(trailer, 1, 1) || flit_bits(trailer, 4, 4) || flit_bits(trailer, 58, 6) || flit_bits(trailer, 114, 14)) {
+    go_error(UE_MALFORMED, "flit header reserved bits set (256-byte flits, Layout)");
+    return;
+  }
+  if (ack && !rx_acks(ack)) return;
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    unsigned credits = flit_bits(trailer, HDR256_CRD + 10 * (unsigned)c, 10);
+    returns |= credits != 0;
+    rx_credits(c, credits);
+  }
+
+  /* Slots 0 to 13 are generic slots, and the message limits hold per beat */
+  for (unsigned slot = 0; slot < FLIT256_SLOTS && hl->state != LL_ERROR; slot++) {
+    unsigned format = flit_bits(trailer, HDR256_FMT + 3 * slot, 3);
+    const uint32_t *words = flit256_unit(flit, slot);
+    int adds = 0;
+    if (slot % 4 == 0) {
+      memset(per_class, 0, sizeof per_class);
+      hl->rx_beat_delay = flit256_slot_beat(slot);
+    }
+    if (hl->rx_owed_chunks) {
+      rx_owed_t *oldest = &hl->rx_owed[hl->rx_owed_head];
+      int be_next = oldest->got >= oldest->data_chunks;
+      if (format != (be_next ? SF_BE : SF_DATA)) {
+        go_error(UE_MALFORMED, "slot with chunks owed is not the owed chunk (Data and the owed count)");
+        return;
+      }
+      rx_chunk(words, format == SF_BE);
+      carried = 1;
+      continue;
+    }
+    if (format == SF_EMPTY) {
+      if (words[0] || words[1] || words[2] || words[3]) go_error(UE_MALFORMED, "SF_EMPTY slot not zero (Slot formats)");
+      continue;
+    }
+    if (format != SF_MSG) {
+      go_error(UE_MALFORMED, "slot with nothing owed has a chunk or an unknown format (Slot formats)");
+      return;
+    }
+    if (msg_cls(flit_bits64(words, 0)) == 0 && msg_cls(flit_bits64(words, 64)) == 0) {
+      go_error(UE_MALFORMED, "SF_MSG slot with no message (Slot formats)");
+      return;
+    }
+    for (unsigned half = 0; half < 2; half++) {
+      uint64_t hdr = flit_bits64(words, 64 * half);
+      int chunks;
+      if (msg_cls(hdr) == 0) {
+        if (hdr) go_error(UE_MALFORMED, "empty half of an SF_MSG slot not zero (Slot formats)");
+        continue;
+      }
+      chunks = rx_header(hdr, sz, be, per_class);
+      if (chunks < 0) return;
+      adds += chunks;
+    }
+    hl->rx_owed_chunks += adds;
+    carried = 1;
+  }
+  if (!carried && !returns) {
+    model_error("hlink: device sent a retryable flit with nothing to carry (256-byte flits, Kinds of flit)");
+  }
+}
+
+/* One 256-byte flit that left the receive hold */
+static void rx_flit256(const flit256_t *flit, const fec_result_t *result) {
+  const uint32_t *trailer = flit256_unit(flit, TRAILER_UNIT);
+  int control = (int)flit_bits(trailer, 0, 1);
+  int retryable = result->outcome != FEC_UNCORRECTABLE && result->crc_plain;
+  hflit_t view;
+  hl->flits_received++;
+  hl->rx_beat_delay = 0;
+  control_view(&view, flit);
+
+  /* Retry flit: marked CRC, zero slots and a legal Retry slot */
+  if (result->outcome != FEC_UNCORRECTABLE && result->crc_retry) {
+    const char *fault = !control ? "a protocol flit header" : !slots256_zero(flit) ? "slots 0 to 13 not zero"
+                                                                                 : control_fault(view.w, 1);
+    if (fault) {
+      model_error("hlink: device sent a flit with the Retry CRC and %s (Flits and messages, Control flits)", fault);
+    } else {
+      hl->good_flits++;
+      rx_retry(view.w);
+      return;
+    }
+  }
+
+  /* Uncorrectable, or a CRC error */
+  if (!retryable) {
+    hl->crc_errors++;
+    hl->after_frame = 0;
+    if (hl->local == LR_NORMAL && hl->state != LL_ERROR) {
+      hl->local = LR_REQ;
+      hl->req_due = 1;
+    }
+    return;
+  }
+
+  hl->good_flits++;
+  hl->after_frame = 0;
+  if (hl->state == LL_ERROR) return;
+
+  /* Before this end's session starts only INIT.Param is taken */
+  if (hl->state == LL_DOWN && !(control && ctl_type(view.w) == CT_INIT)) return;
+
+  if (hl->local != LR_NORMAL) return;
+
+  /* Replayed flits that were already accepted must repeat the first copy */
+  if (hl->discard) {
+    unsigned seq = (hl->eseq + hl->far_wrap + 1 - hl->discard) % (hl->far_wrap + 1);
+    if (memcmp(hl->rx_copy256[seq].w, flit->w, sizeof flit->w) != 0) {
+      model_error("hlink: replayed flit %u differs from the copy accepted first (link layer Remote retry)", seq);
+    }
+    hl->discard--;
+    hl->discarded++;
+    return;
+  }
+
+  /* Accept */
+  if (hl->span < 255) hl->span++;
+  hl->rx_copy256[hl->eseq % FLIT256_MAX] = *flit;
+  hl->eseq = seq_next(hl->eseq, hl->far_wrap);
+  hl->ack_pending++;
+  if (control) {
+    if (!slots256_zero(flit)) go_error(UE_MALFORMED, "control flit with slots 0 to 13 not zero (256-byte flits, Layout)");
+    else rx_control(view.w);
+  } else {
+    rx_protocol256(flit);
+  }
+  if (hl->ack_pending > hl->far_wrap) {
+    model_error("hlink: %u acknowledgments pending, above the device's wrap value %u", hl->ack_pending, hl->far_wrap);
+  }
+}
+
+/* One beat from the lane PHY, beat index counted from the start of data. A beat 0 drops a partial flit that a
+   retrain cut off. */
+void hlink_rx_beat(const uint32_t *beat, unsigned index, int64_t cycle) {
+  rx256_pipe_t *entry;
+  int64_t release;
+  if (hl->rx_beats && index == 0) {
+    hl->partial_dropped++;
+    model_note("hlink: partial flit of %u beats dropped at cycle %lld", hl->rx_beats, (long long)cycle);
+    hl->rx_beats = 0;
+  }
+  if (index != hl->rx_beats) {
+    model_error("hlink: beat %u received where beat %u was due", index, hl->rx_beats);
+    hl->rx_beats = 0;
+    return;
+  }
+  memcpy(&hl->rx_flit.w[BEAT_WORDS * index], beat, BEAT_WORDS * sizeof(uint32_t));
+  if (++hl->rx_beats < BEATS_PER_FLIT256) return;
+  hl->rx_beats = 0;
+
+  if (hl->rx256_count == RX_PIPE) {
+    model_error("hlink: receive hold overflow");
+    return;
+  }
+  entry = &hl->rx256_pipe[(hl->rx256_head + hl->rx256_count) % RX_PIPE];
+  hl->rx256_count++;
+  entry->flit = hl->rx_flit;
+  flit256_decode(&entry->flit, &entry->result);
+  if (entry->result.outcome == FEC_CORRECTED) hl->fec_corrected++;
+  if (entry->result.outcome == FEC_UNCORRECTABLE) hl->fec_uncorrectable++;
+
+  /* Flits leave the hold in order, a protocol flit taking a cycle per beat and a control flit one */
+  release = cycle + RX_CHECK_DELAY + RX_FEC_DELAY + (entry->result.outcome == FEC_CORRECTED ? RX_CORRECT_DELAY : 0);
+  if (release < hl->rx_hold_free) release = hl->rx_hold_free;
+  entry->cycle = release;
+  hl->rx_hold_free = release + (flit_bits(flit256_unit(&entry->flit, TRAILER_UNIT), 0, 1) ? 1 : BEATS_PER_FLIT256);
+  hl->rx_last_arrival = cycle;
+}
+
+/* The mode of the next session, set by the PHY as training enters DESKEWED with a fresh link layer */
+void hlink_set_flit256(int enable) {
+  enable = enable && hl->flit256_capable;
+  if (!hl->fresh) {
+    model_error("hlink: mode set with a link layer that is not fresh");
+    return;
+  }
+  if (enable != hl->flit256) {
+    model_note("hlink: %s flits from cycle %lld", enable ? "256-byte" : "528-bit", (long long)hl->cycle);
+  }
+  hl->flit256 = enable;
+  hl->wrap = enable ? (hl->wrap528 + 1) / 4 - 1 : hl->wrap528;
+  if (hl->wrap > FLIT256_WRAP && enable) hl->wrap = FLIT256_WRAP;
+  hl->tx256 = TX256_NONE;
+  hl->tx_beat = 0;
+  hl->rx_beats = 0;
+}
+
+int hlink_flit256(void) { return hl->flit256; }
+
+int hlink_flit256_capable(void) { return hl->flit256_capable; }
+
 void hlink_rx_flit(const hflit_t *flit, int64_t last_cycle) {
   rx_pipe_t *entry;
   (void)last_cycle;
@@ -1204,6 +1682,10 @@ void hlink_phy_up(void) { hl->phy_up = 1; }
 
 /* Flits in flight are lost, so the local state machine asks again once the PHY is back */
 void hlink_phy_down(void) {
+  finish_flit256();
+  hl->tx256 = TX256_NONE;
+  hl->tx_beat = 0;
+  hl->rx_beats = 0;
   hl->phy_up = 0;
   hl->after_frame = 0;
   hl->sequence = SEQ_NONE;
@@ -1264,6 +1746,12 @@ void hlink_tick(int64_t cycle) {
     hl->rx_pipe_head = (hl->rx_pipe_head + 1) % RX_PIPE;
     hl->rx_pipe_count--;
   }
+  while (hl->rx256_count && hl->rx256_pipe[hl->rx256_head].cycle <= cycle) {
+    rx_flit256(&hl->rx256_pipe[hl->rx256_head].flit, &hl->rx256_pipe[hl->rx256_head].result);
+    hl->rx256_head = (hl->rx256_head + 1) % RX_PIPE;
+    hl->rx256_count--;
+  }
+  hl->rx_beat_delay = 0;
 
   deliver_messages();
 
@@ -1338,6 +1826,10 @@ int64_t hlink_get(const char *name) {
       {"uncorrectable", offsetof(hlink_t, uncorrectable)}, {"far_resets", offsetof(hlink_t, far_resets)},
       {"flits_sent", offsetof(hlink_t, flits_sent)},   {"flits_received", offsetof(hlink_t, flits_received)},
       {"llcrds_sent", offsetof(hlink_t, llcrds_sent)}, {"session", offsetof(hlink_t, session)},
+      {"fec_corrected", offsetof(hlink_t, fec_corrected)},
+      {"fec_uncorrectable", offsetof(hlink_t, fec_uncorrectable)},
+      {"partial_dropped", offsetof(hlink_t, partial_dropped)}, {"idle_unsent", offsetof(hlink_t, idle_unsent)},
+      {"ack_only_sent", offsetof(hlink_t, ack_only_sent)}, {"finished_early", offsetof(hlink_t, finished_early)},
   };
   int index;
   if (strcmp(name, "link_up") == 0) return hlink_up();
@@ -1351,6 +1843,8 @@ int64_t hlink_get(const char *name) {
   if (strcmp(name, "far_wrap") == 0) return hl->far_wrap;
   if (strcmp(name, "local_state") == 0) return hl->local;
   if (strcmp(name, "fresh") == 0) return hl->fresh;
+  if (strcmp(name, "flit256") == 0) return hl->flit256;
+  if (strcmp(name, "wrap") == 0) return hl->wrap;
   if (sscanf(name, "tx_credit_%d", &index) == 1 && index >= 0 && index < NUM_CLASSES) return hl->tx_credit[index];
   if (sscanf(name, "rx_credit_%d", &index) == 1 && index >= 0 && index < NUM_CLASSES) return hl->rx_return[index];
   if (sscanf(name, "delivered_%d", &index) == 1 && index >= 0 && index < NUM_CLASSES) return hl->delivered[index];

@@ -5,6 +5,7 @@
 #include <stdarg.h>
 #include <stdlib.h>
 #include "jy_hend.h"
+#include "jy_fec.h"
 
 /* Training words */
 #define LOCK_MARK 0xB38Fu
@@ -46,6 +47,10 @@
 #define ALIGN_MISSES 16
 #define MIN_LANES 8
 #define UNUSED_LANE 31
+
+/* Sideband frame bits of HELLO and LOCK */
+#define SB_CAPABLE_BIT 6
+#define SB_ENABLED_BIT 7
 
 /* Deskew */
 #define DESKEW_PERIOD 16
@@ -140,6 +145,24 @@ static struct {
   stream_t tx_stream;
   unsigned deskew_count;
 
+  /* 256-byte flits: the enabled bit last sent and the far end's bits in HELLO and LOCK, the mode, and the
+     beat counts from the start of data */
+  int own_flit256_en;
+  int own_flit256_cap;
+  int far_flit256_cap;
+  int far_flit256_en;
+  int far_mode_heard;
+  int flit256;
+  unsigned tx_take;
+  unsigned tx_take_half;
+  uint32_t tx_beat[BEAT_WORDS];
+  unsigned rx_beat_index;
+  unsigned rx_half;
+  uint32_t rx_beat[BEAT_WORDS];
+  int64_t tx_beats;
+  int64_t rx_beats;
+  int64_t mode_choices;
+
   /* Sideband transmitter */
   uint64_t sb_frame;
   int sb_bit;
@@ -197,6 +220,7 @@ static struct {
 } phy;
 
 static hflit_t idle_flit;
+static flit256_t idle_flit256;
 
 /* Keystream tables: the scrambler is linear, so 32 steps are a sum over the bytes of the state */
 static uint32_t key_table[3][256];
@@ -313,12 +337,23 @@ static int used_lanes(void) { return phy.width; }
 
 static int count_bits(uint32_t mask) { return __builtin_popcount(mask); }
 
+/* The host end can use 256-byte flits when the testbench says so, and its wrap value in flits allows it */
+static int flit256_capable(void) {
+  int64_t capable = model_setting("flit256_cap", model_setting("flit256", 0) != 0);
+  return capable != 0 && hlink_flit256_capable();
+}
+
 /* Sideband message of this end */
 static uint32_t sideband_message(void) {
   uint32_t message = (uint32_t)phy.state & 15u;
   message |= (uint32_t)(hlink_fresh() ? 1 : 0) << 4;
   if (phy.state >= HT_MAP && phy.state <= HT_ACTIVE) message |= (uint32_t)(phy.width == 8) << 5;
   if (phy.state >= HT_REPORT && phy.state <= HT_ACTIVE) message |= (phy.own_report & 0x3ffffu) << 6;
+  if (phy.state == HT_HELLO || phy.state == HT_LOCK) {
+    int capable = flit256_capable();
+    message |= (uint32_t)capable << SB_CAPABLE_BIT;
+    message |= (uint32_t)(capable && model_setting("flit256", 0) != 0) << SB_ENABLED_BIT;
+  }
   return message | (sideband_crc(message) << 24);
 }
 
@@ -385,6 +420,8 @@ static void go_down(void) {
 static void leave_data(void) {
   phy.rx_data = 0;
   phy.rx_stream.count = 0;
+  phy.rx_beat_index = 0;
+  phy.rx_half = 0;
   for (int p = 0; p < phy.lanes; p++) phy.rx[p].past_sod = 0;
 }
 
@@ -401,6 +438,7 @@ static void restart(const char *why) {
   phy.deskew_state = DS_IDLE;
   phy.sod_pending = 0;
   phy.far_sod = 0;
+  phy.far_mode_heard = 0;
   for (int p = 0; p < phy.lanes; p++) {
     phy.rx[p].count = 0;
     phy.rx[p].misses = 0;
@@ -572,6 +610,20 @@ static void far_frame(uint32_t message) {
     return;
   }
 
+  /* Mode bits of HELLO and LOCK. The 528-bit mode left bits 23:6 of these frames undefined, so they are checked
+     only where this end can use the mode. */
+  if (raw == HT_HELLO || raw == HT_LOCK) {
+    phy.far_flit256_cap = (int)((message >> SB_CAPABLE_BIT) & 1u);
+    phy.far_flit256_en = (int)((message >> SB_ENABLED_BIT) & 1u);
+    if (flit256_capable() && ((message >> 8) & 0xffffu)) {
+      violation("256-byte flits, Mode selection", "%s frame with reserved bits 23:8 set (%06x)", state_names[raw],
+                message & 0xffffffu);
+    } else if (flit256_capable() && phy.far_flit256_en && !phy.far_flit256_cap) {
+      violation("256-byte flits, Mode selection", "%s frame enables the mode without the capable bit",
+                state_names[raw]);
+    }
+  }
+
   /* Consecutive frames show every state that the far end passed, unless a frame was lost. A frame whose start
      bit a wire error hid leaves no trace but the gap. */
   if (phy.cycle - phy.sb_prev_cycle > SB_FRAME_BITS * SB_BIT_CYCLES + SB_BIT_CYCLES) phy.sb_dropped_pending = 1;
@@ -598,6 +650,7 @@ static void far_frame(uint32_t message) {
 
   /* HELLO ends on any valid frame, whatever state it shows */
   if (phy.state == HT_HELLO) phy.heard = 1;
+  if (raw == HT_HELLO || raw == HT_LOCK) phy.far_mode_heard = 1;
 
   /* A state sent before the far end heard of a restart here */
   if (prerequisite[raw] > phy.state) return;
@@ -610,6 +663,7 @@ static void far_frame(uint32_t message) {
     restart("the far end restarted");
     phy.far_state = far;
     phy.heard = 1;
+    phy.far_mode_heard = raw == HT_HELLO || raw == HT_LOCK;
     return;
   }
 
@@ -643,7 +697,12 @@ static int sideband_tx(void) {
       phy.stale_frames_sent++;
       phy.sb_frame = sideband_frame(with_fresh(phy.stale_message, fresh));
     } else {
-      phy.sb_frame = sideband_frame(with_fresh(sideband_message(), fresh));
+      uint32_t message = sideband_message();
+      phy.sb_frame = sideband_frame(with_fresh(message, fresh));
+      if (phy.state == HT_HELLO || phy.state == HT_LOCK) {
+        phy.own_flit256_cap = (int)((message >> SB_CAPABLE_BIT) & 1u);
+        phy.own_flit256_en = (int)((message >> SB_ENABLED_BIT) & 1u);
+      }
       if (phy.state == HT_LOCK || phy.state == HT_REPORT) phy.lock_frame_start = phy.cycle;
       if (phy.stale_watch && phy.genuine_start < 0 && phy.state >= HT_LOCK && phy.state <= HT_ACTIVE) {
         phy.genuine_start = phy.cycle;
@@ -902,10 +961,28 @@ static void deskew_step(const uint32_t *words) {
   }
 }
 
+/* Receive beats of 256-byte flits: one per cycle at x16, the low and high halves in two cycles at x8 */
+static void receive_beats(const uint32_t *words) {
+  int width = used_lanes();
+  for (int n = 0; n < width; n++) phy.rx_beat[width * (int)phy.rx_half + n] = words[n] ^ keystream(&phy.rx_lfsr[n]);
+  if (width == 8 && phy.rx_half == 0) {
+    phy.rx_half = 1;
+    return;
+  }
+  phy.rx_half = 0;
+  phy.rx_beats++;
+  hlink_rx_beat(phy.rx_beat, phy.rx_beat_index, phy.cycle);
+  phy.rx_beat_index = (phy.rx_beat_index + 1) % BEATS_PER_FLIT256;
+}
+
 /* Receive flits whose every bit arrived in data words */
 static void receive_data(const uint32_t *words) {
   int width = used_lanes();
   stream_t *stream = &phy.rx_stream;
+  if (phy.flit256) {
+    receive_beats(words);
+    return;
+  }
   for (int n = 0; n < width; n++) {
     uint32_t word = words[n] ^ keystream(&phy.rx_lfsr[n]);
     stream->halves[stream->count + 2 * n] = (uint16_t)word;
@@ -977,6 +1054,8 @@ static void receive(const uint32_t *rx_words, uint32_t rx_lock) {
       phy.rx_data = 1;
       phy.far_sod = 1;
       phy.rx_stream.count = 0;
+      phy.rx_beat_index = 0;
+      phy.rx_half = 0;
       for (int n = 0; n < width; n++) phy.rx_lfsr[n] = scramble_seed(n);
       for (int p = 0; p < phy.lanes; p++) phy.rx[p].past_sod = 1;
       model_note("hphy: start of data from the far end at cycle %lld", (long long)phy.cycle);
@@ -1008,6 +1087,32 @@ static void receive(const uint32_t *rx_words, uint32_t rx_lock) {
     }
   }
   receive_data(words);
+}
+
+/* Transmit beats of 256-byte flits, bypassing the gearbox: a beat per cycle at x16, or its low half on lanes
+   0 to 7 and then its high half at x8. Until the PHY is up the filler is Retry.Idle, beat by beat. */
+static void transmit_beats(uint32_t *tx_words) {
+  int width = used_lanes();
+  unsigned index = phy.tx_take % BEATS_PER_FLIT256;
+  unsigned half = width == 8 ? phy.tx_take_half : 0;
+  if (half == 0) {
+    if (phy.up) {
+      hlink_tx_beat(phy.tx_beat, index);
+      phy.tx_beats++;
+    } else {
+      memcpy(phy.tx_beat, &idle_flit256.w[BEAT_WORDS * index], sizeof phy.tx_beat);
+      phy.tx_filler++;
+    }
+  }
+  for (int n = 0; n < width; n++) {
+    tx_words[phy.tx_lane_of[n]] = phy.tx_beat[width * (int)half + n] ^ keystream(&phy.tx_lfsr[n]);
+  }
+  if (width == 8 && half == 0) {
+    phy.tx_take_half = 1;
+    return;
+  }
+  phy.tx_take_half = 0;
+  phy.tx_take++;
 }
 
 /* Transmit: training patterns, or the gearbox with the scrambler */
@@ -1047,6 +1152,12 @@ static void transmit(uint32_t *tx_words) {
     for (int n = 0; n < width; n++) tx_words[phy.tx_lane_of[n]] = SOD_WORD;
     for (int n = 0; n < width; n++) phy.tx_lfsr[n] = scramble_seed(n);
     stream->count = 0;
+    phy.tx_take = 0;
+    phy.tx_take_half = 0;
+    return;
+  }
+  if (phy.flit256) {
+    transmit_beats(tx_words);
     return;
   }
 
@@ -1096,6 +1207,16 @@ static void training_done(void) {
              (long long)phy.cycle, phy.own_report, phy.far_report);
 }
 
+/* Mode of the session, chosen only for a fresh link layer and kept through retrains, repairs and degrades */
+static void choose_mode(void) {
+  if (!hlink_fresh()) return;
+  hlink_set_flit256(phy.own_flit256_en && phy.far_flit256_en);
+  phy.flit256 = hlink_flit256();
+  phy.mode_choices++;
+  model_note("hphy: %s flits chosen at cycle %lld (own enabled bit %d, far end's %d)",
+             phy.flit256 ? "256-byte" : "528-bit", (long long)phy.cycle, phy.own_flit256_en, phy.far_flit256_en);
+}
+
 /* Training state machine, after the frame and lane inputs of this cycle */
 static void train(uint32_t rx_lock) {
   int64_t in_state = phy.cycle - phy.entered;
@@ -1109,7 +1230,9 @@ static void train(uint32_t rx_lock) {
       }
       break;
     case HT_LOCK:
-      if (phy.far_state >= HT_LOCK && in_state >= LOCK_CYCLES && phy.sent_in_state) {
+      /* With the mode enabled, LOCK waits for the far end's mode bits */
+      if (phy.far_state >= HT_LOCK && in_state >= LOCK_CYCLES && phy.sent_in_state
+          && (!phy.own_flit256_en || phy.far_mode_heard)) {
         judge_lanes();
         enter_state(HT_REPORT);
       } else if (in_state >= STATE_LIMIT) {
@@ -1135,6 +1258,7 @@ static void train(uint32_t rx_lock) {
         fail_attempt("deskew failed", 0);
       } else if (phy.deskew_state == DS_DONE && phy.sent_in_state) {
         enter_state(HT_DESKEWED);
+        choose_mode();
       } else if (in_state >= STATE_LIMIT) {
         fail_attempt("DESKEW reached its time limit", 1);
       }
@@ -1241,6 +1365,7 @@ void hphy_start(void) {
   idle_flit.w[0] = 1u | (1u << 4);
   idle_flit.w[3] = CTL_MARKER << 16;
   idle_flit.w[16] = payload_crc(&idle_flit) ^ RETRY_CRC_MARK;
+  flit256_retry_idle(&idle_flit256);
   hphy_reset();
 }
 
@@ -1295,7 +1420,10 @@ int64_t hphy_get(const char *name) {
                   {"training_bit_errors", &phy.training_bit_errors},
                   {"far_fresh_rises", &phy.far_fresh_rises},
                   {"stale_frames_sent", &phy.stale_frames_sent},
-                  {"last_up_cycle", &phy.last_up_cycle}};
+                  {"last_up_cycle", &phy.last_up_cycle},
+                  {"tx_beats", &phy.tx_beats},
+                  {"rx_beats", &phy.rx_beats},
+                  {"mode_choices", &phy.mode_choices}};
   for (unsigned i = 0; i < sizeof counters / sizeof counters[0]; i++) {
     if (strcmp(name, counters[i].name) == 0) return *counters[i].value;
   }
@@ -1308,6 +1436,11 @@ int64_t hphy_get(const char *name) {
   if (strcmp(name, "far_state") == 0) return phy.far_state;
   if (strcmp(name, "max_delay") == 0) return phy.max_delay;
   if (strcmp(name, "rx_data") == 0) return phy.rx_data;
+  if (strcmp(name, "flit256") == 0) return phy.flit256;
+  if (strcmp(name, "flit256_cap") == 0) return phy.own_flit256_cap;
+  if (strcmp(name, "flit256_en") == 0) return phy.own_flit256_en;
+  if (strcmp(name, "far_flit256_cap") == 0) return phy.far_flit256_cap;
+  if (strcmp(name, "far_flit256_en") == 0) return phy.far_flit256_en;
   if (strncmp(name, "rx_map_", 7) == 0) {
     int n = atoi(name + 7);
     return n >= 0 && n < 16 ? phy.rx_map[n] : -1;

@@ -140,6 +140,9 @@ int device_axi_expected(int is_write, unsigned tag);
 void device_refuse_snoop(unsigned op, unsigned tag, uint64_t line);
 void device_refuse_line(uint64_t line);
 
+/* Host end: 256-byte flits in use */
+int hend_flit256(void);
+
 /* Flit monitors on the lanes */
 void lanes_start(void);
 void lanes_final(void);
