@@ -197,6 +197,21 @@ static unsigned lane_bit(int x8, unsigned lane, unsigned word, unsigned bit) {
   return 512 * (word / 2) + 256 * (word % 2) + 32 * lane + bit;
 }
 
+/* Check that the lane of every flit bit maps back to the bit */
+static int check_bit_lanes(void) {
+  for (int x8 = 0; x8 < 2; x8++) {
+    for (unsigned bit = 0; bit < 8 * FLIT256_BYTES; bit++) {
+      unsigned lane, word, within;
+      flit256_bit_lane(bit, x8, &lane, &word, &within);
+      if (lane_bit(x8, lane, word, within) != bit) {
+        model_error("fec: flit bit %u at x%d maps to lane %u word %u bit %u", bit, x8 ? 8 : 16, lane, word, within);
+        return 1;
+      }
+    }
+  }
+  return 0;
+}
+
 /* Decode a damaged copy and compare it with the sent flit; return 1 on a failure */
 static int expect(const flit256_t *sent, const flit256_t *damaged, int want, const char *what) {
   flit256_t copy = *damaged;
@@ -240,6 +255,8 @@ int jy_fec_selftest(void) {
       break;
     }
   }
+
+  failures += check_bit_lanes();
 
   /* Clean flits, plain and marked */
   for (int n = 0; n < 64; n++) {

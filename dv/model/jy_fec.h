@@ -61,6 +61,15 @@ static inline const uint32_t *flit256_unit(const flit256_t *flit, unsigned unit)
 /* Beat of a slot: four slots to a beat, slots 12 and 13 in beat 3 */
 static inline unsigned flit256_slot_beat(unsigned slot) { return slot / 4; }
 
+/* Lane word that carries a flit bit: the logical lane, the word's place among the flit's lane words counted
+   from its first beat, and the bit within the word. A beat takes one word per lane at x16 and two at x8. */
+static inline void flit256_bit_lane(unsigned bit, int x8, unsigned *lane, unsigned *word, unsigned *lane_bit) {
+  unsigned beat = bit / 512, within = bit % 512;
+  *lane_bit = within % 32;
+  *lane = x8 ? (within % 256) / 32 : within / 32;
+  *word = x8 ? 2 * beat + within / 256 : beat;
+}
+
 uint64_t flit256_crc64(const flit256_t *flit);
 void flit256_check_bytes(const flit256_t *flit, uint8_t *check);
 void flit256_seal(flit256_t *flit, int retry);

@@ -17,6 +17,7 @@ module tb_fec_model;
     output int                    log_byte
   );
   import "DPI-C" function int jy_hlink_loopback(input int seed);
+  import "DPI-C" function int jy_hend_pair(input int seed, input int scenario);
 
   localparam int unsigned Flits = 300;
 
@@ -110,6 +111,10 @@ module tb_fec_model;
     errors += jy_fec_selftest();
     $display("tb_fec_model: link layer loopback in the mode");
     errors += jy_hlink_loopback(seed);
+    $display("tb_fec_model: two host ends with the mode enabled at both");
+    errors += jy_hend_pair(seed, 0);
+    $display("tb_fec_model: two host ends with the mode enabled at one");
+    errors += jy_hend_pair(seed, 1);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("ERROR: %0d error(s)", errors);
