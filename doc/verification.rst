@@ -426,6 +426,183 @@ kind that the host end sends, counted from the start. The kinds are those of
      - The host end's link layer is reset V cycles after that INIT.Param. It
        then stays down for 3000 cycles and drops the device's flits unseen.
 
+Host end model in the 256-byte flit mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The C host end can also run the mode of :ref:`flit256`, written from that
+chapter alone. Its CRC-64 and Reed-Solomon code (``dv/model/jy_fec.c``) share
+nothing with the RTL or with the reference functions of ``jy_fec_pkg``. The
+encoder solves the two syndrome equations of each codeword for its check
+bytes, and the decoder forms the syndromes, corrects one byte per codeword and
+then checks the CRC of the result, so a flit is clean, corrected or
+uncorrectable as the chapter defines.
+
+The PHY puts the capable and enabled bits into every HELLO and LOCK frame,
+reading the model options as it loads each frame. With the mode enabled it
+leaves LOCK only after a HELLO or LOCK frame from the device has arrived since
+it entered HELLO. As training enters DESKEWED with a fresh link layer it
+chooses the mode from the enabled bit of its own last HELLO or LOCK frame and
+that of the device's, and it keeps the mode through retrains, repairs and
+degrades. In the mode the gearbox is bypassed. Beats are counted from the start
+of data, one per cycle at x16 and one per two cycles at x8 (the low half on
+lanes 0 to 7, then the high half), and until the link layer is up the filler is
+a Retry.Idle flit, beat by beat.
+
+The link layer chooses each flit's source at beat 0 in the order of the
+528-bit mode. A flit that the packer fills is built beat by beat, four slots at
+a time and two in the last beat, two messages to a slot, at most four messages
+of one class per beat, under replay thresholds of 2, 4 and 5 free flit entries.
+Its kind is decided at beat 3 from the table of the chapter, and the trailer
+takes every acknowledgment owed (up to 255) and every pending credit return (up
+to 1023 per class). A Retry.Idle takes no sequence number and no replay entry,
+and no LLCRD is sent. The host end advertises a wrap value of
+``LLRB_DEPTH / 4 - 1``, at most 63, and expects the same from the device. A
+flit begun before the PHY goes down is finished at once. Its remaining slots
+carry only the chunks still owed, and it is committed if it is retryable. On
+receive, the host end runs the FEC decode and then the CRC check on each whole
+flit, drops a partial flit that a retrain cut off, applies every check of
+:ref:`flits-and-messages` to the trailer and the 14 slots (the message limits
+per beat), and fails the test if the device sends an LLCRD or a retryable flit
+with nothing to carry.
+
+.. list-table:: Host end pipeline in the mode
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Step
+     - Cycle
+   * - Message taken from the host agent
+     - 0
+   * - Beat built and taken into the lane register
+     - 3 at the earliest, the trailer with beat 3
+   * - Last beat of a flit out of the receive PHY
+     - 0
+   * - FEC decode, CRC check, acknowledgments and credits
+     - 2, or 4 for a corrected flit, and never before the flit ahead has
+       released its beats (four cycles for a protocol flit, one for a
+       control flit)
+   * - Messages of beat ``b`` delivered
+     - 3 + ``b`` after the check
+
+.. list-table:: Model options of the mode
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Option
+     - Meaning
+   * - ``flit256``
+     - The host end's FLIT256_EN. It is read as each HELLO or LOCK frame is
+       loaded, so you can set it at any time with ``jy_model_set``. The
+       default is 0.
+   * - ``flit256_cap``
+     - The host end's capable bit. It defaults to the value of ``flit256``,
+       so with both unset the frames are those of the 528-bit mode. It is
+       forced to 0 when ``far_llrb_depth / 4 - 1`` is below 22.
+
+Only with the host end capable does it check that bits 23:8 of the device's
+HELLO and LOCK frames are zero, because the 528-bit mode left them undefined
+and the device sends its lanes-good report there after a retrain.
+
+.. list-table:: Status names of the mode (``jy_hend_get``)
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Name
+     - Value
+   * - ``flit256``, ``phy.flit256``
+     - The mode in use at the link layer and at the PHY, 1 for 256-byte flits
+   * - ``phy.flit256_cap``, ``phy.flit256_en``
+     - The bits of the host end's last HELLO or LOCK frame
+   * - ``phy.far_flit256_cap``, ``phy.far_flit256_en``
+     - The bits of the device's last HELLO or LOCK frame
+   * - ``phy.mode_choices``
+     - Trainings that chose the mode, one per fresh link layer
+   * - ``phy.tx_beats``, ``phy.rx_beats``
+     - Beats passed by the link layer in each direction
+   * - ``link.fec_corrected``
+     - Device flits that the FEC corrected
+   * - ``link.fec_uncorrectable``
+     - Device flits that the FEC could not correct or whose CRC failed after
+       correction. They also count in ``link.crc_errors``.
+   * - ``link.wrap``
+     - The host end's own wrap value in the current mode
+   * - ``link.partial_dropped``, ``link.finished_early``
+     - Partial flits dropped on receive, and flits finished at once when the
+       PHY went down
+   * - ``link.ack_only_sent``, ``link.idle_unsent``
+     - Retryable flits that carried only acknowledgments or credits, and
+       packer flits sent as Retry.Idle
+
+``jy_model.h`` declares ``hend_flit256()``, the mode in use at the host end, for
+the flit monitors, and ``jy_fec.h`` gives them the layout constants, the CRC,
+the seal and the decode of a flit, and ``flit256_bit_lane``, which names the
+lane word that carries a flit bit at x16 or x8. Every test that links
+``jy_hlink.c`` or ``jy_hphy.c`` must also link ``dv/model/jy_fec.c``.
+
+``tb_fec_model`` (``dv/unit/fec_model``) checks the model without the device.
+It compares 300 sealed random flits and the Retry.Idle filler with
+``jy_fec_pkg``, corrects one byte of each of the package's flits, and calls
+four DPI functions:
+
+.. list-table:: Checks of the model in the mode
+   :header-rows: 1
+   :widths: 26 74
+
+   * - DPI function
+     - What it runs
+   * - ``jy_fec_selftest()``
+     - Every error value at every byte of one flit and a random value at every
+       byte of eight more, one bad byte in every codeword at once, bursts of 1
+       to 25 bits at every bit of every lane at x16 and x8 (all must be
+       corrected), and 20,192 patterns of two bad bytes in one codeword or 26-bit
+       bursts (none may pass with wrong contents). It returns the number of
+       failures.
+   * - ``jy_fec_seal(flit, retry, sealed)``, ``jy_fec_decode(flit, corrected,
+       codeword_errors, log_byte)``
+     - Seal or decode one 2048-bit flit. ``jy_fec_decode`` returns 0 for a
+       clean, 1 for a corrected and 2 for an uncorrectable flit, and gives the
+       codewords with syndromes and the byte that FEC_LOG would show.
+   * - ``jy_hlink_loopback(seed)``
+     - Two host-end link layers in the mode over a 48-cycle wire for 60,000
+       cycles, with random traffic both ways, one bad byte in about 5% of
+       beats and two bad bytes of one codeword in about 1%, five retrains and
+       one end quiet a third of the time. Every message must arrive once and
+       in order, and each end must have corrected, retried, replayed and
+       finished a flit early.
+   * - ``jy_hend_pair(seed, scenario)``
+     - Two whole host ends, PHY and link layer, trained over 18 lanes with a
+       40-cycle wire, up to 6 cycles of skew and the sideband. Scenario 0
+       enables the mode at both ends and sends bursts of up to 25 bits on one
+       lane at x16, a retrain in traffic, and more bursts at x8 after three
+       lanes die. Every burst must be corrected with no CRC error, and the
+       mode must be chosen once. Scenario 1 enables it at one end only, and the
+       link must come up and stay in the 528-bit mode.
+
+.. list-table:: Results of ``tb_fec_model``, seed 1
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Measurement
+     - Result
+   * - Flits sealed by the model and the package that differ
+     - 0 of 300
+   * - Self-check failures
+     - 0
+   * - Loopback messages delivered, each way
+     - 13,959 and 10,547, flits corrected 1,980 and 1,947,
+       uncorrectable 450 and 470
+   * - Paired ends with the mode at both, messages each way
+     - 52,982 and 52,719, 536 flits corrected, no CRC error, x8 after the
+       lanes died
+   * - Paired ends with the mode at one end
+     - 528-bit mode, 713 CRC errors retried
+
+The host end has not yet run in the mode against the device, because the RTL
+does not have the mode yet. With both options unset, c2c_mix, c2c_latency,
+c2c_replay_skew, c2c_retrain, c2c_degrade, c2c_bw_read, c2c_ll_reset and
+c2c_sb_frame_bits give the same logs as before the mode was added, apart from
+one note per training on the mode chosen.
+
 Checks
 ------
 
