@@ -247,7 +247,6 @@ typedef struct {
   int rx256_head;
   int rx256_count;
   int64_t rx_hold_free;
-  int64_t rx_last_arrival;
   unsigned rx_beat_delay;
 
   /* 256-byte flits: counters */
@@ -1640,7 +1639,6 @@ void hlink_rx_beat(const uint32_t *beat, unsigned index, int64_t cycle) {
   if (release < hl->rx_hold_free) release = hl->rx_hold_free;
   entry->cycle = release;
   hl->rx_hold_free = release + (flit_bits(flit256_unit(&entry->flit, TRAILER_UNIT), 0, 1) ? 1 : BEATS_PER_FLIT256);
-  hl->rx_last_arrival = cycle;
 }
 
 /* The mode of the next session, set by the PHY as training enters DESKEWED with a fresh link layer */
