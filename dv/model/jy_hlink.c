@@ -236,6 +236,7 @@ typedef struct {
   unsigned tx_beat;
   flit256_t tx_flit;
   int tx_content;
+  int tx_messages;
   int tx_data_set;
   int tx_sz;
   int tx_be;
@@ -930,6 +931,7 @@ static void pack_beat(unsigned beat, int messages_allowed) {
     if (!in_slot) break;
     flit_set_bits(trailer, HDR256_FMT + 3 * slot, 3, SF_MSG);
     hl->tx_content = 1;
+    hl->tx_messages = 1;
   }
 
   /* Take the placed messages and their credits */
@@ -971,6 +973,13 @@ static void close_flit(void) {
   flit_set_bits(trailer, HDR256_BE, 1, (uint64_t)hl->tx_be);
   flit_set_bits(trailer, HDR256_SZ, 1, (uint64_t)hl->tx_sz);
   if (ack_only) hl->ack_only_sent++;
+
+  /* Check the replay room against the exact rule: the flit, the empty entry, the reserve of 2 and one more
+     flit for the chunks it leaves owed */
+  if (hl->tx_messages && free < 4u + (unsigned)(hl->tx_owed_chunks + FLIT256_SLOTS - 1) / FLIT256_SLOTS) {
+    model_error("hlink: flit with new messages and %d chunks owed after it sent with %u flit entries free",
+                hl->tx_owed_chunks, free);
+  }
   (void)fault_for(HK_PROTO);
   flit256_seal(&hl->tx_flit, 0);
   hl->replay256[take_seq()] = hl->tx_flit;
@@ -996,6 +1005,7 @@ static void start_flit256(void) {
   hl->tx256 = TX256_PACK;
   memset(&hl->tx_flit, 0, sizeof hl->tx_flit);
   hl->tx_content = 0;
+  hl->tx_messages = 0;
   hl->tx_data_set = 0;
   hl->tx_sz = 0;
   hl->tx_be = 0;
