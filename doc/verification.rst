@@ -495,9 +495,10 @@ with nothing to carry.
        loaded, so you can set it at any time with ``jy_model_set``. The
        default is 0.
    * - ``flit256_cap``
-     - The host end's capable bit. It defaults to the value of ``flit256``,
-       so with both unset the frames are those of the 528-bit mode. It is
-       forced to 0 when ``far_llrb_depth / 4 - 1`` is below 22.
+     - The host end's capable bit. It defaults to 1 once ``flit256`` has been
+       set to any value and to 0 before, so a test that never sets either
+       sends the frames of the 528-bit mode. It is forced to 0 when
+       ``far_llrb_depth / 4 - 1`` is below 22.
 
 Only with the host end capable does it check that bits 23:8 of the device's
 HELLO and LOCK frames are zero, because the 528-bit mode left them undefined

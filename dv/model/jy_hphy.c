@@ -337,9 +337,10 @@ static int used_lanes(void) { return phy.width; }
 
 static int count_bits(uint32_t mask) { return __builtin_popcount(mask); }
 
-/* The host end can use 256-byte flits when the testbench says so, and its wrap value in flits allows it */
+/* The host end can use 256-byte flits once the testbench names the mode, with either enable, and when its wrap
+   value in flits allows it. A test that never names the mode sends the frames of the 528-bit mode. */
 static int flit256_capable(void) {
-  int64_t capable = model_setting("flit256_cap", model_setting("flit256", 0) != 0);
+  int64_t capable = model_setting("flit256_cap", model_setting("flit256", -1) >= 0);
   return capable != 0 && hlink_flit256_capable();
 }
 
