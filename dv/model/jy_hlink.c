@@ -1693,6 +1693,10 @@ void hlink_phy_down(void) {
   finish_flit256();
   hl->tx256 = TX256_NONE;
   hl->tx_beat = 0;
+  if (hl->rx_beats) {
+    hl->partial_dropped++;
+    model_note("hlink: partial flit of %u beats dropped as the PHY went down", hl->rx_beats);
+  }
   hl->rx_beats = 0;
   hl->phy_up = 0;
   hl->after_frame = 0;
