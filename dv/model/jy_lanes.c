@@ -76,6 +76,20 @@ static const char *const kind_names[NUM_KINDS] = {
   "init", "proto", "alldata", "llcrd", "frame", "req", "ack", "idle", "replay", "full", "wrap", "wrapack",
   "cachereq", "cachersp", "cachedata", "memreq", "memdata"};
 static void plan_flit(int side, unsigned kinds);
+
+/* 256-byte flit sessions, defined with the physical layer below */
+static int mode256[2];
+static int current_beat;
+static unsigned control_base;
+static void queue_flip256(int side, unsigned flit_bit);
+static void rewrite_bits256(int side, unsigned low, unsigned width, unsigned value);
+static void flip_crc256(int side);
+static int used256;
+static int burst_count;
+static int sweep_count;
+int lanes_check256(void);
+void measure_beat_message(int side, uint64_t hdr, int64_t first_cycle, int64_t last_cycle, int beat);
+void measure_rx_late(unsigned tag, int cycles);
 static const uint32_t *planned_flit;
 static int64_t data_start[2];
 static uint64_t replay_phases[2];
@@ -84,7 +98,7 @@ static int64_t both_full;
 static int64_t current_arrival[33];
 
 /* Messages of the flit being decoded, each at its bit in the flit or at -1 where its last chunk completed it */
-#define FLIT_MESSAGES 16
+#define FLIT_MESSAGES 32
 static struct {
   uint64_t hdr[FLIT_MESSAGES];
   int bit[FLIT_MESSAGES];
@@ -207,7 +221,8 @@ static void mark_corrupt(int side, int64_t last_cycle) {
 }
 
 static void message_complete(int side, uint64_t hdr, int64_t first_cycle, int64_t last_cycle) {
-  measure_flit_message(side, hdr, first_cycle, last_cycle, sides[side].last_lane);
+  if (mode256[side]) measure_beat_message(side, hdr, first_cycle, last_cycle, current_beat);
+  else measure_flit_message(side, hdr, first_cycle, last_cycle, sides[side].last_lane);
 }
 
 /* Cache tracker indices: an index taken again while its write-back is still owed to the host */
@@ -291,8 +306,8 @@ static void take_control(int side, const uint32_t *flit, int retry, unsigned *ki
   side_t *self = &sides[side];
   unsigned type = flit_bits(flit, 4, 4);
   unsigned subtype = flit_bits(flit, 8, 4);
-  if (flit_bits(flit, 112, 16) != CTL_MARKER || !slot_is_zero(flit, 1) || !slot_is_zero(flit, 2)
-      || !slot_is_zero(flit, 3)) {
+  if (flit_bits(flit, 112, 16) != CTL_MARKER
+      || (!mode256[side] && (!slot_is_zero(flit, 1) || !slot_is_zero(flit, 2) || !slot_is_zero(flit, 3)))) {
     model_error("lanes: side %d control flit type %u has a wrong fixed field", side, type);
   }
   if (retry != (type == CT_RETRY)) {
@@ -346,6 +361,7 @@ static void take_control(int side, const uint32_t *flit, int retry, unsigned *ki
     ack_mark[side] = -1;
     *kinds |= 1u << FK_INIT;
   } else if (type == CT_LLCRD) {
+    if (mode256[side]) model_error("lanes: side %d sent an LLCRD in a 256-byte flit session", side);
     unsigned ack = flit_bits(flit, 16, 8);
     unsigned full_ack = (ack & 0xf7) | (flit_bits(flit, 1, 1) << 3);
     int64_t period = (int64_t)sides[!side].wrap + 1;
@@ -578,9 +594,19 @@ typedef struct {
   int last_high_of[33];
   int halves;
   int64_t data_words;
+  uint32_t words256[64];
+  int64_t cycles256[64];
+  int count256;
+  int64_t flits256;
+  int64_t first_start;
 } phy_t;
 
 static phy_t phys[2];
+static int64_t tap_cycle[2];
+static void release_pending(int side, int64_t cycle);
+static void start_data256(int side);
+static void stop_data256(int side, int64_t cycle);
+static void take_words256(int side, int64_t cycle, const svBitVecVal *words);
 static int current_lane[33];
 static int current_high[33];
 static int error_lane[2] = {-1, -1};
@@ -701,6 +727,8 @@ void jy_lane_tap(int side, int64_t cycle, const svBitVecVal *words, int lanes) {
     }
   }
   side &= 1;
+  tap_cycle[side] = cycle;
+  release_pending(side, cycle);
 
   if (!phy->data_mode) {
     int sod = 0, idle = 0;
@@ -732,6 +760,7 @@ void jy_lane_tap(int side, int64_t cycle, const svBitVecVal *words, int lanes) {
       phy->data_mode = 1;
       data_start[side] = cycle + 1;
       model_note("lanes: side %d starts data at x%d, cycle %lld", side, phy->width, (long long)cycle);
+      start_data256(side);
     }
     return;
   }
@@ -744,6 +773,7 @@ void jy_lane_tap(int side, int64_t cycle, const svBitVecVal *words, int lanes) {
       if (lane >= 0 && !is_training_word(words[lane])) training = 0;
     }
     if (training) {
+      stop_data256(side, cycle);
       sides[side].unsynced = sides[side].init_sent;
       phy->data_mode = 0;
       phy->halves = 0;
@@ -751,6 +781,12 @@ void jy_lane_tap(int side, int64_t cycle, const svBitVecVal *words, int lanes) {
       model_note("lanes: side %d leaves data at cycle %lld", side, (long long)cycle);
       return;
     }
+  }
+
+  /* In a 256-byte flit session the beats go to their own decoder */
+  if (mode256[side]) {
+    take_words256(side, cycle, words);
+    return;
   }
 
   /* Descramble and append one word */
@@ -913,6 +949,10 @@ static unsigned crc_syndrome(unsigned payload_bit) {
 /* Set bits of the flit just decoded to a value and flip the CRC bits they change */
 static void rewrite_bits(int side, unsigned low, unsigned width, unsigned value) {
   unsigned syndrome = 0;
+  if (mode256[side]) {
+    rewrite_bits256(side, control_base + low, width, value);
+    return;
+  }
   for (unsigned i = 0; i < width; i++) {
     unsigned bit = low + i;
     unsigned old = (planned_flit[bit / 32] >> (bit % 32)) & 1;
@@ -1023,6 +1063,9 @@ static void rewrite_field(int side, const fault_t *fault) {
   model_note("lanes: side %d %s set to %u", side, field->name, fault->value);
   if (field->kind == MESSAGE_FIELD) {
     rewrite_message(side, fault);
+  } else if (mode256[side] && strcmp(field->name, "ak") == 0) {
+    /* The trailer carries the whole acknowledgment count */
+    rewrite_bits256(side, 1792 + 8, 8, fault->value);
   } else if (strcmp(field->name, "toack") == 0) {
     req_to_ack(side, fault->value);
   } else if (strcmp(field->name, "fullack") == 0) {
@@ -1045,9 +1088,15 @@ static void plan_flit(int side, unsigned kinds) {
     fault->fired_cycle = current_arrival[32];
     model_note("lanes: fault on side %d at %s %lld, flit ending at cycle %lld", side, kind_names[fault->kind],
                (long long)fault->occurrence, (long long)current_arrival[32]);
-    if (fault->action == ACT_FLIP) {
+    if (fault->action == ACT_FLIP && mode256[side]) {
+      flip_crc256(side);
+    } else if (fault->action == ACT_FLIP) {
       /* Flip a CRC bit, so the payload stays legal and only the CRC check fails */
       queue_flip(side, 512 + model_below_in(RS_LANES, 16));
+    } else if (fault->action == ACT_MALFORMED && mode256[side]) {
+      /* Set the reserved bit 1 of the flit header and seal the flit again */
+      if (fault->kind != FK_PROTO && fault->kind != FK_FULL) model_error("lanes: malformed fault needs a protocol flit");
+      rewrite_bits256(side, 1792 + 1, 1, 1);
     } else if (fault->action == ACT_MALFORMED) {
       /* Set a reserved flit header bit and correct the CRC, so the flit passes the CRC and breaks the format */
       unsigned syndrome = crc_syndrome(40);
@@ -1156,6 +1205,7 @@ int lanes_check_plan(void) {
     model_error("lanes: no cache tracker index was reused while its write-back was owed");
     failed = 1;
   }
+  if (used256 || burst_count || sweep_count) failed |= lanes_check256();
   return failed;
 }
 
@@ -1167,4 +1217,955 @@ int jy_lane_select(int side, int lane) {
     if (phy->physical_of[n] == lane) return n;
   }
   return 31;
+}
+
+/* 256-byte flits */
+#define F256_WORDS 64
+#define F256_BYTES 256
+#define F256_TRAILER 1792u
+#define F256_CRC 1920u
+#define CRC64_POLY 0x42F0E1EBA9EA3693ull
+#define RETRY_CRC64_MARK 0x5AC396E10F87C3A5ull
+#define ERROR_FLITS 16
+#define MAX_PENDING 4096
+#define MAX_BURSTS 32
+#define MAX_SWEEPS 4
+
+static uint8_t gf_exp[512];
+static uint8_t gf_log[256];
+
+static void gf_start(void) {
+  unsigned x = 1;
+  if (gf_exp[0]) return;
+  for (int i = 0; i < 255; i++) {
+    gf_exp[i] = (uint8_t)x;
+    gf_log[x] = (uint8_t)i;
+    x <<= 1;
+    if (x & 0x100) x ^= 0x11D;
+  }
+  for (int i = 255; i < 512; i++) gf_exp[i] = gf_exp[i - 255];
+}
+
+static unsigned gf_mul(unsigned a, unsigned b) {
+  if (a == 0 || b == 0) return 0;
+  return gf_exp[gf_log[a] + gf_log[b]];
+}
+
+static unsigned flit256_byte(const uint32_t *flit, unsigned index) { return (flit[index / 4] >> (8 * (index % 4))) & 0xff; }
+
+/* CRC-64 over bytes 0 to 239, flit bit 0 first, no reflection and no final XOR */
+static uint64_t flit256_crc(const uint32_t *flit) {
+  uint64_t crc = ~0ull;
+  for (unsigned i = 0; i < F256_CRC; i++) {
+    unsigned feedback = (unsigned)(crc >> 63) ^ ((flit[i / 32] >> (i % 32)) & 1);
+    crc <<= 1;
+    if (feedback) crc ^= CRC64_POLY;
+  }
+  return crc;
+}
+
+/* Check bytes of the four codewords: remainder of D(x) x^2 by x^2 + 3x + 2, first symbol highest */
+static void flit256_check(const uint32_t *flit, uint8_t *check) {
+  gf_start();
+  for (unsigned c = 0; c < 4; c++) {
+    unsigned high = 0;
+    unsigned low = 0;
+    for (unsigned j = 0; j < 62; j++) {
+      unsigned feedback = flit256_byte(flit, 4 * j + c) ^ high;
+      high = low ^ gf_mul(feedback, 3);
+      low = gf_mul(feedback, 2);
+    }
+    check[c] = (uint8_t)high;
+    check[c + 4] = (uint8_t)low;
+  }
+}
+
+/* Set the CRC and the check bytes of a flit whose bytes 0 to 239 are final */
+static void flit256_seal(uint32_t *flit, int retry) {
+  uint8_t check[8];
+  flit_set_bits64(flit, F256_CRC, flit256_crc(flit) ^ (retry ? RETRY_CRC64_MARK : 0));
+  flit256_check(flit, check);
+  for (unsigned k = 0; k < 8; k++) flit_set_bits(flit, 8 * (248 + k), 8, check[k]);
+}
+
+/* The flit carries its own check bytes and either CRC */
+static int flit256_sealed(const uint32_t *flit, const uint8_t *check) {
+  uint64_t crc = flit256_crc(flit);
+  uint64_t received = flit_bits64(flit, F256_CRC);
+  for (unsigned k = 0; k < 8; k++) {
+    if (check[k] != flit256_byte(flit, 248 + k)) return 0;
+  }
+  return received == crc || received == (crc ^ RETRY_CRC64_MARK);
+}
+
+/* The flit being decoded, with the cycle of each of its words */
+static struct {
+  const uint32_t *flit;
+  int64_t cycle[F256_WORDS];
+  int64_t index;
+  uint32_t rewritten[F256_WORDS];
+  int rewrite;
+  int retry;
+  int kind_control;
+} current256;
+
+/* Wire errors placed on each transmitter's flits, by flit count since its start of data */
+typedef struct {
+  int64_t index;
+  uint8_t bytes[F256_BYTES];
+} flit_errors_t;
+static flit_errors_t flit_errors[2][ERROR_FLITS];
+
+/* Flips of words not yet sent */
+typedef struct {
+  int64_t cycle;
+  int lane;
+  int bit;
+} pending_flip_t;
+static pending_flip_t pending[2][MAX_PENDING];
+static int pending_count[2];
+
+/* Outcomes at each receiver, by the side whose flits they are */
+static struct {
+  int64_t corrected;
+  int64_t uncorrectable;
+  int64_t uncorrectable_retryable;
+  int64_t replays_timed;
+  int64_t log;
+  int late;
+  int64_t retry_idles_full;
+  int64_t ack_only;
+  int64_t empty_with_owed;
+  int64_t beats_one_class;
+  int64_t beats_two_classes;
+  int64_t beats_double_data;
+  unsigned cut_beats;
+  unsigned rx_phases;
+} fec[2];
+
+/* Acknowledgments of the host end held back from the device, for a full replay buffer */
+static struct {
+  int64_t at;
+  int64_t idles;
+  int active;
+  int done;
+  unsigned held;
+  int64_t started;
+} ack_hold = {-1, 16, 0, 0, 0, 0};
+
+static void publish256(int side) {
+  char name[40];
+  snprintf(name, sizeof name, "lanes_fec_corr_%d", side);
+  jy_model_set(name, fec[side].corrected);
+  snprintf(name, sizeof name, "lanes_fec_uncorr_%d", side);
+  jy_model_set(name, fec[side].uncorrectable);
+  snprintf(name, sizeof name, "lanes_fec_log_%d", side);
+  jy_model_set(name, fec[side].log);
+}
+
+static void push_action(int side, int lane, int age, int bit) {
+  if (action_count[side] == MAX_ACTIONS) {
+    model_error("lanes: too many wire actions on side %d", side);
+    return;
+  }
+  if (age >= (int)model_setting("wire_cycles", 40)) {
+    model_error("lanes: a planned flip on side %d is %d cycles old and has left the wire", side, age);
+    return;
+  }
+  actions[side][action_count[side]].action = ACT_FLIP;
+  actions[side][action_count[side]].lane = lane;
+  actions[side][action_count[side]].age = age;
+  actions[side][action_count[side]].bit = bit;
+  action_count[side]++;
+}
+
+static void release_pending(int side, int64_t cycle) {
+  int kept = 0;
+  for (int i = 0; i < pending_count[side]; i++) {
+    pending_flip_t *flip = &pending[side][i];
+    if (flip->cycle <= cycle) push_action(side, flip->lane, (int)(cycle - flip->cycle), flip->bit);
+    else pending[side][kept++] = *flip;
+  }
+  pending_count[side] = kept;
+}
+
+/* Flip bit `bit` of the word that a transmitter sends on a physical lane in a cycle, now or later. Where the
+   lane carries a logical lane of a 256-byte flit session, the flip is booked against its flit byte. */
+static void flip_lane_bit(int side, int lane, int64_t cycle, unsigned bit) {
+  phy_t *phy = &phys[side];
+  if (phy->data_mode && mode256[side] && cycle >= data_start[side]) {
+    for (int n = 0; n < phy->width; n++) {
+      if (phy->physical_of[n] != lane) continue;
+      int64_t word = (cycle - data_start[side]) * phy->width + n;
+      int64_t index = word / F256_WORDS;
+      unsigned byte = (unsigned)(4 * (word % F256_WORDS) + bit / 8);
+      flit_errors_t *errors = &flit_errors[side][index % ERROR_FLITS];
+      if (errors->index != index) {
+        memset(errors->bytes, 0, sizeof errors->bytes);
+        errors->index = index;
+      }
+      errors->bytes[byte] ^= (uint8_t)(1u << (bit % 8));
+    }
+  }
+  if (cycle <= tap_cycle[side]) {
+    push_action(side, lane, (int)(tap_cycle[side] - cycle), (int)bit);
+  } else if (pending_count[side] < MAX_PENDING) {
+    pending[side][pending_count[side]].cycle = cycle;
+    pending[side][pending_count[side]].lane = lane;
+    pending[side][pending_count[side]].bit = (int)bit;
+    pending_count[side]++;
+  } else {
+    model_error("lanes: too many planned flips on side %d", side);
+  }
+}
+
+/* Stream bit `offset` of a lane counted from bit 0 of its word in `cycle`, so bit i of the word of cycle t is
+   stream bit 32t + i */
+static void flip_stream_bit(int side, int lane, int64_t cycle, unsigned offset) {
+  flip_lane_bit(side, lane, cycle + offset / 32, offset % 32);
+}
+
+/* Place a byte error on a byte of the flit being decoded */
+static void flip_byte256(int side, unsigned byte, unsigned value) {
+  phy_t *phy = &phys[side];
+  unsigned word = byte / 4;
+  int lane = phy->physical_of[word % (unsigned)phy->width];
+  for (unsigned k = 0; k < 8; k++) {
+    if ((value >> k) & 1) flip_lane_bit(side, lane, current256.cycle[word], 8 * (byte % 4) + k);
+  }
+}
+
+/* Flip one bit of the flit being decoded, as the rewrite of a field needs */
+static void queue_flip256(int side, unsigned flit_bit) {
+  phy_t *phy = &phys[side];
+  unsigned word = flit_bit / 32;
+  int lane = phy->physical_of[word % (unsigned)phy->width];
+  push_action(side, lane, (int)(tap_cycle[side] - current256.cycle[word]), (int)(flit_bit % 32));
+}
+
+static void rewrite_bits256(int side, unsigned low, unsigned width, unsigned value) {
+  (void)side;
+  if (!current256.rewrite) memcpy(current256.rewritten, current256.flit, sizeof current256.rewritten);
+  current256.rewrite = 1;
+  flit_set_bits(current256.rewritten, low, width, value);
+}
+
+/* Seal the rewritten flit again and send the bits that changed */
+static void finish_rewrite256(int side) {
+  if (!current256.rewrite) return;
+  flit256_seal(current256.rewritten, current256.retry);
+  for (unsigned bit = 0; bit < 2048; bit++) {
+    unsigned old = (current256.flit[bit / 32] >> (bit % 32)) & 1;
+    unsigned now = (current256.rewritten[bit / 32] >> (bit % 32)) & 1;
+    if (old != now) queue_flip256(side, bit);
+  }
+  current256.rewrite = 0;
+}
+
+/* A CRC error that the FEC cannot correct: one bit in each of two CRC bytes of one codeword */
+static void flip_crc256(int side) {
+  unsigned codeword = model_below_in(RS_LANES, 4);
+  flip_byte256(side, 240 + codeword, 1u << model_below_in(RS_LANES, 8));
+  flip_byte256(side, 244 + codeword, 1u << model_below_in(RS_LANES, 8));
+}
+
+/* Bursts on one lane, and sweeps of error patterns over many flits */
+enum { SW_BYTES, SW_BURSTS, SW_DOUBLE, SW_TRAILER, SW_TRAILER_DOUBLE, NUM_SWEEP_TYPES };
+static const char *const sweep_names[NUM_SWEEP_TYPES] = {"bytes", "bursts", "double", "trailer", "trailer2"};
+
+typedef struct {
+  int side;
+  int physical;
+  int lane;
+  int length;
+  int offset;
+  int kind;
+  int64_t occurrence;
+  int64_t seen;
+  int done;
+} burst_t;
+static burst_t bursts[MAX_BURSTS];
+
+typedef struct {
+  int side;
+  int type;
+  int64_t count;
+  int64_t gap;
+  int lane;
+  int64_t done[2];
+  int64_t next_cycle;
+} sweep_t;
+static sweep_t sweeps[MAX_SWEEPS];
+
+/* Entries "side.LANE.length.offset.when", LANE l<n> for a logical lane or p<n> for a physical one, and when
+   either "cycle.N" (N cycles after the transmitter's first start of data) or "KIND.N" (the Nth flit of KIND) */
+void jy_lane_bursts(const char *text) {
+  char copy[1024];
+  char *entry;
+  char *rest;
+  snprintf(copy, sizeof copy, "%s", text);
+  for (entry = strtok_r(copy, ",", &rest); entry; entry = strtok_r(NULL, ",", &rest)) {
+    burst_t burst;
+    char which = 0;
+    char kind[16] = "";
+    long long occurrence = 0;
+    memset(&burst, 0, sizeof burst);
+    burst.kind = -2;
+    if (burst_count == MAX_BURSTS
+        || sscanf(entry, "%d.%c%d.%d.%d.%15[a-z].%lld", &burst.side, &which, &burst.lane, &burst.length,
+                  &burst.offset, kind, &occurrence) != 7
+        || burst.side < 0 || burst.side > 1 || (which != 'l' && which != 'p') || burst.length < 1
+        || burst.length > 32 || burst.offset < 0 || occurrence < 0) {
+      model_error("lanes: cannot read burst '%s'", entry);
+      continue;
+    }
+    burst.physical = which == 'p';
+    burst.occurrence = occurrence;
+    if (strcmp(kind, "cycle") == 0) burst.kind = -1;
+    for (int k = 0; k < NUM_KINDS; k++) {
+      if (strcmp(kind, kind_names[k]) == 0) burst.kind = k;
+    }
+    if (burst.kind == -2 || (burst.kind >= 0 && occurrence < 1)) {
+      model_error("lanes: cannot read burst '%s'", entry);
+      continue;
+    }
+    model_note("lanes: planned burst of %d bits at offset %d on side %d %s lane %d at %s %lld", burst.length,
+               burst.offset, burst.side, burst.physical ? "physical" : "logical", burst.lane, kind, occurrence);
+    bursts[burst_count++] = burst;
+  }
+}
+
+/* Entries "side.TYPE.count.gap[.lane]": count flits, each the first new protocol flit at least gap cycles after
+   the last one, side 2 alternating from the host end's */
+void jy_lane_sweeps(const char *text) {
+  char copy[512];
+  char *entry;
+  char *rest;
+  snprintf(copy, sizeof copy, "%s", text);
+  for (entry = strtok_r(copy, ",", &rest); entry; entry = strtok_r(NULL, ",", &rest)) {
+    sweep_t sweep;
+    char type[16] = "";
+    long long count = 0;
+    long long gap = 0;
+    int fields;
+    memset(&sweep, 0, sizeof sweep);
+    sweep.type = -1;
+    fields = sscanf(entry, "%d.%15[a-z0-9].%lld.%lld.%d", &sweep.side, type, &count, &gap, &sweep.lane);
+    for (int t = 0; t < NUM_SWEEP_TYPES; t++) {
+      if (strcmp(type, sweep_names[t]) == 0) sweep.type = t;
+    }
+    if (sweep_count == MAX_SWEEPS || fields < 4 || sweep.side < 0 || sweep.side > 2 || sweep.type < 0 || count < 1
+        || gap < 0 || sweep.lane < 0 || sweep.lane > 15) {
+      model_error("lanes: cannot read sweep '%s'", entry);
+      continue;
+    }
+    sweep.count = count;
+    sweep.gap = gap;
+    model_note("lanes: planned sweep of %lld %s errors on side %d, %lld cycles apart", count, type, sweep.side, gap);
+    sweeps[sweep_count++] = sweep;
+  }
+}
+
+/* Beat index of the word that a transmitter sends in its last tapped cycle, -1 out of data */
+int jy_lane_beat(int side) {
+  phy_t *phy = &phys[side & 1];
+  if (!phy->data_mode || tap_cycle[side & 1] < data_start[side & 1]) return -1;
+  return (int)(((tap_cycle[side & 1] - data_start[side & 1]) * phy->width / 16) % 4);
+}
+
+/* One burst of `length` bits from stream bit `offset` of a lane, counted from its word in `cycle`. A sweep
+   passes random inner bits, and a planned burst flips every bit. */
+static void place_burst(int side, int lane, int64_t cycle, int offset, int length, int random_inside) {
+  for (int k = 0; k < length; k++) {
+    if (random_inside && k > 0 && k < length - 1 && !model_percent_in(RS_LANES, 50)) continue;
+    flip_stream_bit(side, lane, cycle, (unsigned)(offset + k));
+  }
+}
+
+static int burst_lane(const burst_t *burst) {
+  phy_t *phy = &phys[burst->side];
+  if (burst->physical) return burst->lane;
+  if (burst->lane >= phy->width) return -1;
+  return phy->physical_of[burst->lane];
+}
+
+/* Bursts planned on the flit being decoded */
+static void plan_bursts256(int side, unsigned kinds) {
+  for (int i = 0; i < burst_count; i++) {
+    burst_t *burst = &bursts[i];
+    int lane;
+    if (burst->side != side || burst->done || burst->kind < 0 || !((kinds >> burst->kind) & 1)) continue;
+    if (++burst->seen < burst->occurrence) continue;
+    burst->done = 1;
+    lane = burst_lane(burst);
+    if (lane < 0) {
+      model_error("lanes: burst on side %d has no lane %d at x%d", side, burst->lane, phys[side].width);
+      continue;
+    }
+
+    /* The flit starts on every lane in the cycle of its first word */
+    place_burst(side, lane, current256.cycle[0], burst->offset, burst->length, 0);
+    model_note("lanes: burst of %d bits at offset %d on side %d lane %d, flit ending at cycle %lld", burst->length,
+               burst->offset, side, lane, (long long)current256.cycle[F256_WORDS - 1]);
+  }
+}
+
+/* Bursts planned at a cycle */
+static void plan_cycle_bursts(int side, int64_t cycle) {
+  for (int i = 0; i < burst_count; i++) {
+    burst_t *burst = &bursts[i];
+    int lane;
+    if (burst->side != side || burst->done || burst->kind != -1) continue;
+    if (cycle < phys[side].first_start + burst->occurrence) continue;
+    burst->done = 1;
+    lane = burst_lane(burst);
+    if (lane < 0) {
+      model_error("lanes: burst on side %d has no lane %d at x%d", side, burst->lane, phys[side].width);
+      continue;
+    }
+    place_burst(side, lane, cycle, burst->offset, burst->length, 0);
+    model_note("lanes: burst of %d bits at offset %d on side %d lane %d from cycle %lld", burst->length,
+               burst->offset, side, lane, (long long)cycle);
+  }
+}
+
+/* Two bad bytes in codeword `codeword`, the first in `beat` or among symbols low to high */
+static void place_double(int side, unsigned codeword, unsigned low, unsigned high) {
+  unsigned first = low + model_below_in(RS_LANES, high - low + 1);
+  unsigned second = low + model_below_in(RS_LANES, high - low);
+  if (second >= first) second++;
+  if (high - low + 1 < 2 || second > high) second = first == 63 ? 0 : 63;
+  flip_byte256(side, 4 * first + codeword, 1 + model_below_in(RS_LANES, 255));
+  flip_byte256(side, 4 * second + codeword, 1 + model_below_in(RS_LANES, 255));
+}
+
+/* The next error pattern of each sweep that waits for this side's new protocol flit */
+static void plan_sweeps256(int side, unsigned kinds, int *beat) {
+  phy_t *phy = &phys[side];
+  *beat = -1;
+  if (!((kinds >> FK_PROTO) & 1)) return;
+  for (int i = 0; i < sweep_count; i++) {
+    sweep_t *sweep = &sweeps[i];
+    int64_t step;
+    int target_side = sweep->side == 2 ? (int)((sweep->done[0] + sweep->done[1]) % 2 == 0) : sweep->side;
+    int uncorrectable = sweep->type == SW_DOUBLE || sweep->type == SW_TRAILER_DOUBLE;
+    if (target_side != side || sweep->done[side] + (sweep->side == 2 ? sweep->done[!side] : 0) >= sweep->count
+        || tap_cycle[side] < sweep->next_cycle) {
+      continue;
+    }
+    if (uncorrectable && (sides[side].corrupt_pending || sides[side].replay_left || sides[!side].replay_left)) continue;
+    step = sweep->done[side]++;
+    sweep->next_cycle = tap_cycle[side] + sweep->gap;
+    switch (sweep->type) {
+      case SW_BYTES:
+        /* Every byte with a single bit, then every byte with a random value */
+        flip_byte256(side, (unsigned)(step % F256_BYTES),
+                     step < F256_BYTES ? 1u << (step % 8) : 1 + model_below_in(RS_LANES, 255));
+        break;
+      case SW_BURSTS: {
+        /* Bursts of 25 bits at every offset of the lane, then of random lengths up to 25 */
+        int lane_bits = 32 * F256_WORDS / phy->width;
+        int offset = (int)(step % lane_bits);
+        int length = step < lane_bits ? 25 : 1 + (int)model_below_in(RS_LANES, 25);
+        place_burst(side, phy->physical_of[sweep->lane % phy->width], current256.cycle[0], offset, length,
+                    step >= lane_bits);
+        break;
+      }
+      case SW_DOUBLE: {
+        /* Each codeword in turn, with its first bad byte in each beat in turn */
+        unsigned codeword = (unsigned)(step % 4);
+        *beat = (int)((step / 4) % 4);
+        place_double(side, codeword, 16 * (unsigned)*beat, 16 * (unsigned)*beat + 15);
+        break;
+      }
+      case SW_TRAILER:
+        flip_byte256(side, 224 + (unsigned)(step % 32), 1 + model_below_in(RS_LANES, 255));
+        break;
+      default:
+        /* Two bytes of one codeword within the trailer, symbols 56 to 63 */
+        place_double(side, (unsigned)(step % 4), 56, 63);
+        *beat = 3;
+        break;
+    }
+  }
+}
+
+/* Outcome of the errors placed on the flit being decoded: 0 none, 1 corrected, 2 uncorrectable */
+static int evaluate256(int side, int64_t *log) {
+  flit_errors_t *errors = &flit_errors[side][current256.index % ERROR_FLITS];
+  unsigned bad[4] = {0};
+  int first_byte[4] = {-1, -1, -1, -1};
+  unsigned cw_err = 0;
+  int outcome = 0;
+  if (errors->index != current256.index) return 0;
+  for (unsigned byte = 0; byte < F256_BYTES; byte++) {
+    if (!errors->bytes[byte]) continue;
+    bad[byte % 4]++;
+    if (first_byte[byte % 4] < 0) first_byte[byte % 4] = (int)byte;
+    cw_err |= 1u << (byte % 4);
+  }
+  if (!cw_err) return 0;
+  outcome = 1;
+  for (int c = 0; c < 4; c++) {
+    if (bad[c] > 1) outcome = 2;
+  }
+
+  /* FEC_LOG: the byte of the lowest codeword that needed a correction, or UNCORR */
+  *log = (1ll << 31) | ((int64_t)cw_err << 8);
+  if (outcome == 2) {
+    *log |= 1ll << 30;
+  } else {
+    for (int c = 0; c < 4; c++) {
+      if (first_byte[c] >= 0) {
+        *log |= first_byte[c];
+        break;
+      }
+    }
+  }
+  return outcome;
+}
+
+/* Book the outcome of the errors on the flit just decoded */
+static void finish256(int side, unsigned kinds, int error_beat) {
+  side_t *self = &sides[side];
+  int64_t log = 0;
+  int outcome;
+  plan_flit(side, kinds);
+  plan_bursts256(side, kinds);
+  finish_rewrite256(side);
+  outcome = evaluate256(side, &log);
+  if (outcome) {
+    if (fec[side].corrected + fec[side].uncorrectable == 0) fec[side].log = log;
+    if (outcome == 1) fec[side].corrected++;
+    else fec[side].uncorrectable++;
+    publish256(side);
+  }
+
+  /* Time the replay of an uncorrectable flit, from its last word at the receiver */
+  if (outcome == 2 && !self->recent_replay && !self->corrupt_pending && !self->replay_left) {
+    int64_t skew_max = 0;
+    char name[32];
+    self->corrupt_pending = 1;
+    self->corrupt_seq = self->recent_seq;
+    self->corrupt_last = current256.cycle[F256_WORDS - 1];
+    self->corrupt_lane = self->last_lane;
+    self->corrupt_phase = error_beat >= 0 ? error_beat : 0;
+    if (!current256.retry) fec[side].uncorrectable_retryable++;
+    snprintf(name, sizeof name, "skew_to_%s_%d", side ? "dev" : "far", self->last_lane);
+    skew_max = model_setting(name, 0);
+    fec[side].rx_phases |= 1u << ((current256.cycle[F256_WORDS - 1] + model_setting("wire_cycles", 40) + skew_max
+                                   - data_start[!side]) & 3);
+  }
+
+  /* A corrected flit and every flit behind it until a control flit may reach the ports 2 cycles later */
+  if (outcome == 1) fec[side].late = 1;
+  if (fec[side].late && side == 1) {
+    for (int i = 0; i < flit_messages.count; i++) {
+      uint64_t hdr = flit_messages.hdr[i];
+      if (flit_messages.bit[i] >= 0 && msg_cls(hdr) == CI_MEM_REQ_RSP + 1 && msg_op(hdr) == OP_MEM_RD) {
+        measure_rx_late(msg_tag(hdr), 2);
+      }
+    }
+  }
+  if (current256.kind_control) fec[side].late = 0;
+}
+
+/* The beat just decoded: message and data limits per class */
+static void close_beat(int side, const int *per_class, int headers, int new_flit) {
+  side_t *self = &sides[side];
+  int full = 0;
+  if (headers > 8) model_error("lanes: side %d beat carries %d messages", side, headers);
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    if (per_class[c] > 4) model_error("lanes: side %d beat carries %d messages of class %d", side, per_class[c], c);
+    if (per_class[c] == 4) full++;
+    if (self->completed_in_flit[c] > 2) {
+      model_error("lanes: side %d beat completes %d data messages of class %d", side, self->completed_in_flit[c], c);
+    }
+    if (self->completed_in_flit[c] == 2 && new_flit) fec[side].beats_double_data++;
+  }
+  if (full >= 1 && new_flit) fec[side].beats_one_class++;
+  if (full >= 2 && new_flit) fec[side].beats_two_classes++;
+  memset(self->completed_in_flit, 0, sizeof self->completed_in_flit);
+}
+
+/* Protocol flit: 14 generic slots and the header in unit 14 */
+static void take_protocol256(int side, const uint32_t *flit, int new_flit, unsigned *kinds) {
+  side_t *self = &sides[side];
+  const uint32_t *header = flit + F256_TRAILER / 32;
+  int be = (int)flit_bits(header, 2, 1);
+  int sz = (int)flit_bits(header, 3, 1);
+  unsigned ack = flit_bits(header, 8, 8);
+  unsigned credits = 0;
+  int content = 0;
+  int per_class[NUM_CLASSES] = {0};
+  int headers = 0;
+  int64_t last_cycle = current256.cycle[F256_WORDS - 1];
+  if (!self->init_sent) model_error("lanes: side %d sent a protocol flit before INIT.Param", side);
+  if (flit_bits(header, 1, 1) || flit_bits(header, 4, 4) || flit_bits(header, 58, 6) || flit_bits(header, 114, 14)) {
+    model_error("lanes: side %d flit header has reserved bits set", side);
+  }
+
+  /* Hold back the host end's acknowledgments, or give the held ones back */
+  if (side == 1 && new_flit && (ack_hold.active || (ack_hold.done && ack_hold.held))) {
+    unsigned sent = ack;
+    if (ack_hold.active) {
+      ack_hold.held += ack;
+      ack = 0;
+    } else {
+      unsigned room = 255 - ack;
+      unsigned back = ack_hold.held < room ? ack_hold.held : room;
+      ack += back;
+      ack_hold.held -= back;
+    }
+    if (ack != sent) rewrite_bits256(side, F256_TRAILER + 8, 8, ack);
+  }
+
+  memset(self->completed_in_flit, 0, sizeof self->completed_in_flit);
+  if (new_flit) {
+    int64_t period = (int64_t)sides[!side].wrap + 1;
+    if (ack >= 16 && self->acks / period != (self->acks + ack) / period) {
+      *kinds |= 1u << FK_WRAPACK;
+      self->wrap_llcrds++;
+    }
+    self->acks += ack;
+    if (ack) note_acks(side);
+    for (int c = 0; c < NUM_CLASSES; c++) {
+      unsigned returned = flit_bits(header, 64 + 10 * c, 10);
+      self->returned[c] += returned;
+      credits += returned;
+      if (c <= CI_CACHE_DATA) self->cache_credits += returned;
+    }
+  }
+
+  for (unsigned slot = 0; slot < 14; slot++) {
+    unsigned format = flit_bits(header, 16 + 3 * slot, 3);
+    int64_t first_cycle;
+    if (slot % 4 == 0) {
+      if (slot) close_beat(side, per_class, headers, new_flit);
+      memset(per_class, 0, sizeof per_class);
+      headers = 0;
+      current_beat = (int)(slot / 4);
+    }
+    first_cycle = current256.cycle[16 * current_beat];
+    switch (format) {
+      case SF_EMPTY:
+        if (!slot_is_zero(flit, slot)) model_error("lanes: side %d empty slot %u is not zero", side, slot);
+        if (self->owed_chunks && new_flit) fec[side].empty_with_owed++;
+        break;
+      case SF_MSG:
+        if (self->owed_chunks) model_error("lanes: side %d put a header in slot %u with data owed", side, slot);
+        for (unsigned half = 0; half < 2; half++) {
+          uint64_t hdr = flit_bits64(flit, 128 * slot + 64 * half);
+          if (msg_cls(hdr) == 0) {
+            if (hdr) model_error("lanes: side %d empty half of slot %u is not zero", side, slot);
+            continue;
+          }
+          take_header(side, hdr, 128 * slot + 64 * half, be, sz, first_cycle, last_cycle, new_flit);
+          content = 1;
+          headers++;
+          if (msg_cls(hdr) <= NUM_CLASSES) per_class[msg_cls(hdr) - 1]++;
+        }
+        break;
+      case SF_DATA:
+      case SF_BE:
+        take_chunk(side, format == SF_BE, last_cycle, new_flit);
+        content = 1;
+        break;
+      default:
+        model_error("lanes: side %d slot %u has format %u", side, slot, format);
+        break;
+    }
+  }
+  close_beat(side, per_class, headers, new_flit);
+  if (flit_bits(header, 16 + 3 * 14, 6)) model_error("lanes: side %d flit header has reserved bits set", side);
+
+  /* A flit with no message or chunk carries acknowledgments or credits, and only with room for an LLCRD */
+  if (!content && new_flit) {
+    int64_t free_before = (int64_t)self->wrap + 2 - occupancy(side);
+    fec[side].ack_only++;
+    if (!ack && !credits) model_error("lanes: side %d sent a protocol flit with nothing to carry", side);
+    if (free_before < (ack ? 2 : 4)) {
+      model_error("lanes: side %d sent a flit of only %s with %lld replay entries free", side,
+                  ack ? "acknowledgments" : "credits", (long long)free_before);
+    }
+  }
+}
+
+/* Decode one 256-byte flit that a transmitter sent */
+static void lanes_flit256(int side, const uint32_t *flit, int64_t index) {
+  side_t *self = &sides[side];
+  const uint32_t *control = flit + F256_TRAILER / 32;
+  uint64_t crc = flit256_crc(flit);
+  uint64_t received = flit_bits64(flit, F256_CRC);
+  uint8_t check[8];
+  unsigned kinds = 0;
+  int new_flit;
+  int error_beat = -1;
+  int64_t skew_max = -1;
+
+  monitors_active = 1;
+  current256.flit = flit;
+  planned_flit = control;
+  current256.index = index;
+  current256.rewrite = 0;
+  current256.kind_control = (int)flit_bits(control, 0, 1);
+  current256.retry = received == (crc ^ RETRY_CRC64_MARK);
+  current_arrival[32] = current256.cycle[F256_WORDS - 1];
+  self->flits++;
+  flit_messages.count = 0;
+
+  /* Every lane carries the last word, so the most skewed one arrives last */
+  for (int n = 0; n < phys[side].width; n++) {
+    char name[32];
+    int lane = phys[side].physical_of[n];
+    snprintf(name, sizeof name, "skew_to_%s_%d", side ? "dev" : "far", lane);
+    if (model_setting(name, 0) > skew_max) {
+      skew_max = model_setting(name, 0);
+      self->last_lane = lane;
+    }
+  }
+
+  /* A session that does not start with a sealed 256-byte flit is not decoded further */
+  flit256_check(flit, check);
+  if (index == 0 && !flit256_sealed(flit, check)) {
+    model_error("lanes: side %d starts its session without a sealed 256-byte flit, so the two ends disagree on "
+                "the flit size", side);
+    phys[side].flits256 = -1;
+    return;
+  }
+  for (unsigned k = 0; k < 8; k++) {
+    if (check[k] != flit256_byte(flit, 248 + k)) {
+      model_error("lanes: side %d sent check byte %u as %02x, expected %02x", side, 248 + k, flit256_byte(flit, 248 + k),
+                  check[k]);
+      return;
+    }
+  }
+  if (current256.kind_control) {
+    for (unsigned word = 0; word < F256_TRAILER / 32; word++) {
+      if (flit[word]) {
+        model_error("lanes: side %d control flit has a slot that is not zero", side);
+        break;
+      }
+    }
+  }
+
+  /* Retry flits take no sequence number and may appear anywhere */
+  if (current256.retry) {
+    self->recent_seq = (unsigned)(self->retryable % (self->wrap + 1));
+    self->recent_replay = self->replay_left != 0;
+    if (!current256.kind_control) model_error("lanes: side %d flit with the Retry CRC is no control flit", side);
+    control_base = F256_TRAILER;
+    take_control(side, control, 1, &kinds);
+    if (((kinds >> FK_IDLE) & 1) && occupancy(side) >= (int64_t)self->wrap - 3) fec[side].retry_idles_full++;
+    self->control_flits++;
+    finish256(side, kinds, -1);
+    control_base = 0;
+    return;
+  }
+  if (received != crc) {
+    model_error("lanes: side %d sent a flit with CRC %016llx, expected %016llx", side, (unsigned long long)received,
+                (unsigned long long)crc);
+    return;
+  }
+
+  /* After a retrain decoding waits for a Retry.Ack or the INIT.Param of a new session */
+  if (self->unsynced) {
+    if (current256.kind_control && flit_bits(control, 4, 4) == CT_INIT && flit_bits(control, 112, 16) == CTL_MARKER) {
+      self->unsynced = 0;
+      self->owed_count = 0;
+      self->owed_chunks = 0;
+      self->replay_left = 0;
+    } else {
+      self->skipped++;
+      return;
+    }
+  }
+
+  /* Keep the owed chunks at the start of every sequence number for a replay */
+  if (self->replay_left == 0) {
+    unsigned sequence = (unsigned)(self->retryable % (self->wrap + 1)) & 255;
+    self->history_count[sequence] = self->owed_count;
+    self->history_chunks[sequence] = self->owed_chunks;
+    memcpy(self->history[sequence], self->owed, sizeof self->owed);
+  }
+  if (self->replay_left && self->corrupt_pending && self->replay_seq == self->corrupt_seq) {
+    measure_replay(side, self->corrupt_last, self->corrupt_lane, current256.cycle[F256_WORDS - 1], self->last_lane);
+    replay_phases[side] |= 1ull << self->corrupt_phase;
+    fec[side].replays_timed++;
+    self->corrupt_pending = 0;
+  }
+  self->recent_seq = (unsigned)(self->retryable % (self->wrap + 1));
+  self->recent_replay = self->replay_left != 0;
+
+  /* Replayed flits repeat messages that were counted once */
+  new_flit = self->replay_left == 0;
+  if (!new_flit) {
+    self->replay_left--;
+    self->replay_seq = (self->replay_seq + 1) % (self->wrap + 1);
+    kinds |= 1u << FK_REPLAY;
+  } else {
+    if (self->retryable > (int64_t)self->wrap && self->retryable % (self->wrap + 1) == 0) kinds |= 1u << FK_WRAP;
+    self->retryable++;
+    sent_history[side].cycle[sent_history[side].next % SENT_HISTORY] = current256.cycle[F256_WORDS - 1];
+    sent_history[side].count[sent_history[side].next % SENT_HISTORY] = self->retryable;
+    sent_history[side].next++;
+  }
+
+  if (current256.kind_control) {
+    control_base = F256_TRAILER;
+    if (new_flit) take_control(side, control, 0, &kinds);
+    self->control_flits++;
+  } else {
+    take_protocol256(side, flit, new_flit, &kinds);
+    self->protocol_flits++;
+    if (new_flit) kinds |= 1u << FK_PROTO;
+    for (int i = 0; i < flit_messages.count; i++) {
+      unsigned cls = msg_cls(flit_messages.hdr[i]);
+      if (flit_messages.bit[i] >= 0 && cls >= 1 && cls <= NUM_CLASSES) kinds |= 1u << (FK_CACHEREQ + cls - 1);
+    }
+    if (new_flit && occupancy(side) >= (int64_t)self->wrap - 4) kinds |= 1u << FK_FULL;
+  }
+  check_credits(side);
+  if (new_flit) plan_sweeps256(side, kinds, &error_beat);
+  finish256(side, kinds, error_beat);
+  control_base = 0;
+}
+
+/* Start of data: the session's flit size, and a clean slate for the flits of this transmitter */
+static void start_data256(int side) {
+  phy_t *phy = &phys[side];
+  mode256[side] = (int)model_setting("lanes_flit256", 0);
+  phy->count256 = 0;
+  phy->flits256 = 0;
+  if (!phy->first_start) phy->first_start = data_start[side];
+  for (int i = 0; i < ERROR_FLITS; i++) flit_errors[side][i].index = -1;
+  if (mode256[side]) model_note("lanes: side %d sends 256-byte flits", side);
+  used256 |= mode256[side];
+  if (side == 1 && ack_hold.at < 0) {
+    ack_hold.at = model_setting("ack_hold_at", -1);
+    ack_hold.idles = model_setting("ack_hold_idles", 16);
+  }
+}
+
+/* Out of data: a flit cut short stays unknown, and flips of words that were never sent are dropped */
+static void stop_data256(int side, int64_t cycle) {
+  phy_t *phy = &phys[side];
+  if (mode256[side] && phy->count256) {
+    int beats = phy->count256 * phy->width / 512;
+    fec[side].cut_beats |= 1u << beats;
+    model_note("lanes: side %d stops sending data after %d words of a flit (beat %d) at cycle %lld", side,
+               phy->count256, beats, (long long)cycle);
+  }
+  phy->count256 = 0;
+  pending_count[side] = 0;
+}
+
+/* Descramble one cycle's words into the flit in progress */
+static void take_words256(int side, int64_t cycle, const svBitVecVal *words) {
+  phy_t *phy = &phys[side];
+  plan_cycle_bursts(side, cycle);
+  for (int n = 0; n < phy->width; n++) {
+    int lane = phy->physical_of[n];
+    phy->words256[phy->count256] = (lane >= 0 ? words[lane] : 0) ^ keystream(&phy->lfsr[n]);
+    phy->cycles256[phy->count256] = cycle;
+    phy->count256++;
+  }
+  phy->data_words++;
+
+  /* Hold back the host end's acknowledgments from the planned cycle until the device has sent enough
+     Retry.Idle flits with a full buffer, then give them back */
+  if (side == 1 && ack_hold.at >= 0 && !ack_hold.active && !ack_hold.done && cycle >= phy->first_start + ack_hold.at) {
+    ack_hold.active = 1;
+    ack_hold.started = cycle;
+    model_note("lanes: the host end's acknowledgments are held back from cycle %lld", (long long)cycle);
+  }
+  if (side == 1 && ack_hold.active
+      && (fec[0].retry_idles_full >= ack_hold.idles || cycle - ack_hold.started > 50000)) {
+    ack_hold.active = 0;
+    ack_hold.done = 1;
+    model_note("lanes: %u held acknowledgments go back from cycle %lld, after %lld Retry.Idle flits with a full "
+               "buffer", ack_hold.held, (long long)cycle, (long long)fec[0].retry_idles_full);
+  }
+
+  if (phy->count256 == F256_WORDS) {
+    memcpy(current256.cycle, phy->cycles256, sizeof current256.cycle);
+    if (phy->flits256 >= 0) lanes_flit256(side, phy->words256, phy->flits256);
+    if (phy->flits256 >= 0) phy->flits256++;
+    phy->count256 = 0;
+  }
+}
+
+/* Checks and cover points of the 256-byte mode at the end of the test */
+int lanes_check256(void) {
+  int failed = 0;
+  for (int side = 0; side < 2; side++) {
+    model_note("lanes: side %d cover: %lld flits corrected and %lld uncorrectable at the far receiver (%lld of them "
+               "retryable, %lld replays timed), %lld beats with four messages of one class, %lld with four of two "
+               "classes, %lld completing two data messages of one class, %lld flits of only acknowledgments or "
+               "credits, %lld Retry.Idle flits with a full buffer, %lld empty slots with data owed, cut flits after "
+               "beats %x, receive phases %x", side, (long long)fec[side].corrected, (long long)fec[side].uncorrectable,
+               (long long)fec[side].uncorrectable_retryable, (long long)fec[side].replays_timed,
+               (long long)fec[side].beats_one_class, (long long)fec[side].beats_two_classes,
+               (long long)fec[side].beats_double_data, (long long)fec[side].ack_only,
+               (long long)fec[side].retry_idles_full, (long long)fec[side].empty_with_owed, fec[side].cut_beats,
+               fec[side].rx_phases);
+  }
+  for (int i = 0; i < burst_count; i++) {
+    if (!bursts[i].done) {
+      model_error("lanes: planned burst %d on side %d never placed", i, bursts[i].side);
+      failed = 1;
+    }
+  }
+  for (int i = 0; i < sweep_count; i++) {
+    int64_t done = sweeps[i].done[0] + sweeps[i].done[1];
+    model_note("lanes: sweep of %s errors placed %lld of %lld", sweep_names[sweeps[i].type], (long long)done,
+               (long long)sweeps[i].count);
+    if (done < sweeps[i].count) {
+      model_error("lanes: sweep of %s errors placed only %lld of %lld", sweep_names[sweeps[i].type], (long long)done,
+                  (long long)sweeps[i].count);
+      failed = 1;
+    }
+  }
+
+  /* Corrections need no retry, and every uncorrectable flit is caught and replayed */
+  if (model_setting("expect_no_retry", 0) && (sides[0].retry_reqs || sides[1].retry_reqs)) {
+    model_error("lanes: %lld and %lld Retry.Req flits sent where every error is corrected",
+                (long long)sides[0].retry_reqs, (long long)sides[1].retry_reqs);
+    failed = 1;
+  }
+  if (model_setting("expect_retried", 0)) {
+    for (int side = 0; side < 2; side++) {
+      if (fec[side].replays_timed < fec[side].uncorrectable_retryable
+          || sides[!side].retry_reqs < fec[side].uncorrectable) {
+        model_error("lanes: side %d had %lld uncorrectable flits, %lld of them retryable, but %lld replays and %lld "
+                    "Retry.Req from the far end", side, (long long)fec[side].uncorrectable,
+                    (long long)fec[side].uncorrectable_retryable, (long long)fec[side].replays_timed,
+                    (long long)sides[!side].retry_reqs);
+        failed = 1;
+      }
+    }
+  }
+  if (model_setting("expect_fec", 0) && fec[0].corrected + fec[1].corrected + fec[0].uncorrectable
+                                                + fec[1].uncorrectable == 0) {
+    model_error("lanes: no flit met a wire error");
+    failed = 1;
+  }
+  if (model_setting("expect_beat_full", 0) >= 1 && fec[0].beats_one_class + fec[1].beats_one_class == 0) {
+    model_error("lanes: no beat carried four messages of one class");
+    failed = 1;
+  }
+  if (model_setting("expect_beat_full", 0) >= 2 && fec[0].beats_two_classes + fec[1].beats_two_classes == 0) {
+    model_error("lanes: no beat carried four messages of each of two classes");
+    failed = 1;
+  }
+  if (model_setting("ack_hold_at", -1) >= 0 && fec[0].retry_idles_full < model_setting("ack_hold_idles", 16)) {
+    model_error("lanes: the device sent %lld Retry.Idle flits with a full buffer while acknowledgments were held, "
+                "the test needs %lld", (long long)fec[0].retry_idles_full, (long long)model_setting("ack_hold_idles", 16));
+    failed = 1;
+  }
+  if (ack_hold.held) {
+    model_error("lanes: %u held acknowledgments were never given back", ack_hold.held);
+    failed = 1;
+  }
+  return failed;
 }

@@ -26,7 +26,18 @@ static struct {
   int64_t replay_samples;
   int64_t replay_side_worst[2];
   int64_t replay_side_samples[2];
+  int beat256;
+  int rx_beat[MAX_TAGS];
+  int rx_late[MAX_TAGS];
+  int64_t rx_beat_worst[4];
+  int64_t rx_beat_samples[4];
+  int64_t rx_late_worst;
+  int64_t rx_late_samples;
+  int64_t rx_skew_max;
 } measure;
+
+void measure_beat_message(int side, uint64_t hdr, int64_t first_cycle, int64_t last_cycle, int beat);
+void measure_rx_late(unsigned tag, int cycles);
 
 /* A corrupted flit's replay reached the lanes this many cycles after the first copy */
 void measure_replay(int side, int64_t first_last, int first_lane, int64_t replay_last, int replay_lane) {
@@ -56,6 +67,15 @@ void measure_axi_ar(unsigned id, int64_t cycle) {
   }
   measure.rx_samples++;
   measure.rx_arrival[id & 255] = 0;
+  if (measure.beat256) {
+    int beat = measure.rx_beat[id & 255] & 3;
+    if (cycle - arrival > measure.rx_beat_worst[beat]) measure.rx_beat_worst[beat] = cycle - arrival;
+    measure.rx_beat_samples[beat]++;
+    if (measure.rx_late[id & 255]) {
+      if (cycle - arrival > measure.rx_late_worst) measure.rx_late_worst = cycle - arrival;
+      measure.rx_late_samples++;
+    }
+  }
 }
 
 void measure_axi_r(unsigned id, int64_t cycle) { measure.r_cycle[id & 255] = cycle; }
@@ -94,6 +114,35 @@ void measure_flit_message(int side, uint64_t hdr, int64_t first_cycle, int64_t l
     if (measure.rx_bound > measure.rx_bound_max) measure.rx_bound_max = measure.rx_bound;
     measure.rx_allowed[tag] = measure.rx_bound;
   }
+}
+
+/* A message of a 256-byte flit. Every lane carries the flit's last word, so the receive latency runs from that
+   word's arrival on an unskewed lane, and the bound adds the largest skew, which the deskew waits for. */
+void measure_beat_message(int side, uint64_t hdr, int64_t first_cycle, int64_t last_cycle, int beat) {
+  unsigned tag = msg_tag(hdr);
+  measure.beat256 = 1;
+  if (side == 1 && msg_cls(hdr) == CI_MEM_REQ_RSP + 1 && msg_op(hdr) == OP_MEM_RD) {
+    int64_t skew_max = 0;
+    for (int lane = 0; lane < 16; lane++) {
+      if (lane_skew(lane) > skew_max) skew_max = lane_skew(lane);
+    }
+    measure.rx_skew_max = skew_max;
+    measure.rx_arrival[tag] = last_cycle + model_setting("wire_cycles", 40);
+    measure.rx_bound = (beat == 0 ? 6 : 9) + skew_max;
+    if (measure.rx_bound > measure.rx_bound_max) measure.rx_bound_max = measure.rx_bound;
+    measure.rx_allowed[tag] = measure.rx_bound;
+    measure.rx_beat[tag] = beat;
+    measure.rx_late[tag] = 0;
+  } else {
+    measure_flit_message(side, hdr, first_cycle, last_cycle, 0);
+  }
+}
+
+/* The flit of this read, or one ahead of it since the last control flit, was corrected */
+void measure_rx_late(unsigned tag, int cycles) {
+  if (measure.rx_late[tag & 255]) return;
+  measure.rx_allowed[tag & 255] += cycles;
+  measure.rx_late[tag & 255] = 1;
 }
 
 int measure_final(void) {
@@ -151,6 +200,27 @@ int measure_final(void) {
       }
     }
   }
+  if (mode == 2 && measure.beat256) {
+    model_note("measure: 256-byte flits, receive latency from the flit's last lane word, at most %lld cycles to the "
+               "first beat's messages (%lld reads, target %lld) and %lld to the last beat's (%lld reads, target %lld)",
+               (long long)measure.rx_beat_worst[0], (long long)measure.rx_beat_samples[0],
+               (long long)(6 + measure.rx_skew_max), (long long)measure.rx_beat_worst[3],
+               (long long)measure.rx_beat_samples[3], (long long)(9 + measure.rx_skew_max));
+    model_note("measure: 256-byte flits, beats 1 and 2 at most %lld and %lld cycles (target %lld), corrected flits "
+               "and those behind them at most %lld cycles over %lld reads (each within 2 more than its target)",
+               (long long)measure.rx_beat_worst[1], (long long)measure.rx_beat_worst[2],
+               (long long)(9 + measure.rx_skew_max), (long long)measure.rx_late_worst,
+               (long long)measure.rx_late_samples);
+    if (model_setting("expect_late_reads", 0) && measure.rx_late_samples == 0) {
+      model_error("measure: no read arrived in a corrected flit, the corrected-flit latency was not measured");
+      failed = 1;
+    }
+    if (model_setting("expect_beats", 0) && (measure.rx_beat_samples[0] == 0 || measure.rx_beat_samples[3] == 0)) {
+      model_error("measure: reads reached the first beat %lld times and the last beat %lld times, the test needs both",
+                  (long long)measure.rx_beat_samples[0], (long long)measure.rx_beat_samples[3]);
+      failed = 1;
+    }
+  }
   /* Replay after one corrupted flit, against the round trip plus 20 cycles */
   if (mode == 3) {
     int64_t skew_max = 0;
@@ -159,15 +229,16 @@ int measure_final(void) {
       if (lane_skew(lane) > skew_max) skew_max = lane_skew(lane);
     }
     bound = 2 * (model_setting("wire_cycles", 40) + 5 + 6 + skew_max) + 20;
+    if (model_setting("lanes_flit256", 0)) bound = 2 * (model_setting("wire_cycles", 40) + 5 + 9 + skew_max) + 48;
     if (measure.replay_samples == 0) {
       model_error("measure: no corrupted flit was replayed, replay latency not measured");
       failed = 1;
     } else {
       int pass = measure.replay_worst <= bound;
       model_note("measure: replay latency %lld cycles at most over %lld corrupted flits, target %lld (round trip "
-                 "plus 20): %s",
+                 "plus %d): %s",
                  (long long)measure.replay_worst, (long long)measure.replay_samples, (long long)bound,
-                 pass ? "PASS" : "FAIL");
+                 model_setting("lanes_flit256", 0) ? 48 : 20, pass ? "PASS" : "FAIL");
       model_note("measure: replays sent by the device reach the host end after at most %lld cycles (%lld flits), "
                  "replays sent by the host end reach the device after at most %lld cycles (%lld flits)",
                  (long long)measure.replay_side_worst[0], (long long)measure.replay_side_samples[0],
