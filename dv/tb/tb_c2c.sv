@@ -137,7 +137,9 @@ module tb;
                                "poison_percent", "slverr_permille", "gap_percent", "rx_stall_percent",
                                "burst", "measure", "depth", "expect_full", "expect_wrap_ack",
                                "expect_credit_llcrd", "expect_cache_credits", "expect_reuse", "expect_phases",
-                               "even_mix", "expect_host_reinit"};
+                               "even_mix", "expect_host_reinit", "expect_no_retry", "expect_retried",
+                               "expect_fec", "expect_beat_full", "ack_hold_at", "ack_hold_idles",
+                               "expect_late_reads", "expect_beats"};
   string  test_name;
   string  case_name;
   int     value;
@@ -184,6 +186,18 @@ module tb;
   bit     check_reports = 1'b0;
   bit     expect_from_model = 1'b0;
   logic [MaxPhyLanes-1:0] lane_disable = '0;
+
+  // 256-byte flits: the enable of each end, and the checks of the mode's registers
+  localparam bit          Flit256Cap = LlrbDepth / 4 - 1 >= 22;
+  bit     flit256 = 1'b0;
+  bit     far_flit256 = 1'b0;
+  bit     mode_test = 1'b0;
+  bit     check_fec = 1'b0;
+  int     mode_after = 0;
+  int     event_beat = -1;
+  int     event_beat_side = 0;
+  string  burst_plan;
+  string  sweep_plan;
 
   // Random streams of the lane set-up and the single bit errors
   tb_random lane_random = new($sformatf("%m.lanes"));
@@ -505,6 +519,7 @@ module tb;
     for (int c = 0; c < NumClasses; c++) far_ctrl.rx_credits[c] = far_credits[c];
     far_ctrl.ack_force_threshold = far_ack_timer[7:0];
     far_ctrl.flush_timer = far_ack_timer[17:8];
+    far_ctrl.flit256_en = far_flit256;
   end
 `endif
 
@@ -895,6 +910,67 @@ module tb;
   endtask
 `endif
 
+  // Tell the host end its enable, and the flit monitors the flit size of the next link session
+  function automatic void tell_model_mode();
+    jy_model_set("flit256", longint'(far_flit256));
+    jy_model_set("lanes_flit256", longint'(flit256 && far_flit256 && Flit256Cap));
+  endfunction
+
+  // FLIT_MODE once the link is up: both enables, both capabilities and the mode in use
+  task automatic check_flit_mode(input string when);
+    logic [ApbDataWidth-1:0] expected;
+    logic                    active;
+    active = flit256 && far_flit256 && Flit256Cap;
+    expected = 32'(flit256) | (32'(Flit256Cap) << 8) | (32'(Flit256Cap) << 9) | (32'(far_flit256 && Flit256Cap) << 10)
+        | (32'(active) << 16);
+    $display("tb: FLIT_MODE %s expected %h, 256-byte flits %s", when, expected, active ? "in use" : "not in use");
+    expect_register(RegFlitMode, expected, 32'h0001_0701, {"FLIT_MODE ", when});
+`ifdef JY_FAR_RTL
+    if (far_phy_status.flit256 !== active) begin
+      $error("far end: its mode in use is %0b %s, expected %0b", far_phy_status.flit256, when, active);
+    end
+`endif
+  endtask
+
+  // FEC counters and log against the errors that the lane model placed on the host end's flits
+  task automatic check_fec_registers();
+    longint corrected;
+    longint uncorrectable;
+    longint log;
+    corrected = jy_model_get("lanes_fec_corr_1");
+    uncorrectable = jy_model_get("lanes_fec_uncorr_1");
+    log = jy_model_get("lanes_fec_log_1");
+    $display("tb: %0d correctable and %0d uncorrectable flits toward the device, first logged as %h", corrected,
+             uncorrectable, 32'(log));
+    expect_register(RegCntFecCorr, 32'(corrected), '1, "CNT_FEC_CORR");
+    expect_register(RegCntFecUncorr, 32'(uncorrectable), '1, "CNT_FEC_UNCORR");
+    expect_register(RegCntCrc, 32'(uncorrectable), '1, "CNT_CRC");
+    expect_register(RegFecLog, 32'(log), 32'hc000_0fff, "FEC_LOG");
+    expect_register(RegCorrStatus, 32'(corrected != 0) << 9, 32'h200, "CORR_STATUS.FEC_CORRECTED");
+    expect_register(RegIrqStatus, 32'(log != 0) << 4, 32'h10, "IRQ_STATUS.FEC");
+  endtask
+
+  // Report the FEC registers, which must be zero where no error reached the lanes
+  task automatic report_fec_registers(input bit expect_zero);
+    logic [ApbDataWidth-1:0] corrected;
+    logic [ApbDataWidth-1:0] uncorrectable;
+    logic [ApbDataWidth-1:0] log;
+    apb_read(RegCntFecCorr, corrected);
+    apb_read(RegCntFecUncorr, uncorrectable);
+    apb_read(RegFecLog, log);
+    $display("tb: CNT_FEC_CORR %0d, CNT_FEC_UNCORR %0d, FEC_LOG %h", corrected, uncorrectable, log);
+    if (expect_zero && (corrected !== '0 || uncorrectable !== '0 || log !== '0)) begin
+      $error("registers: the FEC counted or logged a flit on an error-free wire");
+    end
+  endtask
+
+  // Wait until a transmitter sends the given beat of a flit
+  task automatic wait_beat(input int side, input int beat);
+    for (int waited = 0; waited < 64 && jy_lane_beat(side) != beat; waited++) @(posedge clk);
+    if (jy_lane_beat(side) != beat) $error("tb: side %0d never reached beat %0d of a flit", side, beat);
+    $display("tb: event placed at beat %0d of side %0d's flit, cycle %0d", beat, side, cycle);
+  endtask
+
   // Wait for the host end's link to go down after a reset, then to come back
   task automatic wait_link_up();
     longint start;
@@ -920,6 +996,7 @@ module tb;
     end
     if (status[1:0] != 2'b11) $error("registers: LINK_STATUS is %h after link up at the host end", status);
     jy_model_set("device_up", 1);
+    if (mode_test) check_flit_mode(event_fired ? {"after ", event_name} : "at bring-up");
   endtask
 
   // Send the device a flit with a good CRC that it must refuse, and wait for the error interrupt.
@@ -990,7 +1067,7 @@ module tb;
     jy_model_set("device_up", 0);
     // A device taken down by an error tells the model once the error is logged, and LL_Reset once it is written
     if (event_resets_device && event_name != "error_ll_reset" && event_name != "error_rst"
-        && event_name != "ll_reset") begin
+        && event_name != "ll_reset" && event_name != "mode_ll_reset") begin
       jy_model_event("device_down");
     end
     case (event_name)
@@ -1000,6 +1077,7 @@ module tb;
         rst_n <= 1'b1;
         apb_read(RegLlCapLo, data);
         if (data !== LlCapLow) $error("registers: LL_CAP low read in the first cycle after rst_ni is %h", data);
+        if (flit256) apb_write(RegFlitMode, 32'h1);
       end
       "por": begin
         #0.3 por_rst_n = 1'b0;
@@ -1007,6 +1085,7 @@ module tb;
         por_rst_n <= 1'b1;
         apb_read(RegLlCapLo, data);
         if (data !== LlCapLow) $error("registers: LL_CAP low read in the first cycle after por_rst_ni is %h", data);
+        if (flit256) apb_write(RegFlitMode, 32'h1);
       end
       "far": begin
         far_rst_n <= 1'b0;
@@ -1015,6 +1094,16 @@ module tb;
       end
       // Messages that the device sends until the write completes still belong to the old session
       "ll_reset": begin
+        apb_write(RegLlCtrlLo, 32'h1);
+        jy_model_event("device_down");
+      end
+      // Both ends take the new enable, which the fresh link layers of the next link up apply
+      "mode_ll_reset": begin
+        flit256 = mode_after != 0;
+        far_flit256 = flit256;
+        $display("tb: 256-byte flits %s at both ends, then LL_Reset", flit256 ? "enabled" : "disabled");
+        apb_write(RegFlitMode, 32'(flit256));
+        tell_model_mode();
         apb_write(RegLlCtrlLo, 32'h1);
         jy_model_event("device_down");
       end
@@ -1030,6 +1119,7 @@ module tb;
         rst_n <= 1'b1;
         apb_read(RegErrStatus, data);
         $display("tb: ERR_STATUS read in the first cycle after rst_ni is %h", data);
+        if (flit256) apb_write(RegFlitMode, 32'h1);
         if ((data & 32'hf1) !== 32'h51) begin
           $error("registers: ERR_STATUS after rst_ni is %h, expected the malformed flit logged", data);
         end
@@ -1116,7 +1206,7 @@ module tb;
     if (!$value$plusargs("expect_err=%h", expect_err)) expect_err = '0;
     if (!$value$plusargs("proto_allowed=%h", proto_allowed)) proto_allowed = '0;
     event_resets_device = event_name == "rst" || event_name == "por" || event_name == "ll_reset"
-        || event_name == "error_ll_reset" || event_name == "error_rst";
+        || event_name == "error_ll_reset" || event_name == "error_rst" || event_name == "mode_ll_reset";
     if (event_name != "") jy_model_set("link_events", 1);
     if ($value$plusargs("dead_lanes=%h", value)) begin
       for (int lane = 0; lane < PhyLanes; lane++) begin
@@ -1196,6 +1286,19 @@ module tb;
     foreach (model_plusargs[i]) begin
       if ($value$plusargs({model_plusargs[i], "=%d"}, value)) jy_model_set(model_plusargs[i], longint'(value));
     end
+
+    // 256-byte flits at either end, error bursts and sweeps, and events placed at a beat of a flit
+    if ($value$plusargs("flit256=%d", value)) flit256 = value != 0;
+    far_flit256 = flit256;
+    if ($value$plusargs("far_flit256=%d", value)) far_flit256 = value != 0;
+    mode_test = $test$plusargs("flit256=") || $test$plusargs("far_flit256=");
+    if (!$value$plusargs("mode_after=%d", mode_after)) mode_after = !flit256;
+    if (mode_test) tell_model_mode();
+    check_fec = $test$plusargs("check_fec");
+    if ($value$plusargs("bursts=%s", burst_plan)) jy_lane_bursts(burst_plan);
+    if ($value$plusargs("sweeps=%s", sweep_plan)) jy_lane_sweeps(sweep_plan);
+    void'($value$plusargs("event_beat=%d", event_beat));
+    void'($value$plusargs("event_beat_side=%d", event_beat_side));
   endtask
 
   // Test sequence
@@ -1215,6 +1318,10 @@ module tb;
     // Access a register in the first cycle after the functional reset ends
     apb_read(RegLlCapLo, register_value);
     $display("tb: first register read after reset returned %h", register_value);
+    if (flit256) begin
+      apb_write(RegFlitMode, 32'h1);
+      $display("tb: FLIT_MODE.FLIT256_EN set at cycle %0d", cycle);
+    end
     if (check_first_access && register_value !== LlCapLow) begin
       $error("registers: LL_CAP low read in the first cycle after reset is %h, expected %h", register_value, LlCapLow);
     end
@@ -1244,7 +1351,10 @@ module tb;
     wait_device_up();
     if (check_lanes) check_lane_registers("at bring-up");
     while (jy_model_done() == 0) begin
-      if (event_name != "" && !event_fired && cycle >= link_up_cycle + event_at) run_event();
+      if (event_name != "" && !event_fired && cycle >= link_up_cycle + event_at) begin
+        if (event_beat >= 0) wait_beat(event_beat_side, event_beat);
+        run_event();
+      end
       if (!flip_exact && flips_done < flips && cycle >= link_up_cycle + flip_at + flips_done * flip_spacing) begin
         @(negedge clk);
         if (flips_done % 2 == 0) to_dev.flip_bit(flip_random.upto(Lanes - 1), flip_random.upto(LaneWidth - 1));
@@ -1271,6 +1381,11 @@ module tb;
     end
     expect_register(RegCorrStatus, expect_corr, expect_corr, "CORR_STATUS");
     expect_register(RegCorrStatus, 32'h0, forbid_corr, "CORR_STATUS");
+    if (check_fec) check_fec_registers();
+    else if (mode_test) begin
+      report_fec_registers(fault_plan == "" && error_ppm == 0 && flips == 0 && burst_plan == "" && sweep_plan == ""
+                           && host_fault_plan == "" && event_name == "");
+    end
     $display("tb: %0d snoops took a line whose DirtyEvict was held on REQ with the tracker full", cache_held_snoops);
     $display("tb: %0d and %0d sideband bit errors toward the host end and the device, %0d frame errors at the device",
              sb_faults_to_far.errors, sb_faults_to_dev.errors, sb_frames_dropped);

@@ -116,6 +116,11 @@ package tb_model_pkg;
     output int bit_index
   );
 
+  // Bursts on one lane and sweeps of error patterns over 256-byte flits
+  import "DPI-C" function void jy_lane_bursts(input string text);
+  import "DPI-C" function void jy_lane_sweeps(input string text);
+  import "DPI-C" function int jy_lane_beat(input int side);
+
   // Lane select of a transmitter, as its deskew markers showed it
   import "DPI-C" function int jy_lane_select(input int side, input int lane);
 
