@@ -113,7 +113,12 @@ Testbench
        corrected CRC, or kill a lane. They fail the test when the host end
        sends a ``MEM_WR`` in a flit whose ``be`` is 1 or a ``MEM_WR_PTL`` in
        one whose ``be`` is 0, and they count the cover points that the tests
-       below ask for.
+       below ask for. In a session of 256-byte flits they cut the data words
+       into flits of four beats, check the CRC-64 and the check bytes of
+       every flit, and place the bursts and error patterns of
+       `256-byte flit tests`_ on the lanes, each booked against the flit
+       bytes it hits, so that they know which flits the far receiver must
+       correct and which it must retry.
    * - ``dv/model/jy_measure.c``
      - Latency and bandwidth figures, each printed with its target and a
        pass or fail.
@@ -350,6 +355,58 @@ Plusargs
        cycles), plus 976 cycles for each sideband bit error made so far,
        plus the start-of-data time limit (5,368 cycles), 1,018 cycles and
        another 6,144 for each restart
+   * - ``+flit256=1``, ``+far_flit256=V``
+     - Enable 256-byte flits at the device (FLIT_MODE.FLIT256_EN written
+       right after reset and again after ``rst`` and ``por``) and at the far
+       end (model setting ``flit256``, or the RTL far end's
+       ``csr_ctrl_i.flit256_en``). The far end follows ``+flit256`` unless
+       ``+far_flit256`` is given. With either one, FLIT_MODE is checked each
+       time the link comes up, and the FEC registers are read at the end
+   * - ``+check_fec``
+     - CNT_FEC_CORR, CNT_FEC_UNCORR, CNT_CRC, FEC_LOG, CORR_STATUS bit 9
+       and IRQ_STATUS bit 4 must show exactly the correctable and
+       uncorrectable flits that the lane model placed toward the device
+   * - ``+bursts=S.LANE.L.O.WHEN,...``
+     - Bursts of L bits (1 to 32) from bit O of the lane's bit stream, in
+       which bit ``i`` of the lane word of cycle ``t`` is bit ``32t + i``.
+       S is the transmitter (0 the device, 1 the far end), LANE is ``l``
+       or ``p`` with a logical or physical lane number, and WHEN is
+       ``cycle.N`` (N cycles after that transmitter's first start of data)
+       or ``KIND.N`` (bit 0 is the first bit of the Nth flit of KIND on
+       that lane)
+   * - ``+sweeps=S.TYPE.N.GAP[.LANE],...``
+     - N error patterns, each on the first new protocol flit of side S at
+       least GAP cycles after the previous one (S 2 alternates from the far
+       end's flits). TYPE ``bytes`` places a single-bit error on byte
+       ``k mod 256`` of the kth flit for the first 256 and a random byte
+       value after that. ``bursts`` places a burst on logical lane LANE at
+       offset ``k`` modulo the lane's bits in a flit, 25 bits long on the
+       first pass and 1 to 25 bits with random inner bits after that.
+       ``double`` places two bad bytes in one codeword, stepping over the
+       codewords and the beat of the first byte. ``trailer`` places one bad
+       byte in bytes 224 to 255, and ``trailer2`` two bad bytes of one
+       codeword there. Patterns that the FEC cannot correct wait until no
+       replay is pending
+   * - ``+expect_no_retry=1``, ``+expect_retried=1``, ``+expect_fec=1``
+     - No Retry.Req at either end; every uncorrectable flit answered by a
+       Retry.Req and every retryable one replayed and timed; at least one
+       flit met a planned error
+   * - ``+event_beat=P``, ``+event_beat_side=S``
+     - Hold the event until transmitter S sends beat P of a flit
+   * - ``+mode_after=V``
+     - With ``+event=mode_ll_reset`` both ends take enable V, and the device
+       takes LL_Reset
+   * - ``+ack_hold_at=C``, ``+ack_hold_idles=N``
+     - From C cycles after the far end's first start of data, the lane model
+       sets the acknowledgment of every far-end flit to zero and keeps the
+       count. It gives the count back in later flits once the device has
+       sent N Retry.Idle flits (16 by default) with its replay buffer within
+       3 flits of the wrap value
+   * - ``+expect_beat_full=1``, ``+expect_beat_full=2``, ``+expect_beats=1``,
+       ``+expect_late_reads=1``
+     - Cover points of the 256-byte mode: a beat with four messages of one
+       class, or of each of two classes; reads carried in both the first and
+       the last beat; reads in a corrected flit or behind one
 
 Link layer of the host end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -993,6 +1050,124 @@ Latencies are measured in cycles between the rising edges that sample the two
 events. The receive latency of each read is checked against 6 cycles plus the
 deskew of the lane that carries the flit's last word. Read bandwidth is
 reported in lines per cycle and in GB/s at 400 MHz.
+
+256-byte flit tests
+~~~~~~~~~~~~~~~~~~~
+
+The tests named ``c2c256_*`` run with ``+flit256=1`` unless the table says
+otherwise, so both ends enable the mode and the link comes up with 256-byte
+flits. Every flit monitor check holds in the mode as well: the CRC-64 and the
+check bytes of every flit, the slot formats and owed chunks, credits, the
+replay bound, and at most four messages of one class and two completed data
+messages of one class per beat. A flit that carries no message or chunk must
+carry acknowledgments or credits, and the monitor fails it when its replay
+buffer had fewer than 2 free entries (4 for credits alone) before it.
+
+In a latency test the receive latency of a read runs from the flit's last
+lane word at the receiver and is checked against 6 cycles plus the largest
+lane skew when the read is in the first beat, and 9 cycles plus that skew in
+the other beats. Reads in a corrected flit, or behind one before a control
+flit, may take 2 cycles more. A replay is checked against
+2 × (40 + 5 + 9 + skew) + 48 cycles. Single bit errors are corrected in this
+mode, so the replay tests place two bad bytes in one codeword.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Test
+     - What it checks
+     - Target measured
+   * - ``c2c256_mix``, ``c2c256_nocache``, ``c2c256_nospare``
+     - ``c2c_mix`` traffic in the mode, in the default build and without
+       the cache classes or the spare lanes
+     - None
+   * - ``c2c256_latency``, ``c2c256_latency_skew``
+     - Reads spaced out on an idle link, without skew and at 6 cycles, with
+       reads landing in the first and in the last beat
+     - Idle message to the lanes (5), first beat (6 plus the deskew), last
+       beat (9 plus the deskew)
+   * - ``c2c256_latency_corrected``
+     - As ``c2c256_latency_skew``, with a single-bit error on 32 far-end
+       flits that carry reads
+     - Corrected flit, at most 2 cycles more, no retry
+   * - ``c2c256_replay_skew``
+     - 32 flits with two bad bytes in one codeword, alternating in
+       direction, at 6 cycles of skew, the first bad byte in each beat and
+       codeword in turn
+     - Replay after one uncorrectable flit, every such flit retried
+   * - ``c2c256_bw_read``
+     - 64-byte reads from an 80-cycle memory at the host end's default
+       credits, 6 cycles of skew
+     - Read bandwidth (17.5 GB/s)
+   * - ``c2c256_bit_errors``
+     - Mixed traffic at ``+error_ppm=300``
+     - None
+   * - ``c2c256_dead_lane``, ``c2c256_degrade``, ``c2c256_lane_kill``,
+       ``c2c256_nospare_kill``, ``c2c256_retrain``
+     - Repair, degrade, a lane dying in mid-traffic and a requested
+       retrain, with the mode kept
+     - None
+   * - ``c2c256_reset_rst``, ``c2c256_reset_por``,
+       ``c2c256_reset_rst_cache``, ``c2c256_reset_por_cache``,
+       ``c2c256_reset_far``, ``c2c256_ll_reset``
+     - Each reset alone in mid-traffic, an APB read and a cache read in the
+       first cycle after the device's resets, and LL_Reset, each coming back
+       up in the mode
+     - None
+   * - ``c2c256_init_corrupt``, ``c2c256_ack_crc``, ``c2c256_wrap_ack``,
+       ``c2c256_replay_lane_die``, ``c2c256_nocache_credits``
+     - The corner cases of the 528-bit mode: a corrupted INIT.Param
+       replayed, a CRC error on a Retry.Ack, sequence wrap at 63 as the Ack
+       Force Threshold fires (a trailer that acknowledges at least 16 flits
+       across the wrap), a lane dying mid-replay, and credits returned for
+       an omitted class
+     - None
+   * - ``c2c256_fec_bytes``
+     - A single-bit error and then a random byte value on each of the 256
+       bytes of a flit, toward each end
+     - Every byte position of every codeword corrected, no retry
+   * - ``c2c256_fec_bursts_x16``, ``c2c256_fec_bursts_x8``
+     - Bursts of 25 bits at each of the 128 (x16) or 256 (x8) bit offsets
+       of a lane in a flit, then of 1 to 25 bits, toward each end
+     - Every burst corrected, no retry, CNT_CRC at 0
+   * - ``c2c256_fec_bursts_planned``
+     - Bursts planned on logical and physical lanes, by flit and by cycle,
+       a spare lane among them
+     - Every burst corrected, no retry
+   * - ``c2c256_fec_double``, ``c2c256_fec_trailer``,
+       ``c2c256_fec_trailer_double``
+     - Two bad bytes in one codeword, one bad byte in the trailer and the
+       check bytes, and two bad bytes of one codeword there
+     - Uncorrectable patterns caught by the CRC and retried
+   * - ``c2c256_retrain_beat0`` to ``c2c256_retrain_beat3``,
+       ``c2c256_degrade_beat0`` to ``c2c256_degrade_beat3``
+     - A retrain requested, and a lane dying into x8, at each beat of a flit
+       in traffic (FR1)
+     - None
+   * - ``c2c256_pack_reads``, ``c2c256_pack_two_classes``
+     - Beats packed with four messages of one class, and of each of two
+       classes (FR3)
+     - None
+   * - ``c2c256_full_ack_hold``
+     - The far end's acknowledgments held back until the device has a full
+       replay buffer and only acknowledgments and credits pending (FR4)
+     - None
+   * - ``c2c256_mismatch_far``, ``c2c256_mismatch_dev``
+     - Only the device, or only the far end, enables the mode. The link
+       must come up with 528-bit flits, and FLIT_MODE must show both
+       enables
+     - None
+   * - ``c2c256_mode_change``, ``c2c256_mode_change_up``
+     - Both enables changed in mid-traffic and LL_Reset, from the mode to
+       528-bit flits and back
+     - None
+   * - ``c2c256_far_rtl_mix``
+     - ``c2c_far_rtl_mix`` in the mode against the host-role RTL
+     - None
+
+The tests were written before the mode was built into the RTL and the C host
+end, and they fail until both have it.
 
 Results
 -------
