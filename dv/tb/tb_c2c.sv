@@ -948,6 +948,16 @@ module tb;
     expect_register(RegFecLog, 32'(log), 32'hc000_0fff, "FEC_LOG");
     expect_register(RegCorrStatus, 32'(corrected != 0) << 9, 32'h200, "CORR_STATUS.FEC_CORRECTED");
     expect_register(RegIrqStatus, 32'(log != 0) << 4, 32'h10, "IRQ_STATUS.FEC");
+`ifndef JY_FAR_RTL
+    // Compare the host end's own counts with the errors placed on the device's flits
+    corrected = jy_model_get("lanes_fec_corr_0");
+    uncorrectable = jy_model_get("lanes_fec_uncorr_0");
+    $display("tb: %0d correctable and %0d uncorrectable flits toward the host end", corrected, uncorrectable);
+    if (jy_hend_get("link.fec_corrected") != corrected || jy_hend_get("link.fec_uncorrectable") != uncorrectable) begin
+      $error("far end: the host end corrected %0d flits and found %0d uncorrectable, expected %0d and %0d",
+             jy_hend_get("link.fec_corrected"), jy_hend_get("link.fec_uncorrectable"), corrected, uncorrectable);
+    end
+`endif
   endtask
 
   // Report the FEC registers, which must be zero where no error reached the lanes
