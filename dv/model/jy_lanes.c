@@ -2128,12 +2128,29 @@ int lanes_check256(void) {
   }
 
   /* Corrections need no retry, and every uncorrectable flit is caught and replayed */
-  if (model_setting("expect_no_retry", 0) && (sides[0].retry_reqs || sides[1].retry_reqs)) {
-    model_error("lanes: %lld and %lld Retry.Req flits sent where every error is corrected",
-                (long long)sides[0].retry_reqs, (long long)sides[1].retry_reqs);
-    failed = 1;
+  if (model_setting("expect_no_retry", 0)) {
+    int pass = !sides[0].retry_reqs && !sides[1].retry_reqs && !fec[0].uncorrectable && !fec[1].uncorrectable;
+    model_note("measure: %lld and %lld flits toward the host end and the device with one bad byte per codeword, "
+               "%lld and %lld Retry.Req, target every one corrected with no retry: %s", (long long)fec[0].corrected,
+               (long long)fec[1].corrected, (long long)sides[1].retry_reqs, (long long)sides[0].retry_reqs,
+               pass ? "PASS" : "FAIL");
+    if (!pass) {
+      model_error("lanes: %lld and %lld Retry.Req flits sent where every error is corrected",
+                  (long long)sides[0].retry_reqs, (long long)sides[1].retry_reqs);
+      failed = 1;
+    }
   }
   if (model_setting("expect_retried", 0)) {
+    int pass = 1;
+    for (int side = 0; side < 2; side++) {
+      pass &= fec[side].replays_timed >= fec[side].uncorrectable_retryable
+              && sides[!side].retry_reqs >= fec[side].uncorrectable;
+    }
+    model_note("measure: %lld and %lld uncorrectable flits toward the host end and the device, %lld and %lld "
+               "Retry.Req, %lld and %lld replays, target every one caught and retried: %s",
+               (long long)fec[0].uncorrectable, (long long)fec[1].uncorrectable, (long long)sides[1].retry_reqs,
+               (long long)sides[0].retry_reqs, (long long)fec[0].replays_timed, (long long)fec[1].replays_timed,
+               pass ? "PASS" : "FAIL");
     for (int side = 0; side < 2; side++) {
       if (fec[side].replays_timed < fec[side].uncorrectable_retryable
           || sides[!side].retry_reqs < fec[side].uncorrectable) {

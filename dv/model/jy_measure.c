@@ -201,16 +201,24 @@ int measure_final(void) {
     }
   }
   if (mode == 2 && measure.beat256) {
-    model_note("measure: 256-byte flits, receive latency from the flit's last lane word, at most %lld cycles to the "
-               "first beat's messages (%lld reads, target %lld) and %lld to the last beat's (%lld reads, target %lld)",
-               (long long)measure.rx_beat_worst[0], (long long)measure.rx_beat_samples[0],
-               (long long)(6 + measure.rx_skew_max), (long long)measure.rx_beat_worst[3],
-               (long long)measure.rx_beat_samples[3], (long long)(9 + measure.rx_skew_max));
-    model_note("measure: 256-byte flits, beats 1 and 2 at most %lld and %lld cycles (target %lld), corrected flits "
-               "and those behind them at most %lld cycles over %lld reads (each within 2 more than its target)",
-               (long long)measure.rx_beat_worst[1], (long long)measure.rx_beat_worst[2],
-               (long long)(9 + measure.rx_skew_max), (long long)measure.rx_late_worst,
-               (long long)measure.rx_late_samples);
+    int64_t first_bound = 6 + measure.rx_skew_max;
+    int64_t last_bound = 9 + measure.rx_skew_max;
+    int first_pass = measure.rx_beat_worst[0] <= first_bound;
+    int last_pass = measure.rx_beat_worst[1] <= last_bound && measure.rx_beat_worst[2] <= last_bound
+                    && measure.rx_beat_worst[3] <= last_bound;
+    model_note("measure: 256-byte flits, last lane word to the first beat's messages %lld cycles over %lld reads, "
+               "target %lld (6 plus the deskew): %s", (long long)measure.rx_beat_worst[0],
+               (long long)measure.rx_beat_samples[0], (long long)first_bound, first_pass ? "PASS" : "FAIL");
+    model_note("measure: 256-byte flits, last lane word to the last beat's messages %lld cycles over %lld reads "
+               "(beats 1 and 2 %lld and %lld), target %lld (9 plus the deskew): %s",
+               (long long)measure.rx_beat_worst[3], (long long)measure.rx_beat_samples[3],
+               (long long)measure.rx_beat_worst[1], (long long)measure.rx_beat_worst[2], (long long)last_bound,
+               last_pass ? "PASS" : "FAIL");
+    if (measure.rx_late_samples) {
+      model_note("measure: 256-byte flits, corrected flits and those behind them %lld cycles at most over %lld reads, "
+                 "target 2 more than an error-free flit's: %s", (long long)measure.rx_late_worst,
+                 (long long)measure.rx_late_samples, measure.rx_excess <= 0 ? "PASS" : "FAIL");
+    }
     if (model_setting("expect_late_reads", 0) && measure.rx_late_samples == 0) {
       model_error("measure: no read arrived in a corrected flit, the corrected-flit latency was not measured");
       failed = 1;
