@@ -13,6 +13,7 @@ import time
 from pathlib import Path
 
 PASS_LINE = "TEST PASSED"
+FIGURE_RE = re.compile(r"measure: (.*: (?:PASS|FAIL))$")
 
 
 class Test:
@@ -132,6 +133,18 @@ def run_test(test, args, root):
     return "PASS", "", elapsed
 
 
+def target_figures(log_path):
+    """Lines of a test log that give a measured figure against its target."""
+    if not log_path.is_file():
+        return []
+    figures = []
+    for line in log_path.read_text(errors="replace").splitlines():
+        match = FIGURE_RE.search(line)
+        if match:
+            figures.append(match.group(1))
+    return figures
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the tests of tests.txt")
     parser.add_argument("--sim-cmd", required=True,
@@ -187,6 +200,8 @@ def main():
                 label = "KNOWN" if verdict == "FAIL" else "FIXED"
             note = f" ({detail})" if detail else ""
             print(f"[{done}/{len(tests)}] {label:5} {test.name} {elapsed:.1f} s{note}")
+            for figure in target_figures(args.build / test.name / "run.log"):
+                print(f"    {test.name}: {figure}")
             sys.stdout.flush()
 
     # Sort into passed, failed and known
