@@ -1805,37 +1805,8 @@ static void take_protocol256(int side, const uint32_t *flit, int new_flit, unsig
     model_error("lanes: side %d flit header has reserved bits set", side);
   }
 
-  /* Hold back the host end's acknowledgments, or give the held ones back */
-  if (side == 1 && new_flit && (ack_hold.active || (ack_hold.done && ack_hold.held))) {
-    unsigned sent = ack;
-    if (ack_hold.active) {
-      ack_hold.held += ack;
-      ack = 0;
-    } else {
-      unsigned room = 255 - ack;
-      unsigned back = ack_hold.held < room ? ack_hold.held : room;
-      ack += back;
-      ack_hold.held -= back;
-    }
-    if (ack != sent) rewrite_bits256(side, F256_TRAILER + 8, 8, ack);
-  }
-
   memset(self->completed_in_flit, 0, sizeof self->completed_in_flit);
-  if (new_flit) {
-    int64_t period = (int64_t)sides[!side].wrap + 1;
-    if (ack >= 16 && self->acks / period != (self->acks + ack) / period) {
-      *kinds |= 1u << FK_WRAPACK;
-      self->wrap_llcrds++;
-    }
-    self->acks += ack;
-    if (ack) note_acks(side);
-    for (int c = 0; c < NUM_CLASSES; c++) {
-      unsigned returned = flit_bits(header, 64 + 10 * c, 10);
-      self->returned[c] += returned;
-      credits += returned;
-      if (c <= CI_CACHE_DATA) self->cache_credits += returned;
-    }
-  }
+  for (int c = 0; c < NUM_CLASSES; c++) credits += flit_bits(header, 64 + 10 * c, 10);
 
   for (unsigned slot = 0; slot < 14; slot++) {
     unsigned format = flit_bits(header, 16 + 3 * slot, 3);
@@ -1878,6 +1849,39 @@ static void take_protocol256(int side, const uint32_t *flit, int new_flit, unsig
   }
   close_beat(side, per_class, headers, new_flit);
   if (flit_bits(header, 16 + 3 * 14, 6)) model_error("lanes: side %d flit header has reserved bits set", side);
+
+  /* Hold back the host end's acknowledgments, leaving one in a flit that carries nothing else, or give the held
+     ones back */
+  if (side == 1 && new_flit && (ack_hold.active || (ack_hold.done && ack_hold.held))) {
+    unsigned sent = ack;
+    if (ack_hold.active) {
+      unsigned kept = !content && !credits && ack ? 1 : 0;
+      ack_hold.held += ack - kept;
+      ack = kept;
+    } else {
+      unsigned room = 255 - ack;
+      unsigned back = ack_hold.held < room ? ack_hold.held : room;
+      ack += back;
+      ack_hold.held -= back;
+    }
+    if (ack != sent) rewrite_bits256(side, F256_TRAILER + 8, 8, ack);
+  }
+
+  /* Acknowledgments and credit returns of the trailer */
+  if (new_flit) {
+    int64_t period = (int64_t)sides[!side].wrap + 1;
+    if (ack >= 16 && self->acks / period != (self->acks + ack) / period) {
+      *kinds |= 1u << FK_WRAPACK;
+      self->wrap_llcrds++;
+    }
+    self->acks += ack;
+    if (ack) note_acks(side);
+    for (int c = 0; c < NUM_CLASSES; c++) {
+      unsigned returned = flit_bits(header, 64 + 10 * c, 10);
+      self->returned[c] += returned;
+      if (c <= CI_CACHE_DATA) self->cache_credits += returned;
+    }
+  }
 
   /* A flit with no message or chunk carries acknowledgments or credits, and only with room for an LLCRD */
   if (!content && new_flit) {
