@@ -144,7 +144,9 @@ test runner, for example::
    make test TESTS='^c2c_mix$'
 
 The runner takes the simulator command from ``tools/tools.mk`` and keeps each
-log under ``build/tests``.
+log under ``build/tests``. Below each test's result it prints, with the test's
+name, every figure that the test checked against its target, each ending in
+PASS or FAIL.
 
 ``make test`` runs every line of ``dv/tests/tests.txt``. The same sources
 build with Verilator 5.052 (``--binary --timing --assert`` with the C files
@@ -391,6 +393,9 @@ Plusargs
      - No Retry.Req at either end; every uncorrectable flit answered by a
        Retry.Req and every retryable one replayed and timed; at least one
        flit met a planned error
+   * - ``+far_first_access``
+     - With ``+event=far``, an APB read of the device in the first cycle
+       after the far end's reset ends
    * - ``+event_beat=P``, ``+event_beat_side=S``
      - Hold the event until transmitter S sends beat P of a flit
    * - ``+mode_after=V``
@@ -1289,9 +1294,9 @@ mode, so the replay tests place two bad bytes in one codeword.
    * - ``c2c256_reset_rst``, ``c2c256_reset_por``,
        ``c2c256_reset_rst_cache``, ``c2c256_reset_por_cache``,
        ``c2c256_reset_far``, ``c2c256_ll_reset``
-     - Each reset alone in mid-traffic, an APB read and a cache read in the
-       first cycle after the device's resets, and LL_Reset, each coming back
-       up in the mode
+     - Each reset alone in mid-traffic with an APB read in the first cycle
+       after it (and a cache read after the device's resets), and LL_Reset,
+       each coming back up in the mode
      - None
    * - ``c2c256_init_corrupt``, ``c2c256_ack_crc``, ``c2c256_wrap_ack``,
        ``c2c256_replay_lane_die``, ``c2c256_nocache_credits``

@@ -193,6 +193,7 @@ module tb;
   bit     far_flit256 = 1'b0;
   bit     mode_test = 1'b0;
   bit     check_fec = 1'b0;
+  bit     far_first_access = 1'b0;
   int     mode_after = 0;
   int     event_beat = -1;
   int     event_beat_side = 0;
@@ -1101,6 +1102,12 @@ module tb;
         far_rst_n <= 1'b0;
         repeat (4) @(posedge clk);
         far_rst_n <= 1'b1;
+        if (far_first_access) begin
+          apb_read(RegLlCapLo, data);
+          if (data !== LlCapLow) begin
+            $error("registers: LL_CAP low read in the first cycle after the far end's reset is %h", data);
+          end
+        end
       end
       // Messages that the device sends until the write completes still belong to the old session
       "ll_reset": begin
@@ -1305,6 +1312,7 @@ module tb;
     if (!$value$plusargs("mode_after=%d", mode_after)) mode_after = !flit256;
     if (mode_test) tell_model_mode();
     check_fec = $test$plusargs("check_fec");
+    far_first_access = $test$plusargs("far_first_access");
     if ($value$plusargs("bursts=%s", burst_plan)) jy_lane_bursts(burst_plan);
     if ($value$plusargs("sweeps=%s", sweep_plan)) jy_lane_sweeps(sweep_plan);
     void'($value$plusargs("event_beat=%d", event_beat));
