@@ -2055,7 +2055,7 @@ static void start_data256(int side) {
 static void stop_data256(int side, int64_t cycle) {
   phy_t *phy = &phys[side];
   if (mode256[side] && phy->count256) {
-    int beats = phy->count256 * phy->width / 512;
+    int beats = phy->count256 / 16;
     fec[side].cut_beats |= 1u << beats;
     model_note("lanes: side %d stops sending data after %d words of a flit (beat %d) at cycle %lld", side,
                phy->count256, beats, (long long)cycle);
