@@ -394,7 +394,7 @@ Plusargs
        Retry.Req and every retryable one replayed and timed; at least one
        flit met a planned error
    * - ``+far_first_access``
-     - With ``+event=far``, an APB read of the device in the first cycle
+     - With ``+event=far``, an APB read of BUILD_CONFIG in the first cycle
        after the far end's reset ends
    * - ``+event_beat=P``, ``+event_beat_side=S``
      - Hold the event until transmitter S sends beat P of a flit

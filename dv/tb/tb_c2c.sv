@@ -657,6 +657,12 @@ module tb;
     end
   endtask
 
+  // BUILD_CONFIG of this build
+  function automatic logic [ApbDataWidth-1:0] build_config();
+    return (32'($clog2(CacheTrackers)) << 16) | (32'($clog2(MemTrackers)) << 12) | (32'($clog2(LlrbDepth)) << 8)
+        | (32'(SpareLanes) << 4) | 32'(CacheEn);
+  endfunction
+
   // Check the reset values that do not depend on the link
   task automatic check_reset_registers();
     logic [ApbDataWidth-1:0] build;
@@ -1103,9 +1109,9 @@ module tb;
         repeat (4) @(posedge clk);
         far_rst_n <= 1'b1;
         if (far_first_access) begin
-          apb_read(RegLlCapLo, data);
-          if (data !== LlCapLow) begin
-            $error("registers: LL_CAP low read in the first cycle after the far end's reset is %h", data);
+          apb_read(RegBuildConfig, data);
+          if (data !== build_config()) begin
+            $error("registers: BUILD_CONFIG read in the first cycle after the far end's reset is %h", data);
           end
         end
       end
