@@ -667,8 +667,7 @@ module tb;
   task automatic check_reset_registers();
     logic [ApbDataWidth-1:0] build;
     logic [ApbDataWidth-1:0] data;
-    build = (32'($clog2(CacheTrackers)) << 16) | (32'($clog2(MemTrackers)) << 12) | (32'($clog2(LlrbDepth)) << 8)
-        | (32'(SpareLanes) << 4) | 32'(CacheEn);
+    build = build_config();
     expect_register(RegBuildConfig, build, '1, "BUILD_CONFIG");
     expect_register(RegLlCapLo, LlCapLow, '1, "LL_CAP low");
     expect_register(RegRxCrdCtrlLo, CacheEn ? 32'h0401_0020 : 32'h0, '1, "RX_CRD_CTRL low");
