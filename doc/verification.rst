@@ -1349,8 +1349,10 @@ mode, so the replay tests place two bad bytes in one codeword.
      - ``c2c_far_rtl_mix`` in the mode against the host-role RTL
      - None
 
-The tests were written before the mode was built into the RTL and the C host
-end, and they fail until both have it.
+None of these tests has passed yet. They were written before the device RTL
+ran the mode, and against that RTL each one fails at the first flit, which the
+flit monitor finds is not a 256-byte flit, or at the FLIT_MODE check. The
+targets in this table have therefore not been measured.
 
 Results
 -------
