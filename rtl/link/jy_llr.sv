@@ -11,7 +11,9 @@ module jy_llr
   input  logic                                rst_ni,
   input  logic                                ll_clear_i,
   input  logic                                phy_up_i,
+  input  logic                                flit256_i,
   input  logic                                wr_valid_i,
+  input  logic                                wr_commit_i,
   input  logic          [      FlitWidth-1:0] wr_flit_i,
   output logic          [  SeqCountWidth-1:0] free_o,
   output logic                                replay_valid_o,
@@ -46,6 +48,12 @@ module jy_llr
   localparam int unsigned AddrWidth = (LlrbDepth > 1) ? $clog2(LlrbDepth) : 1;
   localparam logic [SeqWidth-1:0] LastSeq = SeqWidth'(LlrbDepth - 1);
   localparam logic [SeqCountWidth-1:0] Entries = SeqCountWidth'(LlrbDepth);
+  // A 256-byte flit takes one row per beat, and its wrap value never passes Flit256Wrap
+  localparam int unsigned FlitRows = BeatsPerFlit256;
+  localparam int unsigned Entries256Value = (LlrbDepth / FlitRows > Flit256Wrap + 1) ?
+      Flit256Wrap + 1 : ((LlrbDepth / FlitRows > 0) ? LlrbDepth / FlitRows : 1);
+  localparam logic [SeqWidth-1:0] LastSeq256 = SeqWidth'(Entries256Value - 1);
+  localparam logic [SeqCountWidth-1:0] Entries256 = SeqCountWidth'(Entries256Value);
   // Spans stop at 256, above any wrap value, which keeps their compares exact
   localparam int unsigned SeqLimit = 1 << SeqWidth;
   localparam logic [SeqCountWidth-1:0] SpanLimit = SeqCountWidth'(1 << SeqWidth);
@@ -93,6 +101,12 @@ module jy_llr
   logic            [  SeqCountWidth-1:0] unacked_q;
   logic            [  SeqCountWidth-1:0] free_q;
   logic            [       SeqWidth-1:0] oldest;
+  logic            [       SeqWidth-1:0] last_seq;
+  logic            [  SeqCountWidth-1:0] entries;
+  logic                                  commit;
+  logic            [ BeatIndexWidth-1:0] wr_beat_q;
+  logic            [      AddrWidth-1:0] wr_row;
+  logic            [      AddrWidth-1:0] rd_row;
 
   // Remote retry state
   logic                                  ack_due_d;
@@ -105,6 +119,14 @@ module jy_llr
   logic                                  replaying_q;
   logic            [       SeqWidth-1:0] rd_ptr_d;
   logic            [       SeqWidth-1:0] rd_ptr_q;
+  logic            [ BeatIndexWidth-1:0] rd_beat_d;
+  logic            [ BeatIndexWidth-1:0] rd_beat_q;
+  logic            [ BeatIndexWidth-1:0] take_beat_q;
+  logic                                  mid_flit;
+  logic                                  restart_d;
+  logic                                  restart_q;
+  logic            [       SeqWidth-1:0] restart_seq_d;
+  logic            [       SeqWidth-1:0] restart_seq_q;
   logic                                  rdata_valid_d;
   logic                                  rdata_valid_q;
   logic                                  read_now;
@@ -196,6 +218,15 @@ module jy_llr
   assign ack_valid = rx_retry_valid_i && after_frame_q && (rx_ack.subtype == RT_ACK);
   assign retrain_start = phy_up_q && !phy_up_i;
 
+  // Count in flits of the session's mode
+  assign last_seq = flit256_i ? LastSeq256 : LastSeq;
+  assign entries = flit256_i ? Entries256 : Entries;
+  assign commit = flit256_i ? wr_commit_i : wr_valid_i;
+
+  // Place a 256-byte flit's beats in four rows after its sequence number
+  assign wr_row = flit256_i ? AddrWidth'({wr_ptr_q, wr_beat_q}) : wr_ptr_q[AddrWidth-1:0];
+  assign rd_row = flit256_i ? AddrWidth'({rd_ptr_q, rd_beat_q}) : rd_ptr_q[AddrWidth-1:0];
+
   // Replay buffer
   jy_ram_1p #(
     .Depth(LlrbDepth),
@@ -205,7 +236,7 @@ module jy_llr
     .rst_ni (rst_ni),
     .req_i  (wr_valid_i || read_now),
     .we_i   (wr_valid_i),
-    .addr_i (wr_valid_i ? wr_ptr_q[AddrWidth-1:0] : rd_ptr_q[AddrWidth-1:0]),
+    .addr_i (wr_valid_i ? wr_row : rd_row),
     .wdata_i(wr_flit_i),
     .rdata_o(ram_rdata)
   );
@@ -239,7 +270,7 @@ module jy_llr
       ack_slot.subtype = RT_ACK;
       ack_slot.wr_ptr = wr_ptr_q;
       ack_slot.echo_eseq = echo_q;
-      ack_slot.num_free_buf = LastSeq - unacked_q[SeqWidth-1:0];
+      ack_slot.num_free_buf = last_seq - unacked_q[SeqWidth-1:0];
       ack_slot.num_retry = echo_retry_q;
     end
     retry_slot_o = (owner == OWNER_REMOTE) ? SlotWidth'(ack_slot) : SlotWidth'(req_slot);
@@ -250,10 +281,10 @@ module jy_llr
   assign ack_sent = retry_take_i && (owner == OWNER_REMOTE) && (frame_count_q == LastFrame);
 
   // Check a Retry.Req against the unacknowledged range
-  assign oldest = seq_dist(wr_ptr_q, unacked_q[SeqWidth-1:0], LastSeq);
+  assign oldest = seq_dist(wr_ptr_q, unacked_q[SeqWidth-1:0], last_seq);
   assign req_in_range = ({1'b0, seq_dist(
-    rx_req.eseq, oldest, LastSeq
-  )} <= unacked_q) && (SeqCountWidth'(rx_req.eseq) < Entries);
+    rx_req.eseq, oldest, last_seq
+  )} <= unacked_q) && (SeqCountWidth'(rx_req.eseq) < entries);
 
   // Check a Retry.Ack
   assign ack_discard = seq_dist(eseq_q, rx_ack.echo_eseq, rx_wrap_q);
@@ -380,7 +411,10 @@ module jy_llr
   end
 
   // Read ahead for the replay, never beside a write
-  assign read_now = (ack_due_q || replaying_q) && !req_valid && !wr_valid_i &&
+  // A Retry.Req that meets a 256-byte replay flit after its first row waits for the flit's last
+  // row, because the transmitter always finishes a flit it has begun.
+  assign mid_flit = flit256_i && (take_beat_q != '0);
+  assign read_now = (ack_due_q || replaying_q) && !(req_valid && !mid_flit) && !wr_valid_i &&
                     (rd_ptr_q != wr_ptr_q) && (!rdata_valid_q || replay_take_i);
 
   assign timeout = (local_q == LOCAL_WAIT) && phy_up_i && (timer_q == TimerLast) && !ack_valid;
@@ -394,6 +428,9 @@ module jy_llr
     echo_retry_d = echo_retry_q;
     replaying_d = replaying_q;
     rd_ptr_d = rd_ptr_q;
+    rd_beat_d = rd_beat_q;
+    restart_d = restart_q;
+    restart_seq_d = restart_seq_q;
     rdata_valid_d = rdata_valid_q;
     local_d = local_q;
     eseq_d = eseq_q;
@@ -413,8 +450,8 @@ module jy_llr
     uncorr_d = '0;
 
     // Write and free entries
-    if (wr_valid_i) wr_ptr_d = seq_next(wr_ptr_q, LastSeq);
-    unacked_d = unacked_q + SeqCountWidth'(wr_valid_i) -
+    if (commit) wr_ptr_d = seq_next(wr_ptr_q, last_seq);
+    unacked_d = unacked_q + SeqCountWidth'(commit) -
                 (ack_rcvd_valid_i ? SeqCountWidth'(ack_rcvd_count_i) : '0);
 
     // Step the retry flit sequence
@@ -433,7 +470,8 @@ module jy_llr
       replaying_d = rdata_valid_q || read_now || (rd_ptr_q != wr_ptr_q);
     end
     if (read_now) begin
-      rd_ptr_d = seq_next(rd_ptr_q, LastSeq);
+      rd_beat_d = flit256_i ? rd_beat_q + 1'b1 : '0;
+      if (!flit256_i || rd_beat_q == '1) rd_ptr_d = seq_next(rd_ptr_q, last_seq);
       rdata_valid_d = 1'b1;
     end else if (replay_take_i) begin
       rdata_valid_d = 1'b0;
@@ -449,14 +487,29 @@ module jy_llr
         ack_due_d = 1'b1;
         echo_d = rx_req.eseq;
         echo_retry_d = rx_req.num_retry;
-        replaying_d = 1'b0;
-        rd_ptr_d = rx_req.eseq;
-        rdata_valid_d = 1'b0;
+        if (mid_flit) begin
+          restart_d = 1'b1;
+          restart_seq_d = rx_req.eseq;
+        end else begin
+          replaying_d = 1'b0;
+          rd_ptr_d = rx_req.eseq;
+          rd_beat_d = '0;
+          rdata_valid_d = 1'b0;
+        end
       end else begin
         uncorr_d.valid = 1'b1;
         uncorr_d.cause = UE_REQ_RANGE;
         uncorr_d.info  = {8'd0, rx_req.eseq, wr_ptr_q, unacked_q[SeqWidth-1:0]};
       end
+    end
+
+    // Restart the replay once its flit is out
+    if (restart_d && replay_take_i && take_beat_q == '1) begin
+      restart_d = 1'b0;
+      replaying_d = 1'b0;
+      rd_ptr_d = restart_seq_d;
+      rd_beat_d = '0;
+      rdata_valid_d = 1'b0;
     end
 
     // Accept or discard retryable flits
@@ -551,6 +604,11 @@ module jy_llr
       echo_retry_q <= '0;
       replaying_q <= 1'b0;
       rd_ptr_q <= '0;
+      rd_beat_q <= '0;
+      take_beat_q <= '0;
+      wr_beat_q <= '0;
+      restart_q <= 1'b0;
+      restart_seq_q <= '0;
       rdata_valid_q <= 1'b0;
       local_q <= LOCAL_NORMAL;
       eseq_q <= '0;
@@ -574,12 +632,17 @@ module jy_llr
     end else if (ll_clear_i) begin
       wr_ptr_q <= '0;
       unacked_q <= '0;
-      free_q <= Entries;
+      free_q <= entries;
       ack_due_q <= 1'b0;
       echo_q <= '0;
       echo_retry_q <= '0;
       replaying_q <= 1'b0;
       rd_ptr_q <= '0;
+      rd_beat_q <= '0;
+      take_beat_q <= '0;
+      wr_beat_q <= '0;
+      restart_q <= 1'b0;
+      restart_seq_q <= '0;
       rdata_valid_q <= 1'b0;
       local_q <= LOCAL_NORMAL;
       eseq_q <= '0;
@@ -601,12 +664,17 @@ module jy_llr
     end else begin
       wr_ptr_q <= wr_ptr_d;
       unacked_q <= unacked_d;
-      free_q <= Entries - unacked_d;
+      free_q <= entries - unacked_d;
       ack_due_q <= ack_due_d;
       echo_q <= echo_d;
       echo_retry_q <= echo_retry_d;
       replaying_q <= replaying_d;
       rd_ptr_q <= rd_ptr_d;
+      rd_beat_q <= rd_beat_d;
+      restart_q <= restart_d;
+      restart_seq_q <= restart_seq_d;
+      if (flit256_i && wr_valid_i) wr_beat_q <= wr_beat_q + 1'b1;
+      if (flit256_i && replay_take_i) take_beat_q <= take_beat_q + 1'b1;
       rdata_valid_q <= rdata_valid_d;
       local_q <= local_d;
       eseq_q <= eseq_d;
@@ -673,13 +741,22 @@ module jy_llr
   assign uncorr_event_o = uncorr_q;
 
   // Buffer bounds
-  `JY_ASSERT(one_entry_empty_a, unacked_q <= SeqCountWidth'(LastSeq))
-  `JY_ASSERT(no_overwrite_a, wr_valid_i |-> (unacked_q < SeqCountWidth'(LastSeq)))
-  `JY_ASSERT(free_matches_a, free_q == Entries - unacked_q)
+  `JY_ASSERT(one_entry_empty_a, unacked_q <= SeqCountWidth'(last_seq))
+  `JY_ASSERT(no_overwrite_a, commit |-> (unacked_q < SeqCountWidth'(last_seq)))
+  `JY_ASSERT(free_matches_a, $stable(flit256_i) |-> (free_q == entries - unacked_q))
   `JY_ASSERT(ack_in_range_a, ack_rcvd_valid_i |-> (SeqCountWidth'(ack_rcvd_count_i) <= unacked_q))
   `JY_ASSERT(ram_one_port_a, !(wr_valid_i && read_now))
   `JY_ASSERT(no_write_in_replay_a, wr_valid_i |-> !replaying_q)
   `JY_ASSERT(replay_before_write_a, replaying_q |-> (rd_ptr_q != wr_ptr_q) || rdata_valid_q)
+
+  // Rows of 256-byte flits
+  `JY_ASSERT(commit_in_mode_a, wr_commit_i |-> flit256_i)
+  `JY_ASSERT(commit_last_row_a, (flit256_i && wr_commit_i) |-> wr_valid_i && (wr_beat_q == '1))
+  `JY_ASSERT(replay_rows_follow_a, mid_flit |-> replay_valid_o)
+  `JY_ASSERT(replay_flit_start_a,
+             (flit256_i && replay_valid_o && take_beat_q == '0) |-> (rd_beat_q == BeatIndexWidth'(1)))
+  `JY_ASSERT(wrap_in_mode_a, (flit256_i && rx_wrap_valid_i) |-> (rx_wrap_i <= SeqWidth'(Flit256Wrap)))
+  `JY_ASSERT(mode_stable_in_use_a, !$stable(flit256_i) |-> (unacked_q == '0) && !replaying_q)
 
   // Handshakes with the transmit mux
   `JY_ASSERT(retry_take_valid_a, retry_take_i |-> retry_send_o)

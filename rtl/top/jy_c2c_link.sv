@@ -77,6 +77,17 @@ module jy_c2c_link
   logic                                   ll_clear;
   logic                                   llr_clear;
   logic                                   pack_go;
+
+  // 256-byte flits stay off until the lane PHY, the packer and the FEC take the mode
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                   flit256;
+  logic [BeatIndexWidth-1:0]              tx_beat;
+  logic                                   tx_retry;
+  logic [BeatIndexWidth-1:0]              pack_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                   llr_wr_commit;
+
+  assign flit256 = 1'b0;
   logic                                   prot_valid;
   logic [PayloadWidth-1:0]                prot_payload;
   logic                                   prot_all_data;
@@ -200,6 +211,7 @@ module jy_c2c_link
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
     .phy_up_i               (phy_up),
+    .flit256_i              (flit256),
     .far_fresh_i            (far_fresh),
     .ll_fresh_o             (ll_fresh),
     .phy_retrain_o          (ll_retrain),
@@ -211,11 +223,18 @@ module jy_c2c_link
     .rx_flit_i              (rx_flit),
     .tx_flit_valid_o        (tx_flit_valid),
     .tx_flit_o              (tx_flit),
+    .tx_beat_o              (tx_beat),
+    .tx_retry_o             (tx_retry),
     .tx_take_i              (tx_take),
+    .tx_take_beat_i         ('0),
     .pack_go_o              (pack_go),
+    .pack_beat_o            (pack_beat),
     .prot_valid_i           (prot_valid),
     .prot_payload_i         (prot_payload),
     .prot_all_data_i        (prot_all_data),
+    .prot_fmt_i             ({SlotsPerBeat{SF_EMPTY}}),
+    .prot_sz_i              (1'b0),
+    .prot_be_i              (1'b0),
     .tx_owed_zero_i         (tx_owed_zero),
     .up_valid_o             (up_valid),
     .up_payload_o           (up_payload),
@@ -230,6 +249,7 @@ module jy_c2c_link
     .credit_ret_llcrd_take_o(credit_ret_llcrd_take),
     .credit_grant_o         (credit_grant),
     .llr_wr_valid_o         (llr_wr_valid),
+    .llr_wr_commit_o        (llr_wr_commit),
     .llr_wr_flit_o          (llr_wr_flit),
     .llr_free_i             (llr_free),
     .replay_valid_i         (replay_valid),
@@ -271,7 +291,9 @@ module jy_c2c_link
     .rst_ni              (rst_ni),
     .ll_clear_i          (llr_clear),
     .phy_up_i            (phy_up),
+    .flit256_i           (flit256),
     .wr_valid_i          (llr_wr_valid),
+    .wr_commit_i         (llr_wr_commit),
     .wr_flit_i           (llr_wr_flit),
     .free_o              (llr_free),
     .replay_valid_o      (replay_valid),
