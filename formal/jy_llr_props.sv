@@ -10,7 +10,9 @@ module jy_llr_props
   input logic                                clk_i,
   input logic                                rst_ni,
   input logic                                ll_clear_i,
+  input logic                                flit256_i,
   input logic                                wr_valid_i,
+  input logic                                wr_commit_i,
   input logic            [SeqCountWidth-1:0] free_o,
   input logic                                ack_rcvd_valid_i,
   input logic            [     AckWidth-1:0] ack_rcvd_count_i,
@@ -27,14 +29,23 @@ module jy_llr_props
 );
 
   localparam int unsigned AddrWidth = (LlrbDepth > 1) ? $clog2(LlrbDepth) : 1;
-  localparam logic [SeqCountWidth-1:0] Entries = SeqCountWidth'(LlrbDepth);
-  localparam logic [SeqCountWidth-1:0] Wrap = SeqCountWidth'(LlrbDepth - 1);
+  localparam int unsigned Flits256 = (LlrbDepth / BeatsPerFlit256 > Flit256Wrap + 1) ?
+      Flit256Wrap + 1 : ((LlrbDepth / BeatsPerFlit256 > 0) ? LlrbDepth / BeatsPerFlit256 : 1);
+
+  // A 256-byte flit counts once, at its commit
+  logic [SeqCountWidth-1:0] entries;
+  logic [SeqCountWidth-1:0] last_seq;
+  logic                     commit;
+  assign entries = flit256_i ? SeqCountWidth'(Flits256) : SeqCountWidth'(LlrbDepth);
+  assign last_seq = entries - 1'b1;
+  assign commit = flit256_i ? wr_commit_i : wr_valid_i;
 
   function automatic logic [AddrWidth-1:0] advance(logic [AddrWidth-1:0] addr,
-                                                   logic [SeqCountWidth-1:0] steps);
+                                                   logic [SeqCountWidth-1:0] steps,
+                                                   logic [SeqCountWidth-1:0] limit);
     logic [SeqCountWidth:0] sum;
     sum = (SeqCountWidth + 1)'(addr) + (SeqCountWidth + 1)'(steps);
-    if (sum >= (SeqCountWidth + 1)'(LlrbDepth)) sum = sum - (SeqCountWidth + 1)'(LlrbDepth);
+    if (sum >= (SeqCountWidth + 1)'(limit)) sum = sum - (SeqCountWidth + 1)'(limit);
     return AddrWidth'(sum);
   endfunction
 
@@ -56,7 +67,7 @@ module jy_llr_props
       logic [SeqCountWidth-1:0] offset;
       held_count = held_count + SeqCountWidth'(held_q[i]);
       offset = (i >= int'(oldest_q)) ? SeqCountWidth'(i - int'(oldest_q)) :
-                                       SeqCountWidth'(i + LlrbDepth - int'(oldest_q));
+                                       SeqCountWidth'(i + int'(entries) - int'(oldest_q));
       freed[i] = (offset < acked);
     end
   end
@@ -75,9 +86,9 @@ module jy_llr_props
       for (int i = 0; i < LlrbDepth; i++) begin
         if (freed[i]) held_q[i] <= 1'b0;
       end
-      if (wr_valid_i) held_q[write_q] <= 1'b1;
-      if (wr_valid_i) write_q <= advance(write_q, SeqCountWidth'(1));
-      oldest_q <= advance(oldest_q, acked);
+      if (commit) held_q[write_q] <= 1'b1;
+      if (commit) write_q <= advance(write_q, SeqCountWidth'(1), entries);
+      oldest_q <= advance(oldest_q, acked, entries);
     end
   end
 
@@ -94,9 +105,10 @@ module jy_llr_props
   // A Retry.Req outside the unacknowledged range is uncorrectable and ends the session
   assign restart = req_valid && req_in_range;
   assign abandon = req_valid && !req_in_range;
-  assign replay_match = !CheckReplay || lost_q ||
+  // The replay of 256-byte flits is checked end to end by the unit test, not here
+  assign replay_match = !CheckReplay || flit256_i || lost_q ||
                         (replay_flit_o[CheckBits-1:0] == copy_q[replay_q]);
-  assign replay_done = !CheckReplay || !replay_ran_q || replaying_q || (replay_q == write_addr);
+  assign replay_done = !CheckReplay || flit256_i || !replay_ran_q || replaying_q || (replay_q == write_addr);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,7 +122,7 @@ module jy_llr_props
     end else begin
       if (abandon) lost_q <= 1'b1;
       if (restart) replay_q <= rx_req.eseq[AddrWidth-1:0];
-      else if (replay_valid_o && replay_take_i) replay_q <= advance(replay_q, SeqCountWidth'(1));
+      else if (replay_valid_o && replay_take_i) replay_q <= advance(replay_q, SeqCountWidth'(1), entries);
       replay_ran_q <= replaying_q && !restart && !abandon && !lost_q;
     end
   end
@@ -126,21 +138,28 @@ module jy_llr_props
   always @(posedge clk_i) if (rst_ni) assert (!wr_valid_i || !held_q[write_addr]);
   always @(posedge clk_i)
     if (rst_ni)
-      assert (write_addr == write_q && SeqCountWidth'(wr_ptr_q) < Entries);
-  always @(posedge clk_i) if (rst_ni) assert (free_o == Entries - held_count);
+      assert (write_addr == write_q && SeqCountWidth'(wr_ptr_q) < entries);
+  always @(posedge clk_i) if (rst_ni) assert (free_o == entries - held_count);
   always @(posedge clk_i) if (rst_ni) assert (SeqCountWidth'(consumed_o) == held_count);
   always @(posedge clk_i)
     if (rst_ni)
-      cover (wr_valid_i && ack_rcvd_valid_i && held_count == Wrap - 1);
-  always @(posedge clk_i) if (rst_ni) cover (replay_ran_q && !replaying_q && held_count == Wrap);
+      cover (wr_valid_i && ack_rcvd_valid_i && held_count == last_seq - 1);
+  always @(posedge clk_i) if (rst_ni) cover (replay_ran_q && !replaying_q && held_count == last_seq);
 `else
+  // Follow a change of mode, which the free count takes one cycle later
+  logic mode_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) mode_q <= 1'b0;
+    else mode_q <= flit256_i;
+  end
+
   replay_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o |-> replay_match)
   else $error("assertion %m failed");
   replay_complete_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (replaying_q && !restart && !abandon && !lost_q && !ll_clear_i) ##1 !replaying_q |-> (replay_q == write_addr) ||
-      !CheckReplay)
+      !CheckReplay || flit256_i)
   else $error("assertion %m failed");
   one_entry_empty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_o >= SeqCountWidth'(1))
@@ -150,10 +169,11 @@ module jy_llr_props
   else $error("assertion %m failed");
   write_pointer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (write_addr == write_q) && (SeqCountWidth'(wr_ptr_q) < Entries))
+    (write_addr == write_q) && (SeqCountWidth'(wr_ptr_q) < entries))
   else $error("assertion %m failed");
   free_count_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_o == Entries - held_count)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mode_q == flit256_i) |-> (free_o == entries - held_count))
   else $error("assertion %m failed");
   consumed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) SeqCountWidth'(consumed_o) == held_count)

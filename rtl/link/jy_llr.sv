@@ -743,7 +743,13 @@ module jy_llr
   // Buffer bounds
   `JY_ASSERT(one_entry_empty_a, unacked_q <= SeqCountWidth'(last_seq))
   `JY_ASSERT(no_overwrite_a, commit |-> (unacked_q < SeqCountWidth'(last_seq)))
-  `JY_ASSERT(free_matches_a, $stable(flit256_i) |-> (free_q == entries - unacked_q))
+  // The free count follows a change of mode one cycle later
+  logic mode_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) mode_q <= 1'b0;
+    else mode_q <= flit256_i;
+  end
+  `JY_ASSERT(free_matches_a, (mode_q == flit256_i) |-> (free_q == entries - unacked_q))
   `JY_ASSERT(ack_in_range_a, ack_rcvd_valid_i |-> (SeqCountWidth'(ack_rcvd_count_i) <= unacked_q))
   `JY_ASSERT(ram_one_port_a, !(wr_valid_i && read_now))
   `JY_ASSERT(no_write_in_replay_a, wr_valid_i |-> !replaying_q)
@@ -756,7 +762,7 @@ module jy_llr
   `JY_ASSERT(replay_flit_start_a,
              (flit256_i && replay_valid_o && take_beat_q == '0) |-> (rd_beat_q == BeatIndexWidth'(1)))
   `JY_ASSERT(wrap_in_mode_a, (flit256_i && rx_wrap_valid_i) |-> (rx_wrap_i <= SeqWidth'(Flit256Wrap)))
-  `JY_ASSERT(mode_stable_in_use_a, !$stable(flit256_i) |-> (unacked_q == '0) && !replaying_q)
+  `JY_ASSERT(mode_stable_in_use_a, (mode_q != flit256_i) |-> (unacked_q == '0) && !replaying_q)
 
   // Handshakes with the transmit mux
   `JY_ASSERT(retry_take_valid_a, retry_take_i |-> retry_send_o)

@@ -7,7 +7,9 @@ module llctl_end
   import jy_reg_pkg::*;
 #(
   parameter int unsigned LlrbDepth = 256,
-  parameter int unsigned EndId = 0
+  parameter int unsigned EndId = 0,
+  parameter bit          Flit256 = 1'b0,
+  parameter bit          CacheEn = 1'b1
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
@@ -15,8 +17,11 @@ module llctl_end
   input  logic                      drained_i,
   input  logic                      far_fresh_i,
   input  logic      [          2:0] take_i,
+  input  logic [BeatIndexWidth-1:0] take_beat_i,
   output logic                      tx_valid_o,
   output logic      [FlitWidth-1:0] tx_flit_o,
+  output logic [BeatIndexWidth-1:0] tx_beat_o,
+  output logic                      tx_retry_o,
   input  logic                      rx_valid_i,
   input  logic      [FlitWidth-1:0] rx_flit_i,
   input  csr_ctrl_t                 csr_ctrl_i
@@ -46,6 +51,11 @@ module llctl_end
   logic          [ PayloadWidth-1:0]                     prot_payload;
   logic                                                  prot_all_data;
   logic                                                  owed_zero;
+  logic          [BeatIndexWidth-1:0]                    pack_beat;
+  slot_fmt_e     [  SlotsPerBeat-1:0]                    prot_fmt;
+  logic                                                  prot_sz;
+  logic                                                  prot_be;
+  logic                                                  llr_wr_commit;
   logic                                                  up_valid;
   logic          [ PayloadWidth-1:0]                     up_payload;
   logic                                                  up_all_data;
@@ -95,12 +105,13 @@ module llctl_end
   logic          [     SeqWidth-1:0]                     consumed;
 
   jy_llctl #(
+    .CacheEn  (CacheEn),
     .LlrbDepth(LlrbDepth)
   ) u_llctl (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
     .phy_up_i               (phy_up_i),
-    .flit256_i              (1'b0),
+    .flit256_i              (Flit256),
     .far_fresh_i            (far_fresh_i),
     .ll_fresh_o             (ll_fresh),
     .phy_retrain_o          (),
@@ -112,18 +123,18 @@ module llctl_end
     .rx_flit_i              (rx_flit_i),
     .tx_flit_valid_o        (tx_valid_o),
     .tx_flit_o              (tx_flit_o),
-    .tx_beat_o              (),
-    .tx_retry_o             (),
+    .tx_beat_o              (tx_beat_o),
+    .tx_retry_o             (tx_retry_o),
     .tx_take_i              (take_i),
-    .tx_take_beat_i         ('0),
+    .tx_take_beat_i         (take_beat_i),
     .pack_go_o              (pack_go),
-    .pack_beat_o            (),
+    .pack_beat_o            (pack_beat),
     .prot_valid_i           (prot_valid),
     .prot_payload_i         (prot_payload),
     .prot_all_data_i        (prot_all_data),
-    .prot_fmt_i             ({SlotsPerBeat{SF_EMPTY}}),
-    .prot_sz_i              (1'b0),
-    .prot_be_i              (1'b0),
+    .prot_fmt_i             (prot_fmt),
+    .prot_sz_i              (prot_sz),
+    .prot_be_i              (prot_be),
     .tx_owed_zero_i         (owed_zero),
     .up_valid_o             (up_valid),
     .up_payload_o           (up_payload),
@@ -138,7 +149,7 @@ module llctl_end
     .credit_ret_llcrd_take_o(ret_llcrd_take),
     .credit_grant_o         (grant),
     .llr_wr_valid_o         (llr_wr_valid),
-    .llr_wr_commit_o        (),
+    .llr_wr_commit_o        (llr_wr_commit),
     .llr_wr_flit_o          (llr_wr_flit),
     .llr_free_i             (llr_free),
     .replay_valid_i         (replay_valid),
@@ -180,9 +191,9 @@ module llctl_end
     .rst_ni               (rst_ni),
     .ll_clear_i           (llr_clear),
     .phy_up_i             (phy_up_i),
-    .flit256_i            (1'b0),
+    .flit256_i            (Flit256),
     .wr_valid_i           (llr_wr_valid),
-    .wr_commit_i          (1'b0),
+    .wr_commit_i          (llr_wr_commit),
     .wr_flit_i            (llr_wr_flit),
     .free_o               (llr_free),
     .replay_valid_o       (replay_valid),
@@ -214,7 +225,9 @@ module llctl_end
     .uncorr_event_o       (llr_uncorr)
   );
 
-  jy_credit u_credit (
+  jy_credit #(
+    .CacheEn(CacheEn)
+  ) u_credit (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .ll_clear_i      (ll_clear),
@@ -327,19 +340,81 @@ module llctl_end
   endfunction
 
   // Behavioural packer: build at the falling edge, present from the next rising edge
-  logic                    build_valid;
-  logic [PayloadWidth-1:0] build_payload;
-  logic                    build_all_data;
+  logic                                     build_valid;
+  logic      [PayloadWidth-1:0]             build_payload;
+  logic                                     build_all_data;
+  slot_fmt_e [SlotsPerBeat-1:0]             build_fmt;
+  logic                                     flit_sz;
+  logic                                     flit_be;
+  logic                                     flit_has_data;
+  int unsigned                              beats_built = 0;
 
   always @(negedge clk_i) begin
     tx_take = '0;
     build_valid = 1'b0;
+    build_fmt = '{default: SF_EMPTY};
     if (!rst_ni || ll_clear) begin
       tx_owed.delete();
+      flit_has_data = 1'b0;
     end else if (pack_go) begin
-      build_flit();
+      if (Flit256) build_beat(pack_beat);
+      else build_flit();
     end
   end
+
+  // Build one beat of a 256-byte flit under the replay buffer thresholds of the mode
+  task automatic build_beat(logic [BeatIndexWidth-1:0] beat);
+    int unsigned             avail  [NumClasses];
+    int unsigned             taken  [NumClasses];
+    logic      [PayloadWidth-1:0] payload;
+    int unsigned             slots;
+    int unsigned             c;
+    bit                      carried;
+
+    beats_built++;
+    if (beat == '0) begin
+      flit_sz = 1'($urandom_range(1));
+      flit_be = 1'($urandom_range(1));
+      flit_has_data = 1'b0;
+    end
+    for (int i = 0; i < NumClasses; i++) begin
+      avail[i] = 0;
+      taken[i] = 0;
+      for (int k = 0; k < 4; k++) avail[i] += tx_ge[i][k];
+    end
+    slots = (beat == BeatIndexWidth'(BeatsPerFlit256 - 1)) ? SlotsLastBeat : SlotsPerBeat;
+    payload = '0;
+    carried = 1'b0;
+    for (int s = 0; s < slots; s++) begin
+      if (tx_owed.size() != 0) begin
+        chunk_t ch;
+        if (llr_free < 2) break;
+        ch = tx_owed.pop_front();
+        build_fmt[s] = ch.is_be ? SF_BE : SF_DATA;
+        payload[s*SlotWidth+:SlotWidth] = chunk_value(ch, EndId);
+        carried = 1'b1;
+        continue;
+      end
+      for (int h = 0; h < MsgsPerSlot; h++) begin
+        if ($urandom_range(3) != 0 && llr_free >= 4 && pick_class(taken, avail, flit_sz, c)) begin
+          if (index_has_data(c) && llr_free < 5) continue;
+          build_fmt[s] = SF_MSG;
+          payload[s*SlotWidth+h*MsgWidth+:MsgWidth] = make_msg(c, sent[c] + taken[c], EndId, flit_be);
+          add_header(c, sent[c] + taken[c], flit_sz, flit_be, tx_owed);
+          if (index_has_data(c)) flit_has_data = 1'b1;
+          taken[c]++;
+          carried = 1'b1;
+        end
+      end
+    end
+    for (int i = 0; i < NumClasses; i++) begin
+      tx_take[i] = 3'(taken[i]);
+      sent[i] += taken[i];
+    end
+    build_valid = carried;
+    build_payload = payload;
+    build_all_data = 1'b0;
+  endtask
 
   task automatic build_flit();
     int unsigned                    avail   [NumClasses];
@@ -430,11 +505,17 @@ module llctl_end
       prot_valid <= 1'b0;
       prot_payload <= '0;
       prot_all_data <= 1'b0;
+      prot_fmt <= '{default: SF_EMPTY};
+      prot_sz <= 1'b0;
+      prot_be <= 1'b0;
       owed_zero <= 1'b1;
     end else begin
       prot_valid <= build_valid;
       prot_payload <= build_payload;
       prot_all_data <= build_all_data;
+      prot_fmt <= build_fmt;
+      prot_sz <= flit_has_data && flit_sz;
+      prot_be <= flit_has_data && flit_be;
       owed_zero <= (tx_owed.size() == 0);
     end
   end
@@ -524,6 +605,34 @@ module llctl_end
     end
   end
 
+  // Take the messages and chunks of an accepted 256-byte flit in slot order
+  task automatic take_flit256(logic [Flit256Width-1:0] flit);
+    flit256_hdr_t hdr;
+    hdr = flit256_hdr_t'(flit[TrailerUnit*SlotWidth+:SlotWidth]);
+    protocol_flits++;
+    for (int s = 0; s < Flit256Slots; s++) begin
+      logic [SlotWidth-1:0] slot;
+      slot = flit[s*SlotWidth+:SlotWidth];
+      if (rx_owed.size() != 0 && !(hdr.fmt[s] inside {SF_DATA, SF_BE})) begin
+        errors++;
+        $error("end %0d: slot %0d has format %0d with %0d chunks owed", EndId, s, hdr.fmt[s],
+               rx_owed.size());
+      end
+      if (hdr.fmt[s] == SF_DATA || hdr.fmt[s] == SF_BE) begin
+        take_chunk(slot, hdr.fmt[s], 1);
+      end else if (hdr.fmt[s] == SF_MSG) begin
+        for (int h = 0; h < MsgsPerSlot; h++) begin
+          msg_t m;
+          m = msg_t'(slot[h*MsgWidth+:MsgWidth]);
+          if (m.cls != MC_NONE) take_header(m, hdr.sz, hdr.be);
+        end
+      end else if (slot != '0) begin
+        errors++;
+        $error("end %0d: empty slot %0d is not zero", EndId, s);
+      end
+    end
+  endtask
+
   // Count link events
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -535,7 +644,8 @@ module llctl_end
       if (ret_llcrd_take && u_llctl.ack_count_q > SeqCountWidth'(u_llr.eseq_q)) wrap_acks++;
       if (llr_corr.phy_reinit) reinits++;
       if (grant) sessions++;
-      if (llr_wr_valid && u_llr.wr_ptr_q == SeqWidth'(LlrbDepth - 1)) wraps++;
+      if (!Flit256 && llr_wr_valid && u_llr.wr_ptr_q == SeqWidth'(LlrbDepth - 1)) wraps++;
+      if (Flit256 && llr_wr_commit && u_llr.wr_ptr_q == u_llr.last_seq) wraps++;
       if (llctl_uncorr.valid && llctl_uncorr.cause == UE_FAR_RESET) begin
         far_resets++;
         $display("%0t end %0d: far end announced a fresh link layer", $time, EndId);

@@ -1,6 +1,7 @@
 +incdir+${JY_ROOT}/rtl/common
 ${JY_ROOT}/rtl/pkg/jy_pkg.sv
 ${JY_ROOT}/rtl/pkg/jy_reg_pkg.sv
+${JY_ROOT}/rtl/link/jy_fec_pkg.sv
 ${JY_ROOT}/rtl/common/jy_ram_pkg.sv
 -f ${JY_ROOT}/rtl/common/macros/macros.f
 ${JY_ROOT}/rtl/common/jy_ram_1p_macro.sv
@@ -14,6 +15,8 @@ ${JY_ROOT}/dv/unit/llctl/llctl_end.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_small.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_llrb64.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl256.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl256_nocache.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_fields.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_fields_nocache.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_fields_host.sv

@@ -49,8 +49,11 @@ module tb_llctl
     .drained_i  (drained[0]),
     .far_fresh_i(far_fresh[0]),
     .take_i     (take[0]),
+    .take_beat_i('0),
     .tx_valid_o (tx_valid[0]),
     .tx_flit_o  (tx_flit[0]),
+    .tx_beat_o  (),
+    .tx_retry_o (),
     .rx_valid_i (rx_valid[0]),
     .rx_flit_i  (rx_flit[0]),
     .csr_ctrl_i (csr)
@@ -66,8 +69,11 @@ module tb_llctl
     .drained_i  (drained[1]),
     .far_fresh_i(far_fresh[1]),
     .take_i     (take[1]),
+    .take_beat_i('0),
     .tx_valid_o (tx_valid[1]),
     .tx_flit_o  (tx_flit[1]),
+    .tx_beat_o  (),
+    .tx_retry_o (),
     .rx_valid_i (rx_valid[1]),
     .rx_flit_i  (rx_flit[1]),
     .csr_ctrl_i (csr_b)

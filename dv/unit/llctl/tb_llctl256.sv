@@ -1,0 +1,557 @@
+// Link layer unit test with 256-byte flits, two ends back to back at the beat level
+
+`timescale 1ns / 1ps
+
+module tb_llctl256
+  import jy_pkg::*;
+  import jy_reg_pkg::*;
+  import jy_fec_pkg::*;
+#(
+  parameter int unsigned LlrbDepth = 256,
+  parameter bit          CacheEnB = 1'b1
+);
+
+  localparam int unsigned WireCycles = 44;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned SettleCycles = 3000;
+  localparam int unsigned RetrainCycles = 200;
+  localparam int unsigned HoldCycles = 4000;
+  localparam int unsigned Beats = BeatsPerFlit256;
+
+  logic                                  clk;
+  logic                                  rst_n;
+  logic                                  phy_up;
+  logic        [1:0]                     drained;
+  logic        [1:0]                     far_fresh;
+  csr_ctrl_t                             csr;
+  csr_ctrl_t                             csr_b;
+
+  logic        [1:0][               2:0] take;
+  logic        [1:0][BeatIndexWidth-1:0] take_beat;
+  logic        [1:0]                     tx_valid;
+  logic        [1:0][     FlitWidth-1:0] tx_flit;
+  logic        [1:0][BeatIndexWidth-1:0] tx_beat;
+  logic        [1:0]                     tx_retry;
+  logic        [1:0]                     rx_valid;
+  logic        [1:0][     FlitWidth-1:0] rx_flit;
+
+  string                                 scenario;
+  int unsigned                           cycle = 0;
+  bit                                    x8;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  llctl_end #(
+    .LlrbDepth(LlrbDepth),
+    .EndId    (0),
+    .Flit256  (1'b1)
+  ) end_a (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .phy_up_i   (phy_up),
+    .drained_i  (drained[0]),
+    .far_fresh_i(far_fresh[0]),
+    .take_i     (take[0]),
+    .take_beat_i(take_beat[0]),
+    .tx_valid_o (tx_valid[0]),
+    .tx_flit_o  (tx_flit[0]),
+    .tx_beat_o  (tx_beat[0]),
+    .tx_retry_o (tx_retry[0]),
+    .rx_valid_i (rx_valid[0]),
+    .rx_flit_i  (rx_flit[0]),
+    .csr_ctrl_i (csr)
+  );
+
+  llctl_end #(
+    .LlrbDepth(LlrbDepth),
+    .EndId    (1),
+    .Flit256  (1'b1),
+    .CacheEn  (CacheEnB)
+  ) end_b (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .phy_up_i   (phy_up),
+    .drained_i  (drained[1]),
+    .far_fresh_i(far_fresh[1]),
+    .take_i     (take[1]),
+    .take_beat_i(take_beat[1]),
+    .tx_valid_o (tx_valid[1]),
+    .tx_flit_o  (tx_flit[1]),
+    .tx_beat_o  (tx_beat[1]),
+    .tx_retry_o (tx_retry[1]),
+    .rx_valid_i (rx_valid[1]),
+    .rx_flit_i  (rx_flit[1]),
+    .csr_ctrl_i (csr_b)
+  );
+
+  // Take every cycle at x16 and every other cycle at x8, beats counted from the start of data
+  bit          data_on;
+  bit          stop_take;
+  int unsigned take_count[2];
+  int unsigned half[2];
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int e = 0; e < 2; e++) begin
+      logic lead;
+      half[e] = data_on ? half[e] + 1 : 0;
+      lead = data_on && !stop_take && (!x8 || half[e] % 2 == 1);
+      take[e][0] <= take[e][1];
+      take[e][1] <= take[e][2];
+      take[e][2] <= lead;
+      take_beat[e] <= BeatIndexWidth'(take_count[e]);
+      if (lead) take_count[e] = take_count[e] + 1;
+      if (!data_on) take_count[e] = 0;
+    end
+  end
+
+  // Seal each flit as the FEC does, from the beats the lane transmitter takes
+  logic [1:0][Flit256Width-1:0] tx_held;
+
+  function automatic logic [BeatWidth-1:0] seal_beat(int e, logic [BeatWidth-1:0] beat,
+                                                     logic [BeatIndexWidth-1:0] index,
+                                                     logic retry);
+    logic [Flit256Width-1:0] flit;
+    tx_held[e][int'(index)*BeatWidth+:BeatWidth] = beat;
+    if (index != BeatIndexWidth'(Beats - 1)) return beat;
+    flit = flit_seal(tx_held[e], retry);
+    return flit[(Beats-1)*BeatWidth+:BeatWidth];
+  endfunction
+
+  // Channels with wire delay, a hold and error injection
+  typedef struct {
+    int unsigned               due;
+    logic [BeatIndexWidth-1:0] index;
+    logic [BeatWidth-1:0]      beat;
+  } wire_beat_t;
+
+  wire_beat_t  channel     [2][$];
+  int unsigned last_due    [2];
+  int unsigned hold_until  [2];
+  int unsigned flits_sent  [2];
+  int unsigned retryable   [2];
+  int unsigned inits_sent  [2];
+  int unsigned reqs_sent   [2];
+  int unsigned acks_sent   [2];
+  int unsigned corrupted = 0;
+  int unsigned error_every = 0;
+  bit          corrupt_next[2];
+  logic [BeatWidth-1:0] flit_beats[2][Beats];
+
+  // Break two bytes of one codeword, which no correction can repair
+  function automatic logic [BeatWidth-1:0] break_beat(logic [BeatWidth-1:0] beat);
+    corrupted++;
+    beat[7:0] = beat[7:0] ^ 8'h21;
+    beat[39:32] = beat[39:32] ^ 8'h84;
+    return beat;
+  endfunction
+
+  // Decide the error of a whole flit once its last beat is known
+  task automatic inject(int e, logic [Flit256Width-1:0] flit, ref bit bad);
+    logic [SlotWidth-1:0] trailer;
+    logic                 marked;
+    retry_req_slot_t      slot;
+    trailer = flit[TrailerUnit*SlotWidth+:SlotWidth];
+    marked = (flit[Crc64Bytes*8+:Crc64Width] == (flit_crc64(flit) ^ RetryCrc64Mark));
+    slot = retry_req_slot_t'(trailer);
+    bad = 1'b0;
+    flits_sent[e]++;
+    if (!marked) begin
+      retryable[e]++;
+      if (trailer[0] && slot.ctype == CT_INIT) begin
+        inits_sent[e]++;
+        if (e == 0 && scenario == "init_corrupt" && inits_sent[e] == 1) bad = 1'b1;
+      end
+      if (error_every != 0 && $urandom_range(error_every - 1) == 0) bad = 1'b1;
+      if (e == 0 && scenario inside {"lost_req", "ack_crc"} && retryable[e] == 40) bad = 1'b1;
+      if (e == 0 && scenario == "wrap_ack" && retryable[e] == 2 * (Flit256Wrap + 1) + 2) bad = 1'b1;
+    end else if (slot.subtype == RT_REQ) begin
+      reqs_sent[e]++;
+      if (e == 1 && scenario == "lost_req" && reqs_sent[e] == 1) bad = 1'b1;
+    end else if (slot.subtype == RT_ACK) begin
+      acks_sent[e]++;
+      if (e == 0 && scenario == "ack_crc" && acks_sent[e] == 1) bad = 1'b1;
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (!phy_up) begin
+      for (int e = 0; e < 2; e++) channel[e].delete();
+    end
+    for (int e = 0; e < 2; e++) begin
+      wire_beat_t w;
+      if (tx_valid[e] && phy_up) begin
+        logic [BeatWidth-1:0] sealed;
+        sealed = seal_beat(e, tx_flit[e][BeatWidth-1:0], tx_beat[e], tx_retry[e]);
+        flit_beats[e][int'(tx_beat[e])] = sealed;
+        if (tx_beat[e] == BeatIndexWidth'(Beats - 1)) begin
+          bit bad;
+          logic [Flit256Width-1:0] flit;
+          for (int m = 0; m < Beats; m++) flit[m*BeatWidth+:BeatWidth] = flit_beats[e][m];
+          inject(e, flit, bad);
+          if (bad) flit_beats[e][1] = break_beat(flit_beats[e][1]);
+
+          // Drop a Retry.Idle while the channel is behind, so that a hold ends
+          if (tx_retry[e] && flit[TrailerUnit*SlotWidth+8+:4] == RT_IDLE &&
+              last_due[e] > cycle + WireCycles) begin
+            continue;
+          end
+          for (int m = 0; m < Beats; m++) begin
+            w.index = BeatIndexWidth'(m);
+            w.beat = flit_beats[e][m];
+            w.due = cycle + WireCycles - (Beats - 1 - m);
+            if (w.due < hold_until[e]) w.due = hold_until[e];
+            if (w.due <= last_due[e]) w.due = last_due[e] + 1;
+            last_due[e] = w.due;
+            channel[e].push_back(w);
+          end
+        end
+      end
+    end
+  end
+
+  // Receive beats, check the whole flit and hand it to the receive decode
+  // The receive decode takes 528-bit flits, so each checked flit reaches it in that form: a
+  // control flit as its control slot, a protocol flit as an LLCRD with the trailer's
+  // acknowledgment and credits, whose messages reach the unpacker when the flit is accepted.
+  logic [Flit256Width-1:0] rx_held [2];
+  int unsigned             rx_next [2];
+  logic [Flit256Width-1:0] rx_prot [2];
+  bit                      rx_is_prot[2];
+  int unsigned             dropped_partial = 0;
+
+  function automatic logic [FlitWidth-1:0] as_528(int e, logic [Flit256Width-1:0] flit);
+    logic [SlotWidth-1:0]    trailer;
+    logic [PayloadWidth-1:0] payload;
+    logic                    plain;
+    logic                    marked;
+    flit256_hdr_t            hdr;
+    llcrd_slot_t             llcrd;
+    trailer = flit[TrailerUnit*SlotWidth+:SlotWidth];
+    plain = (flit[Crc64Bytes*8+:Crc64Width] == flit_crc64(flit));
+    marked = (flit[Crc64Bytes*8+:Crc64Width] == (flit_crc64(flit) ^ RetryCrc64Mark));
+    rx_is_prot[e] = 1'b0;
+    payload = '0;
+    if (flit_check_bytes(flit) != flit[(Crc64Bytes+8)*8+:FecCheckBytes*8] || !(plain || marked))
+      return {~crc16(payload), payload};
+    if (trailer[0] || marked) begin
+      payload[SlotWidth-1:0] = trailer;
+      if (flit[TrailerUnit*SlotWidth-1:0] != '0) payload[SlotWidth] = 1'b1;
+      return {crc16(payload) ^ (marked ? RetryCrcMark : '0), payload};
+    end
+    hdr = flit256_hdr_t'(trailer);
+    if (hdr.rsvd_lo || hdr.rsvd_hi != '0 || hdr.rsvd_fmt != '0 || hdr.rsvd_top != '0) begin
+      end_a.errors++;
+      $error("tb_llctl256: reserved trailer bits set in a flit to end %0d", 1 - e);
+    end
+    llcrd = '0;
+    llcrd.ftype = 1'b1;
+    llcrd.ctype = CT_LLCRD;
+    llcrd.subtype = LlcrdSubAck;
+    llcrd.marker = CtlMarker;
+    llcrd.ak = hdr.ack[3];
+    llcrd.ack = {hdr.ack[7:4], 1'b0, hdr.ack[2:0]};
+    llcrd.crd = hdr.crd;
+    payload[SlotWidth-1:0] = llcrd;
+    rx_prot[e] = flit;
+    rx_is_prot[e] = 1'b1;
+    return {crc16(payload), payload};
+  endfunction
+
+  always @(negedge clk) begin
+    for (int e = 0; e < 2; e++) begin
+      rx_valid[1-e] = 1'b0;
+      if (!phy_up) begin
+        if (rx_next[e] != 0) dropped_partial++;
+        rx_next[e] = 0;
+      end
+      if (channel[e].size() != 0 && channel[e][0].due <= cycle) begin
+        wire_beat_t w;
+        w = channel[e].pop_front();
+        if (int'(w.index) != rx_next[e]) begin
+          dropped_partial++;
+          rx_next[e] = 0;
+        end
+        if (int'(w.index) == rx_next[e]) begin
+          rx_held[e][int'(w.index)*BeatWidth+:BeatWidth] = w.beat;
+          rx_next[e] = (rx_next[e] + 1) % Beats;
+          if (rx_next[e] == 0) begin
+            rx_valid[1-e] = 1'b1;
+            rx_flit[1-e] = as_528(e, rx_held[e]);
+          end
+        end
+      end
+    end
+  end
+
+  // Pass the messages of an accepted protocol flit on
+  always @(negedge clk) begin
+    #0.5;
+    if (rx_valid[1] && rx_is_prot[0] && end_b.u_llctl.rx_accept) end_b.take_flit256(rx_prot[0]);
+    if (rx_valid[0] && rx_is_prot[1] && end_a.u_llctl.rx_accept) end_a.take_flit256(rx_prot[1]);
+  end
+
+  // Count what the scenarios need
+  int unsigned finish_beats[Beats];
+  int unsigned idle_with_returns = 0;
+  int unsigned reserve_returns = 0;
+  int unsigned return_only = 0;
+  int unsigned wrap_acks = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (end_a.u_llctl.step_finish) finish_beats[end_a.u_llctl.next_beat_q]++;
+      if (end_b.u_llctl.step_finish) finish_beats[end_b.u_llctl.next_beat_q]++;
+      if (end_a.u_llctl.beat_load && end_a.u_llctl.beat_last &&
+          end_a.u_llctl.beat_source == SRC_PROTOCOL && !end_a.u_llctl.beat_retryable &&
+          end_a.u_llctl.returns_due) begin
+        idle_with_returns++;
+        if (idle_with_returns == 1)
+          $display("tb_llctl256: a sends Retry.Idle with %0d acknowledgments owed, %0d free, credits %0d",
+                   end_a.u_llctl.ack_count_q, end_a.llr_free, end_a.ret_pending);
+      end
+      if (end_a.u_llctl.trailer_send && !end_a.u_llctl.flit_content) begin
+        return_only++;
+        if (end_a.llr_free < 4) reserve_returns++;
+      end
+      if (end_b.u_llctl.trailer_send && !end_b.u_llctl.flit_content &&
+          end_b.u_llctl.ack_count_q > SeqCountWidth'(end_b.u_llr.eseq_q)) begin
+        wrap_acks++;
+      end
+    end
+  end
+
+  // Stop the stream at a given beat position of end a, then retrain
+  int unsigned retrains = 0;
+  task automatic retrain_at(int unsigned position);
+    wait (end_a.u_llctl.flit_open_q && end_a.u_llctl.flit_source_q == SRC_PROTOCOL &&
+          end_a.u_llctl.flit_content_q);
+    @(posedge clk);
+    #0.1;
+    while (!(take[0][2] && take_beat[0] == BeatIndexWidth'(position))) begin
+      @(posedge clk);
+      #0.1;
+    end
+    stop_take = 1'b1;
+    @(posedge clk);
+    #0.2 phy_up = 1'b0;
+    data_on = 1'b0;
+    retrains++;
+    $display("tb_llctl256: stream stopped after beat %0d at cycle %0d", position, cycle);
+    repeat (RetrainCycles) @(posedge clk);
+    #0.2 stop_take = 1'b0;
+    phy_up = 1'b1;
+    data_on = 1'b1;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
+    wait (rst_n && end_a.u_llctl.ll_active_o && end_b.u_llctl.ll_active_o);
+    if (scenario == "stop_beat") begin
+      for (int unsigned position = 0; position < Beats; position++) begin
+        repeat (300 + 97 * position) @(posedge clk);
+        retrain_at(position);
+        wait (end_a.u_llctl.ll_active_o && end_a.u_llr.normal_o && end_b.u_llr.normal_o);
+      end
+    end
+    // Fill end a's replay buffer, then let end b send so that end a owes acknowledgments
+    if (scenario == "fr4") begin
+      repeat (200) @(posedge clk);
+      hold_until[0] = cycle + HoldCycles;
+      $display("tb_llctl256: direction a to b held until cycle %0d", hold_until[0]);
+      wait (end_a.llr_free <= 4);
+      $display("tb_llctl256: a has %0d free entries at cycle %0d, b starts sending", end_a.llr_free,
+               cycle);
+      for (int c = 0; c < NumClasses; c++) end_b.send_limit[c] = end_a.send_limit[c];
+    end
+  end
+
+  // Run
+  initial begin
+    int unsigned msgs;
+    int unsigned wait_cycles;
+    int unsigned failures;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
+    if (!$value$plusargs("msgs=%d", msgs)) msgs = 400;
+    if (!$value$plusargs("x8=%d", x8)) x8 = 1'b0;
+    if (!$value$plusargs("error_every=%d", error_every)) error_every = 0;
+    $display("tb_llctl256: scenario %s, %0d messages per class, replay buffer %0d rows, %s",
+             scenario, msgs, LlrbDepth, x8 ? "x8" : "x16");
+
+    csr = '0;
+    csr.ack_force_threshold = AckForceDefault;
+    csr.flush_timer = FlushTimerDefault;
+    csr.rx_credits[CiCacheReq] = CrdCacheReqDefault;
+    csr.rx_credits[CiCacheRsp] = CrdCacheRspDefault;
+    csr.rx_credits[CiCacheData] = CrdCacheDataDefault;
+    csr.rx_credits[CiMemReqRsp] = CrdMemReqRspDefault;
+    csr.rx_credits[CiMemData] = CrdMemDataDefault;
+    csr_b = csr;
+    take = '0;
+    take_beat = '0;
+    rx_valid = '0;
+    rx_flit = '0;
+    data_on = 1'b0;
+    stop_take = 1'b0;
+    for (int e = 0; e < 2; e++) begin
+      take_count[e] = 0;
+      half[e] = 0;
+      last_due[e] = 0;
+      hold_until[e] = 0;
+      flits_sent[e] = 0;
+      retryable[e] = 0;
+      inits_sent[e] = 0;
+      reqs_sent[e] = 0;
+      acks_sent[e] = 0;
+      rx_next[e] = 0;
+      rx_is_prot[e] = 1'b0;
+      tx_held[e] = '0;
+    end
+    for (int m = 0; m < Beats; m++) finish_beats[m] = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      bit cache_off;
+      cache_off = !CacheEnB && index_is_cache(c);
+      end_a.send_limit[c] = (c == CiCacheRsp || cache_off) ? 0 : msgs;
+      end_b.send_limit[c] = (scenario inside {"wrap_ack", "fr4"}) ? 0 : end_a.send_limit[c];
+      end_a.sent[c] = 0;
+      end_b.sent[c] = 0;
+      end_a.received[c] = 0;
+      end_b.received[c] = 0;
+      end_a.held[c] = 0;
+      end_b.held[c] = 0;
+    end
+
+    // Free receive entries slowly, so that credit returns build up while the far end holds
+    if (scenario == "fr4") end_a.free_percent = 2;
+
+    // Acknowledge by the threshold alone, so that it fires as the sequence wraps
+    if (scenario == "wrap_ack") csr_b.flush_timer = '1;
+
+    rst_n = 1'b0;
+    phy_up = 1'b0;
+    drained = 2'b11;
+    far_fresh = 2'b00;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+    @(posedge clk);
+    #0.2 phy_up = 1'b1;
+    data_on = 1'b1;
+    $display("tb_llctl256: link up at cycle %0d", cycle);
+
+    wait (end_a.u_llctl.ll_active_o && end_b.u_llctl.ll_active_o);
+    $display("tb_llctl256: both ends active at cycle %0d", cycle);
+
+    wait_cycles = 0;
+    while (!(end_a.done() && end_b.done() && all_received() &&
+             (scenario != "stop_beat" || retrains == Beats)) && wait_cycles < WatchdogCycles) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles % 5000 == 0) begin
+        $display("tb_llctl256: cycle %0d, a sent %0d received %0d, b sent %0d received %0d",
+                 cycle, total(end_a.sent), total(end_a.received), total(end_b.sent),
+                 total(end_b.received));
+      end
+    end
+    if (wait_cycles >= WatchdogCycles)
+      $fatal(1, "tb_llctl256: watchdog after %0d cycles", WatchdogCycles);
+    $display("tb_llctl256: traffic complete at cycle %0d, settling", cycle);
+    repeat (SettleCycles) @(negedge clk);
+    failures = 0;
+    check_results(failures);
+    if (failures == 0) $display("TEST PASSED");
+    else $error("tb_llctl256: %0d failures", failures);
+    $finish;
+  end
+
+  function automatic int unsigned total(int unsigned counts[NumClasses]);
+    int unsigned sum = 0;
+    for (int c = 0; c < NumClasses; c++) sum += counts[c];
+    return sum;
+  endfunction
+
+  function automatic bit all_received();
+    for (int c = 0; c < NumClasses; c++) begin
+      if (end_b.received[c] != end_a.send_limit[c] || end_a.received[c] != end_b.send_limit[c])
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_results(ref int unsigned failures);
+    $display("tb_llctl256: a sent %0d flits (%0d retryable), b sent %0d (%0d retryable)",
+             flits_sent[0], retryable[0], flits_sent[1], retryable[1]);
+    $display("tb_llctl256: a received %0d protocol flits, b received %0d",
+             end_a.protocol_flits, end_b.protocol_flits);
+    $display("tb_llctl256: Retry.Req a %0d b %0d, timeouts a %0d b %0d, %0d flits corrupted",
+             end_a.retry_reqs, end_b.retry_reqs, end_a.retry_timeouts, end_b.retry_timeouts,
+             corrupted);
+    $display("tb_llctl256: a wrapped %0d times, %0d partial flits dropped, finished beats %0d %0d %0d %0d",
+             end_a.wraps, dropped_partial, finish_beats[0], finish_beats[1], finish_beats[2],
+             finish_beats[3]);
+    $display("tb_llctl256: a sent %0d flits of returns only, %0d from the reserve, %0d Retry.Idle with returns owed",
+             return_only, reserve_returns, idle_with_returns);
+    failures += end_a.errors + end_b.errors + end_a.uncorr_seen + end_b.uncorr_seen;
+    if (!end_a.u_llctl.ll_active_o || !end_b.u_llctl.ll_active_o) begin
+      failures++;
+      $error("tb_llctl256: link not active at the end");
+    end
+    if (end_a.u_llr.unacked_q > 1 || end_b.u_llr.unacked_q > 1) begin
+      failures++;
+      $error("tb_llctl256: acknowledgments not flushed (%0d, %0d)", end_a.u_llr.unacked_q,
+             end_b.u_llr.unacked_q);
+    end
+    if (!(scenario inside {"stop_beat", "lost_req"}) &&
+        (end_a.retry_reqs_rcvd != end_b.retry_reqs || end_b.retry_reqs_rcvd != end_a.retry_reqs)) begin
+      failures++;
+      $error("tb_llctl256: Retry.Req received %0d and %0d, sent by the far end %0d and %0d",
+             end_a.retry_reqs_rcvd, end_b.retry_reqs_rcvd, end_b.retry_reqs, end_a.retry_reqs);
+    end
+    if ((scenario inside {"crc", "init_corrupt", "lost_req", "ack_crc", "wrap_ack"}) &&
+        (end_b.retry_reqs == 0 || corrupted == 0)) begin
+      failures++;
+      $error("tb_llctl256: no retry seen");
+    end
+    if (scenario inside {"basic", "fr4", "omitted_class"} && (corrupted != 0 ||
+        end_a.retry_reqs != 0 || end_b.retry_reqs != 0)) begin
+      failures++;
+      $error("tb_llctl256: unexpected retry");
+    end
+    if (scenario inside {"lost_req", "ack_crc"} && (end_b.retry_timeouts == 0 || end_b.retry_reqs < 2)) begin
+      failures++;
+      $error("tb_llctl256: expected a timeout and a second Retry.Req");
+    end
+    if (scenario == "init_corrupt" && end_a.u_llr.echo_q != '0) begin
+      failures++;
+      $error("tb_llctl256: expected the replay from sequence number 0");
+    end
+    if (scenario == "wrap_ack" && (end_a.wraps < 2 || wrap_acks == 0)) begin
+      failures++;
+      $error("tb_llctl256: expected sequence wraps and an acknowledgment across one");
+    end
+    if (scenario == "stop_beat") begin
+      if (retrains != Beats) begin
+        failures++;
+        $error("tb_llctl256: expected %0d stops", Beats);
+      end
+      for (int m = 1; m < Beats; m++) begin
+        if (finish_beats[m] == 0) begin
+          failures++;
+          $error("tb_llctl256: beat %0d never finished without a take", m);
+        end
+      end
+    end
+    if (scenario == "fr4" && (reserve_returns == 0 || idle_with_returns == 0)) begin
+      failures++;
+      $error("tb_llctl256: expected returns from the reserve and Retry.Idle with returns owed");
+    end
+    if (scenario == "omitted_class") begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (index_is_cache(c) && end_b.u_credit.tx_count_o[c] != '0) begin
+          failures++;
+          $error("tb_llctl256: end b counts credits of omitted class %0d", c);
+        end
+      end
+    end
+  endtask
+
+endmodule
