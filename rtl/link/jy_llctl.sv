@@ -25,6 +25,14 @@ module jy_llctl
     input  logic                                                  drained_i,
     input  logic                                                  rx_flit_valid_i,
     input  logic          [    FlitWidth-1:0]                     rx_flit_i,
+    input  logic                                                  rx_beat_valid_i,
+    input  logic          [ BeatIndexWidth-1:0]                   rx_beat_index_i,
+    input  logic                                                  rx_beat_last_i,
+    input  logic          [      BeatWidth-1:0]                   rx_beat_data_i,
+    input  logic          [      SlotWidth-1:0]                   rx_beat_trailer_i,
+    input  logic                                                  rx_beat_retry_i,
+    input  logic                                                  rx_beat_slots_zero_i,
+    input  logic                                                  rx_beat_bad_i,
     output logic                                                  tx_flit_valid_o,
     output logic          [    FlitWidth-1:0]                     tx_flit_o,
     output logic          [ BeatIndexWidth-1:0]                   tx_beat_o,
@@ -44,6 +52,9 @@ module jy_llctl
     output logic          [ PayloadWidth-1:0]                     up_payload_o,
     output logic                                                  up_all_data_o,
     output logic          [    OwedWidth-1:0]                     up_owed_o,
+    output slot_fmt_e     [   SlotsPerBeat-1:0]                   up_fmt_o,
+    output logic                                                  up_sz_o,
+    output logic                                                  up_be_o,
     output logic                                                  credit_rx_valid_o,
     output logic          [   NumClasses-1:0][   CreditWidth-1:0] credit_rx_o,
     input  logic          [   NumClasses-1:0][HdrCreditWidth-1:0] credit_ret_hdr_i,
@@ -151,12 +162,6 @@ module jy_llctl
   logic          [     AckWidth-1:0] rx_ack_count;
   logic                              rx_crc_event;
   uncorr_event_t                     rx_uncorr;
-  // Beat formats and sizes for the unpacker, which only the 256-byte flit mode reads
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_fmt_e     [ SlotsPerBeat-1:0] rx_up_fmt;
-  logic                              rx_up_sz;
-  logic                              rx_up_be;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   jy_llctl_rx #(
       .Role   (Role),
@@ -167,17 +172,17 @@ module jy_llctl
       .clear_i         (llr_clear_o),
       .enable_i        (state_q != LL_ERROR && !down_entry_q),
       .init_only_i     (state_q == LL_DOWN),
-      .flit256_i       (1'b0),
+      .flit256_i       (flit256_i),
       .flit_valid_i    (rx_flit_valid_i),
       .flit_i          (rx_flit_i),
-      .beat_valid_i    (1'b0),
-      .beat_index_i    ('0),
-      .beat_last_i     (1'b0),
-      .beat_data_i     ('0),
-      .beat_trailer_i  ('0),
-      .beat_retry_i    (1'b0),
-      .beat_slots_zero_i(1'b0),
-      .beat_bad_i      (1'b0),
+      .beat_valid_i    (rx_beat_valid_i),
+      .beat_index_i    (rx_beat_index_i),
+      .beat_last_i     (rx_beat_last_i),
+      .beat_data_i     (rx_beat_data_i),
+      .beat_trailer_i  (rx_beat_trailer_i),
+      .beat_retry_i    (rx_beat_retry_i),
+      .beat_slots_zero_i(rx_beat_slots_zero_i),
+      .beat_bad_i      (rx_beat_bad_i),
       .discard_i       (rx_discard_i),
       .ack_room_i      (ack_room_i),
       .good_o          (rx_good),
@@ -198,9 +203,9 @@ module jy_llctl
       .up_payload_o    (up_payload_o),
       .up_all_data_o   (up_all_data_o),
       .up_owed_o       (up_owed_o),
-      .up_fmt_o        (rx_up_fmt),
-      .up_sz_o         (rx_up_sz),
-      .up_be_o         (rx_up_be),
+      .up_fmt_o        (up_fmt_o),
+      .up_sz_o         (up_sz_o),
+      .up_be_o         (up_be_o),
       .class_absent_o  (class_absent_o),
       .crc_event_o     (rx_crc_event),
       .uncorr_event_o  (rx_uncorr)

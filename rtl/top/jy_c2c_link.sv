@@ -84,6 +84,9 @@ module jy_c2c_link
   logic [BeatIndexWidth-1:0]              tx_beat;
   logic                                   tx_retry;
   logic [BeatIndexWidth-1:0]              pack_beat;
+  slot_fmt_e [SlotsPerBeat-1:0]           up_fmt;
+  logic                                   up_sz;
+  logic                                   up_be;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                   llr_wr_commit;
 
@@ -221,6 +224,14 @@ module jy_c2c_link
     .drained_i              (drained_i),
     .rx_flit_valid_i        (rx_flit_valid),
     .rx_flit_i              (rx_flit),
+    .rx_beat_valid_i        (1'b0),
+    .rx_beat_index_i        ('0),
+    .rx_beat_last_i         (1'b0),
+    .rx_beat_data_i         ('0),
+    .rx_beat_trailer_i      ('0),
+    .rx_beat_retry_i        (1'b0),
+    .rx_beat_slots_zero_i   (1'b0),
+    .rx_beat_bad_i          (1'b0),
     .tx_flit_valid_o        (tx_flit_valid),
     .tx_flit_o              (tx_flit),
     .tx_beat_o              (tx_beat),
@@ -240,6 +251,9 @@ module jy_c2c_link
     .up_payload_o           (up_payload),
     .up_all_data_o          (up_all_data),
     .up_owed_o              (up_owed),
+    .up_fmt_o               (up_fmt),
+    .up_sz_o                (up_sz),
+    .up_be_o                (up_be),
     .credit_rx_valid_o      (credit_rx_valid),
     .credit_rx_o            (credit_rx),
     .credit_ret_hdr_i       (credit_ret_hdr),

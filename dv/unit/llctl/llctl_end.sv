@@ -24,6 +24,14 @@ module llctl_end
   output logic                      tx_retry_o,
   input  logic                      rx_valid_i,
   input  logic      [FlitWidth-1:0] rx_flit_i,
+  input  logic                      rx_beat_valid_i,
+  input  logic [BeatIndexWidth-1:0] rx_beat_index_i,
+  input  logic                      rx_beat_last_i,
+  input  logic      [BeatWidth-1:0] rx_beat_data_i,
+  input  logic      [SlotWidth-1:0] rx_beat_trailer_i,
+  input  logic                      rx_beat_retry_i,
+  input  logic                      rx_beat_slots_zero_i,
+  input  logic                      rx_beat_bad_i,
   input  csr_ctrl_t                 csr_ctrl_i
 );
 
@@ -60,6 +68,9 @@ module llctl_end
   logic          [ PayloadWidth-1:0]                     up_payload;
   logic                                                  up_all_data;
   logic          [    OwedWidth-1:0]                     up_owed;
+  slot_fmt_e     [ SlotsPerBeat-1:0]                     up_fmt;
+  logic                                                  up_sz;
+  logic                                                  up_be;
   logic                                                  credit_rx_valid;
   logic          [   NumClasses-1:0][   CreditWidth-1:0] credit_rx;
   logic          [   NumClasses-1:0][HdrCreditWidth-1:0] ret_hdr;
@@ -121,6 +132,14 @@ module llctl_end
     .drained_i              (drained_i),
     .rx_flit_valid_i        (rx_valid_i),
     .rx_flit_i              (rx_flit_i),
+    .rx_beat_valid_i        (rx_beat_valid_i),
+    .rx_beat_index_i        (rx_beat_index_i),
+    .rx_beat_last_i         (rx_beat_last_i),
+    .rx_beat_data_i         (rx_beat_data_i),
+    .rx_beat_trailer_i      (rx_beat_trailer_i),
+    .rx_beat_retry_i        (rx_beat_retry_i),
+    .rx_beat_slots_zero_i   (rx_beat_slots_zero_i),
+    .rx_beat_bad_i          (rx_beat_bad_i),
     .tx_flit_valid_o        (tx_valid_o),
     .tx_flit_o              (tx_flit_o),
     .tx_beat_o              (tx_beat_o),
@@ -140,6 +159,9 @@ module llctl_end
     .up_payload_o           (up_payload),
     .up_all_data_o          (up_all_data),
     .up_owed_o              (up_owed),
+    .up_fmt_o               (up_fmt),
+    .up_sz_o                (up_sz),
+    .up_be_o                (up_be),
     .credit_rx_valid_o      (credit_rx_valid),
     .credit_rx_o            (credit_rx),
     .credit_ret_hdr_i       (ret_hdr),
@@ -348,6 +370,7 @@ module llctl_end
   logic                                     flit_be;
   logic                                     flit_has_data;
   int unsigned                              beats_built = 0;
+  int unsigned                              beats_taken = 0;
 
   always @(negedge clk_i) begin
     tx_take = '0;
@@ -564,7 +587,14 @@ module llctl_end
         resync[i] = 1'b1;
       end
     end else begin
-      if (up_valid) begin
+      if (up_valid && Flit256) begin
+        if (int'(up_owed) != rx_owed.size()) begin
+          errors++;
+          $error("end %0d: owed %0d at a beat, expected %0d", EndId, up_owed, rx_owed.size());
+        end
+        take_beat256(up_payload, up_fmt, up_sz, up_be);
+      end
+      if (up_valid && !Flit256) begin
         flit_hdr_t hdr;
         hdr = flit_hdr_t'(up_payload[FlitHdrWidth-1:0]);
         if (int'(up_owed) != rx_owed.size()) begin
@@ -605,32 +635,43 @@ module llctl_end
     end
   end
 
+  // Take one slot of a 256-byte flit under the owed rules
+  task automatic take_slot256(logic [SlotWidth-1:0] slot, slot_fmt_e fmt, logic sz, logic be,
+                              int unsigned index);
+    if (rx_owed.size() != 0 && !(fmt inside {SF_DATA, SF_BE})) begin
+      errors++;
+      $error("end %0d: slot %0d has format %0d with %0d chunks owed", EndId, index, fmt,
+             rx_owed.size());
+    end
+    if (fmt == SF_DATA || fmt == SF_BE) begin
+      take_chunk(slot, fmt, 1);
+    end else if (fmt == SF_MSG) begin
+      for (int h = 0; h < MsgsPerSlot; h++) begin
+        msg_t m;
+        m = msg_t'(slot[h*MsgWidth+:MsgWidth]);
+        if (m.cls != MC_NONE) take_header(m, sz, be);
+      end
+    end else if (slot != '0) begin
+      errors++;
+      $error("end %0d: empty slot %0d is not zero", EndId, index);
+    end
+  endtask
+
   // Take the messages and chunks of an accepted 256-byte flit in slot order
   task automatic take_flit256(logic [Flit256Width-1:0] flit);
     flit256_hdr_t hdr;
     hdr = flit256_hdr_t'(flit[TrailerUnit*SlotWidth+:SlotWidth]);
     protocol_flits++;
     for (int s = 0; s < Flit256Slots; s++) begin
-      logic [SlotWidth-1:0] slot;
-      slot = flit[s*SlotWidth+:SlotWidth];
-      if (rx_owed.size() != 0 && !(hdr.fmt[s] inside {SF_DATA, SF_BE})) begin
-        errors++;
-        $error("end %0d: slot %0d has format %0d with %0d chunks owed", EndId, s, hdr.fmt[s],
-               rx_owed.size());
-      end
-      if (hdr.fmt[s] == SF_DATA || hdr.fmt[s] == SF_BE) begin
-        take_chunk(slot, hdr.fmt[s], 1);
-      end else if (hdr.fmt[s] == SF_MSG) begin
-        for (int h = 0; h < MsgsPerSlot; h++) begin
-          msg_t m;
-          m = msg_t'(slot[h*MsgWidth+:MsgWidth]);
-          if (m.cls != MC_NONE) take_header(m, hdr.sz, hdr.be);
-        end
-      end else if (slot != '0) begin
-        errors++;
-        $error("end %0d: empty slot %0d is not zero", EndId, s);
-      end
+      take_slot256(flit[s*SlotWidth+:SlotWidth], hdr.fmt[s], hdr.sz, hdr.be, s);
     end
+  endtask
+
+  // Take one beat that the receive decode passes on
+  task automatic take_beat256(logic [BeatWidth-1:0] beat, slot_fmt_e [SlotsPerBeat-1:0] fmt,
+                              logic sz, logic be);
+    beats_taken++;
+    for (int s = 0; s < SlotsPerBeat; s++) take_slot256(beat[s*SlotWidth+:SlotWidth], fmt[s], sz, be, s);
   endtask
 
   // Count link events

@@ -56,6 +56,14 @@ module tb_llctl
     .tx_retry_o (),
     .rx_valid_i (rx_valid[0]),
     .rx_flit_i  (rx_flit[0]),
+    .rx_beat_valid_i(1'b0),
+    .rx_beat_index_i('0),
+    .rx_beat_last_i(1'b0),
+    .rx_beat_data_i('0),
+    .rx_beat_trailer_i('0),
+    .rx_beat_retry_i(1'b0),
+    .rx_beat_slots_zero_i(1'b0),
+    .rx_beat_bad_i(1'b0),
     .csr_ctrl_i (csr)
   );
 
@@ -76,6 +84,14 @@ module tb_llctl
     .tx_retry_o (),
     .rx_valid_i (rx_valid[1]),
     .rx_flit_i  (rx_flit[1]),
+    .rx_beat_valid_i(1'b0),
+    .rx_beat_index_i('0),
+    .rx_beat_last_i(1'b0),
+    .rx_beat_data_i('0),
+    .rx_beat_trailer_i('0),
+    .rx_beat_retry_i(1'b0),
+    .rx_beat_slots_zero_i(1'b0),
+    .rx_beat_bad_i(1'b0),
     .csr_ctrl_i (csr_b)
   );
 

@@ -35,6 +35,21 @@ module tb_llctl256
   logic        [1:0]                     rx_valid;
   logic        [1:0][     FlitWidth-1:0] rx_flit;
 
+  // Beats released by the receive FEC
+  typedef struct packed {
+    logic                      valid;
+    logic [BeatIndexWidth-1:0] index;
+    logic                      last;
+    logic [BeatWidth-1:0]      data;
+    logic [SlotWidth-1:0]      trailer;
+    logic                      retry;
+    logic                      slots_zero;
+    logic                      bad;
+  } rx_beat_t;
+
+  rx_beat_t    [1:0]                     rx_beat;
+  bit                                    rx_beats;
+
   string                                 scenario;
   int unsigned                           cycle = 0;
   bit                                    x8;
@@ -60,6 +75,14 @@ module tb_llctl256
     .tx_retry_o (tx_retry[0]),
     .rx_valid_i (rx_valid[0]),
     .rx_flit_i  (rx_flit[0]),
+    .rx_beat_valid_i(rx_beat[0].valid),
+    .rx_beat_index_i(rx_beat[0].index),
+    .rx_beat_last_i(rx_beat[0].last),
+    .rx_beat_data_i(rx_beat[0].data),
+    .rx_beat_trailer_i(rx_beat[0].trailer),
+    .rx_beat_retry_i(rx_beat[0].retry),
+    .rx_beat_slots_zero_i(rx_beat[0].slots_zero),
+    .rx_beat_bad_i(rx_beat[0].bad),
     .csr_ctrl_i (csr)
   );
 
@@ -82,6 +105,14 @@ module tb_llctl256
     .tx_retry_o (tx_retry[1]),
     .rx_valid_i (rx_valid[1]),
     .rx_flit_i  (rx_flit[1]),
+    .rx_beat_valid_i(rx_beat[1].valid),
+    .rx_beat_index_i(rx_beat[1].index),
+    .rx_beat_last_i(rx_beat[1].last),
+    .rx_beat_data_i(rx_beat[1].data),
+    .rx_beat_trailer_i(rx_beat[1].trailer),
+    .rx_beat_retry_i(rx_beat[1].retry),
+    .rx_beat_slots_zero_i(rx_beat[1].slots_zero),
+    .rx_beat_bad_i(rx_beat[1].bad),
     .csr_ctrl_i (csr_b)
   );
 
@@ -211,9 +242,42 @@ module tb_llctl256
   end
 
   // Receive beats, check the whole flit and hand it to the receive decode
-  // The receive decode takes 528-bit flits, so each checked flit reaches it in that form: a
-  // control flit as its control slot, a protocol flit as an LLCRD with the trailer's
-  // acknowledgment and credits, whose messages reach the unpacker when the flit is accepted.
+  // With +rx_beats=1 the flit is released beat by beat as the receive FEC does: a good
+  // protocol flit as four beats in the cycles after its last beat arrived, a control flit as
+  // its last beat alone, and a bad flit as one pulse. Otherwise the receive decode takes
+  // 528-bit flits, and each checked flit reaches it in that form: a control flit as its control
+  // slot, a protocol flit as an LLCRD with the trailer's acknowledgment and credits, whose
+  // messages reach the unpacker when the flit is accepted.
+  rx_beat_t release_q[2][$];
+
+  task automatic release_flit(int e, logic [Flit256Width-1:0] flit);
+    rx_beat_t r;
+    logic     plain;
+    logic     marked;
+    logic     control;
+    plain = (flit[Crc64Bytes*8+:Crc64Width] == flit_crc64(flit));
+    marked = (flit[Crc64Bytes*8+:Crc64Width] == (flit_crc64(flit) ^ RetryCrc64Mark));
+    r = '0;
+    r.valid = 1'b1;
+    r.trailer = flit[TrailerUnit*SlotWidth+:SlotWidth];
+    r.retry = marked;
+    r.slots_zero = (flit[TrailerUnit*SlotWidth-1:0] == '0);
+    if (flit_check_bytes(flit) != flit[(Crc64Bytes+8)*8+:FecCheckBytes*8] || !(plain || marked)) begin
+      r.bad = 1'b1;
+      r.index = BeatIndexWidth'(Beats - 1);
+      r.last = 1'b1;
+      release_q[e].push_back(r);
+      return;
+    end
+    control = r.trailer[0];
+    for (int m = control ? Beats - 1 : 0; m < Beats; m++) begin
+      r.index = BeatIndexWidth'(m);
+      r.last = (m == Beats - 1);
+      r.data = flit[m*BeatWidth+:BeatWidth];
+      release_q[e].push_back(r);
+    end
+  endtask
+
   logic [Flit256Width-1:0] rx_held [2];
   int unsigned             rx_next [2];
   logic [Flit256Width-1:0] rx_prot [2];
@@ -275,12 +339,23 @@ module tb_llctl256
         if (int'(w.index) == rx_next[e]) begin
           rx_held[e][int'(w.index)*BeatWidth+:BeatWidth] = w.beat;
           rx_next[e] = (rx_next[e] + 1) % Beats;
-          if (rx_next[e] == 0) begin
+          if (rx_next[e] == 0 && rx_beats) begin
+            release_flit(e, rx_held[e]);
+          end else if (rx_next[e] == 0) begin
             rx_valid[1-e] = 1'b1;
             rx_flit[1-e] = as_528(e, rx_held[e]);
           end
         end
       end
+    end
+  end
+
+  // Release one beat per cycle
+  always @(negedge clk) begin
+    for (int e = 0; e < 2; e++) begin
+      rx_beat[1-e] = '0;
+      if (!phy_up) release_q[e].delete();
+      if (release_q[e].size() != 0) rx_beat[1-e] = release_q[e].pop_front();
     end
   end
 
@@ -374,6 +449,7 @@ module tb_llctl256
     if (!$value$plusargs("msgs=%d", msgs)) msgs = 400;
     if (!$value$plusargs("x8=%d", x8)) x8 = 1'b0;
     if (!$value$plusargs("error_every=%d", error_every)) error_every = 0;
+    if (!$value$plusargs("rx_beats=%d", rx_beats)) rx_beats = 1'b0;
     $display("tb_llctl256: scenario %s, %0d messages per class, replay buffer %0d rows, %s",
              scenario, msgs, LlrbDepth, x8 ? "x8" : "x16");
 
@@ -390,6 +466,7 @@ module tb_llctl256
     take_beat = '0;
     rx_valid = '0;
     rx_flit = '0;
+    rx_beat = '0;
     data_on = 1'b0;
     stop_take = 1'b0;
     for (int e = 0; e < 2; e++) begin
@@ -544,7 +621,14 @@ module tb_llctl256
       failures++;
       $error("tb_llctl256: expected returns from the reserve and Retry.Idle with returns owed");
     end
+    if (end_a.status.wrap_rcvd != SeqWidth'(Flit256Wrap) || end_b.status.wrap_rcvd != SeqWidth'(Flit256Wrap)) begin
+      failures++;
+      $error("tb_llctl256: wrap values %0d and %0d received, expected %0d", end_a.status.wrap_rcvd,
+             end_b.status.wrap_rcvd, Flit256Wrap);
+    end
     if (scenario == "omitted_class") begin
+      $display("tb_llctl256: a granted %0d Cache Req credits, which b dropped",
+               end_a.u_credit.rx_credits_i[CiCacheReq]);
       for (int c = 0; c < NumClasses; c++) begin
         if (index_is_cache(c) && end_b.u_credit.tx_count_o[c] != '0) begin
           failures++;
