@@ -275,11 +275,14 @@ Interrupted flits
 ~~~~~~~~~~~~~~~~~
 
 A flit, once begun, is always finished. When a retrain or a degrade stops the
-stream in the middle of a flit, the transmitter builds the remaining beats with
-empty slots, forms the trailer, writes the rows and commits the flit if it is
-retryable, and the lane transmitter drops those beats. The Retry.Req after the
-retrain replays the flit. The receiver drops a partial flit that has not
-reached the check, and finishes releasing every flit that has.
+stream in the middle of a flit, the transmitter still builds the remaining
+beats, forms the trailer, writes the rows and commits the flit if it is
+retryable, and the lane transmitter drops those beats. The packer fills those
+beats under its usual rules, because a slot reached while chunks are owed must
+carry the next chunk, so a beat of empty slots would make the flit malformed.
+The Retry.Req after the retrain replays the flit. The receiver drops a partial
+flit that has not reached the check, and finishes releasing every flit that
+has.
 
 Receive check
 ~~~~~~~~~~~~~
@@ -427,3 +430,66 @@ Registers
 CORR_STATUS bit 9, FEC_CORRECTED (RW1C), is set when the FEC corrects a flit.
 An uncorrectable flit sets CRC_ERROR (bit 0). IRQ_STATUS bit 4, FEC (RO), is
 FEC_LOG.VALID, and bit 1 (CORR) also covers FEC_CORRECTED.
+
+Link layer transmit and replay
+------------------------------
+
+The link layer builds one beat for every take of the lane transmitter, in the
+same three-cycle pipeline as a 528-bit flit. The lane transmitter announces
+each take two cycles ahead (``take_o[2]``) together with its beat index
+(``take_beat_o``).
+
+.. list-table:: Transmit pipeline of one beat
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Work
+   * - ``take_o[2]``
+     - ``jy_llctl`` raises ``pack_go_o`` with ``pack_beat_o`` set to the
+       announced beat, and the packer fills the beat's slots.
+   * - ``take_o[1]``
+     - ``jy_llctl`` chooses the source at beat 0, builds the beat, forms the
+       trailer at beat 3, writes the row and loads its beat register.
+   * - ``take_o[0]``
+     - The beat leaves on ``tx_flit_o[511:0]`` with ``tx_beat_o`` and, at
+       beat 3, ``tx_retry_o``. ``jy_fec_tx`` adds the CRC-64 and the check
+       bytes, and ``jy_lphy_tx`` registers the lane words.
+
+A message that finds the packer idle therefore reaches the lanes in the same
+number of cycles as in the 528-bit mode, and the mode has no gearbox hold.
+The packer gets ``pack_go_o`` at beat 0 only when the link layer is active,
+the PHY is up and no Retry flit or replay is waiting, and then at every
+further beat of the flit. At beat 0 the sources are taken in this order: a
+protocol flit that the packer began, a Retry flit, a replayed flit, INIT.Param
+and Retry.Idle. INIT.Param advertises ``LLRB_DEPTH / 4 - 1``, or 63 when that
+is larger. A flit that carries only acknowledgments or credit returns is also
+held back while chunks are owed, because its empty slots would break the owed
+rules.
+
+Replay rows
+~~~~~~~~~~~
+
+The flit with sequence number ``s`` takes rows ``4s`` to ``4s+3``, and beat
+``m`` goes into row ``4s+m`` in the cycle it is built. A row holds bits 511:0
+of the beat as it leaves ``jy_llctl``, so bits 511:384 of row ``4s+3`` are
+zero and ``jy_fec_tx`` forms the CRC and the check bytes again on replay. The
+rows of a protocol flit are written before its kind is known, into the rows
+after the newest flit, which never hold an unacknowledged one. The last beat
+commits the flit and moves the write pointer on, and a Retry.Idle leaves its
+rows to the next flit.
+
+A replay reads the rows in order, from row ``4·Echo_Eseq`` to the last row of
+the newest flit, one row for each take with one row read ahead. A Retry.Req
+that arrives after the first row of a replayed flit has been taken is acted on
+once the flit's last row has been taken, so the flit is never cut.
+
+Stopped stream
+~~~~~~~~~~~~~~
+
+``jy_llctl`` sees the stream stopped when neither ``take_o[2]`` nor
+``take_o[1]`` is high in one cycle, which never happens while data flows at
+x16 or at x8. It then builds the remaining beats of the flit in progress at one
+per cycle with ``pack_go_o`` high, and offers none of them. The next flit
+starts at beat 0 of the next start of data. A flit in which the link layer goes
+down or into error is dropped with its rows uncommitted.

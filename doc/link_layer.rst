@@ -20,7 +20,10 @@ the work:
   returns.
 
 The flit formats, the control slot fields and the CRC polynomial are defined
-in :ref:`flits-and-messages`. This document gives the behaviour that uses them.
+in :ref:`flits-and-messages`. This document gives the behaviour that uses them
+in the 528-bit mode. With 256-byte flits the same rules are counted in flits of
+four beats, and :ref:`flit256` gives what changes, including the transmit
+pipeline and the replay rows.
 
 Transmit path
 -------------
@@ -133,7 +136,8 @@ as soon as it sees the PHY's filler flits, which can happen while this end is
 still draining. The receive side is cleared once, on entry to DOWN.
 
 INIT.Param carries the sender's wrap value W, which is ``LLRB_DEPTH - 1`` and
-must be at least 22. Until
+must be at least 22 (with 256-byte flits ``LLRB_DEPTH / 4 - 1``, at most 63,
+and a received value must lie from 22 to 63). Until
 an INIT.Param has been accepted, the receiver tracks sequence numbers with the
 default wrap value 9. The received value takes effect one cycle after the
 INIT.Param is accepted, well within the 8 flits that the CXL.cache/CXL.mem
@@ -192,7 +196,9 @@ that all-data flits have no header and return nothing.
        default 0x20 cycles), and the packer has no flit in this slot.
 
 An LLCRD is sent only in the ACTIVE state, where no chunks are owed, and only
-when the replay buffer has room for it (see below). A received Ak frees eight
+when the replay buffer has room for it (see below). With 256-byte flits no
+LLCRD is sent, because every retryable protocol flit returns all pending
+acknowledgments and credits in its trailer. A received Ak frees eight
 replay buffer entries and a received Full_Ack frees that many, oldest first.
 The far end never has more than W flits outstanding, so Full_Ack fits its 8
 bits.
@@ -211,7 +217,8 @@ Replay buffer and its reserve
 -----------------------------
 
 The replay buffer has ``LLRB_DEPTH`` entries of 528 bits in one single-port
-RAM. A flit is written in the cycle it is sent. A replay reads the RAM only in
+RAM. With 256-byte flits an entry is a row that holds one beat, and a flit
+takes four rows. A flit is written in the cycle it is sent. A replay reads the RAM only in
 cycles in which no flit is written, which always holds because a replayed flit
 takes the place of a new one in the source mux. The read is started during
 the Retry.Frame flits, so the first replayed flit follows the Retry.Ack with no
@@ -713,6 +720,52 @@ malformed flit keeps ``UE_MALFORMED``, also when a write disagrees with
      - Host role, which checks only the opcodes of the device to host
        messages
 
+``tb_llctl256`` connects two ends in the 256-byte mode beat by beat, through
+channels of 44 cycles that take a beat every cycle (every other cycle with
+``+x8=1``). The testbench seals each flit with the reference CRC-64 and FEC
+functions and checks both on receipt. A corrupted flit has two bytes of one
+codeword changed, which the FEC cannot correct. Its packer fills beats under
+the replay buffer thresholds of the mode. Until the receive decode takes the
+mode, a checked flit reaches it as a 528-bit flit: a control flit as its
+control slot, and a protocol flit as an LLCRD with the trailer's
+acknowledgments and credits, whose messages go to the unpacker when the LLCRD
+is accepted. With ``+rx_beats=1`` the testbench releases beats to the receive
+decode as the receive FEC does instead. Every test checks the wrap value 63 at
+both ends besides the checks of ``tb_llctl``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Case
+   * - ``llctl256_basic``, ``llctl256_basic_x8``
+     - Traffic both ways without errors, at x16 and at x8.
+   * - ``llctl256_crc``
+     - One retryable flit in 60 corrupted at random, both ways.
+   * - ``llctl256_lost_req``
+     - One flit to end b and then end b's first Retry.Req are corrupted, so
+       end b times out and asks again.
+   * - ``llctl256_init_corrupt``
+     - End a's INIT.Param is corrupted and replayed from sequence number 0.
+   * - ``llctl256_ack_crc``
+     - The Retry.Ack that answers a corrupted flit is corrupted.
+   * - ``llctl256_wrap_ack``
+     - One-way traffic, with end b acknowledging at the Ack Force Threshold
+       alone, so its acknowledgments cross the wrap at 63. A flit just after
+       the second wrap is corrupted.
+   * - ``llctl256_omitted_class``
+     - End b is built without the cache classes and drops the cache credits
+       that end a returns.
+   * - ``llctl256_stop_beat``, ``llctl256_stop_beat_x8``
+     - The stream stops and retrains once after each beat position of a
+       protocol flit that carries messages, and the flit is finished without
+       takes.
+   * - ``llctl256_fr4``
+     - End a's direction is held until end a's replay buffer is full. End b
+       then sends, so end a owes acknowledgments and credits. End a must
+       return them from the reserve and then send Retry.Idle with them owed.
+
 In ``llctl_corrupt_proto`` the replayed copy reaches the receiver 103 cycles
 after the corrupted flit, with 88 cycles of wire in the loop and no PHY
 pipeline. The top-level tests measure the replay target with the PHY.
@@ -721,7 +774,11 @@ The units carry concurrent assertions for the contract with the packer and
 the PHY, the replay buffer bound (never more than W unacknowledged, never a
 write over an unacknowledged entry, never a write beside a replay read), the
 LLCRD reserve, no LLCRD or INIT.Param while chunks are owed, and no transmit
-credit take beyond the count. The assertions on acknowledgments stay beside
+credit take beyond the count. With 256-byte flits they also check that the
+beat count follows the takes, that beats are built in order and a begun flit
+ends within seven cycles, that a flit commits only at its last beat and never
+as a Retry.Idle, that a flit of returns alone keeps the LLCRD reserve, and that
+a replayed flit's rows follow one another. The assertions on acknowledgments stay beside
 the checks on received values: an acknowledgment passed to ``jy_llr`` never
 exceeds the room shown when its flit arrived, a wrap value taken is never
 below 22, a Retry.Ack acted on has a discard count between the request span
