@@ -759,9 +759,11 @@ module jy_llr
   `JY_ASSERT(commit_in_mode_a, wr_commit_i |-> flit256_i)
   `JY_ASSERT(commit_last_row_a, (flit256_i && wr_commit_i) |-> wr_valid_i && (wr_beat_q == '1))
   `JY_ASSERT(replay_rows_follow_a, mid_flit |-> replay_valid_o)
-  `JY_ASSERT(replay_flit_start_a,
-             (flit256_i && replay_valid_o && take_beat_q == '0) |-> (rd_beat_q == BeatIndexWidth'(1)))
-  `JY_ASSERT(wrap_in_mode_a, (flit256_i && rx_wrap_valid_i) |-> (rx_wrap_i <= SeqWidth'(Flit256Wrap)))
+  `JY_ASSERT(
+    replay_flit_start_a,
+    (flit256_i && replay_valid_o && take_beat_q == '0) |-> (rd_beat_q == BeatIndexWidth'(1)))
+  `JY_ASSERT(wrap_in_mode_a,
+             (flit256_i && rx_wrap_valid_i) |-> (rx_wrap_i <= SeqWidth'(Flit256Wrap)))
   `JY_ASSERT(mode_stable_in_use_a, (mode_q != flit256_i) |-> (unacked_q == '0) && !replaying_q)
 
   // Handshakes with the transmit mux
