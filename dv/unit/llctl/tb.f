@@ -7,6 +7,7 @@ ${JY_ROOT}/rtl/common/jy_ram_pkg.sv
 ${JY_ROOT}/rtl/common/jy_ram_1p_macro.sv
 ${JY_ROOT}/rtl/common/jy_ram_1p.sv
 ${JY_ROOT}/rtl/link/jy_crc16.sv
+${JY_ROOT}/rtl/link/jy_llctl_rx256.sv
 ${JY_ROOT}/rtl/link/jy_llctl_rx.sv
 ${JY_ROOT}/rtl/link/jy_llctl.sv
 ${JY_ROOT}/rtl/link/jy_llr.sv
@@ -20,5 +21,8 @@ ${JY_ROOT}/dv/unit/llctl/tb_llctl256_nocache.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_fields.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_fields_nocache.sv
 ${JY_ROOT}/dv/unit/llctl/tb_llctl_fields_host.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl_rx256.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl_rx256_nocache.sv
+${JY_ROOT}/dv/unit/llctl/tb_llctl_rx256_host.sv
 ${JY_ROOT}/formal/jy_credit_props.sv
 ${JY_ROOT}/formal/jy_llr_props.sv
