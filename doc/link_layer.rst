@@ -724,14 +724,13 @@ malformed flit keeps ``UE_MALFORMED``, also when a write disagrees with
 channels of 44 cycles that take a beat every cycle (every other cycle with
 ``+x8=1``). The testbench seals each flit with the reference CRC-64 and FEC
 functions and checks both on receipt. A corrupted flit has two bytes of one
-codeword changed, which the FEC cannot correct. Its packer fills beats under
-the replay buffer thresholds of the mode. Until the receive decode takes the
-mode, a checked flit reaches it as a 528-bit flit: a control flit as its
-control slot, and a protocol flit as an LLCRD with the trailer's
-acknowledgments and credits, whose messages go to the unpacker when the LLCRD
-is accepted. With ``+rx_beats=1`` the testbench releases beats to the receive
-decode as the receive FEC does instead. Every test checks the wrap value 63 at
-both ends besides the checks of ``tb_llctl``.
+codeword changed, which the FEC cannot correct. The testbench releases a
+checked flit to the receive decode as the receive FEC does: a protocol flit as
+four beats on consecutive cycles, a control flit as its last beat alone and a
+bad flit as one pulse. Its packer fills beats under the replay buffer
+thresholds of the mode, and its unpacker checks every beat that the receive
+decode passes on. Every test checks the wrap value 63 at both ends besides the
+checks of ``tb_llctl``.
 
 .. list-table::
    :header-rows: 1

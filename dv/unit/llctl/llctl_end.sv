@@ -657,21 +657,22 @@ module llctl_end
     end
   endtask
 
-  // Take the messages and chunks of an accepted 256-byte flit in slot order
-  task automatic take_flit256(logic [Flit256Width-1:0] flit);
-    flit256_hdr_t hdr;
-    hdr = flit256_hdr_t'(flit[TrailerUnit*SlotWidth+:SlotWidth]);
-    protocol_flits++;
-    for (int s = 0; s < Flit256Slots; s++) begin
-      take_slot256(flit[s*SlotWidth+:SlotWidth], hdr.fmt[s], hdr.sz, hdr.be, s);
-    end
-  endtask
-
-  // Take one beat that the receive decode passes on
+  // Take one beat that the receive decode passes on. Beats of a flit come in order, and the
+  // last one holds two slots, whose neighbours must be empty and zero.
   task automatic take_beat256(logic [BeatWidth-1:0] beat, slot_fmt_e [SlotsPerBeat-1:0] fmt,
                               logic sz, logic be);
+    int unsigned slots;
+    slots = (beats_taken % BeatsPerFlit256 == BeatsPerFlit256 - 1) ? SlotsLastBeat : SlotsPerBeat;
+    if (beats_taken % BeatsPerFlit256 == 0) protocol_flits++;
     beats_taken++;
-    for (int s = 0; s < SlotsPerBeat; s++) take_slot256(beat[s*SlotWidth+:SlotWidth], fmt[s], sz, be, s);
+    for (int s = 0; s < SlotsPerBeat; s++) begin
+      if (s < slots) begin
+        take_slot256(beat[s*SlotWidth+:SlotWidth], fmt[s], sz, be, s);
+      end else if (fmt[s] != SF_EMPTY || beat[s*SlotWidth+:SlotWidth] != '0) begin
+        errors++;
+        $error("end %0d: unit %0d of a last beat is not empty", EndId, s);
+      end
+    end
   endtask
 
   // Count link events

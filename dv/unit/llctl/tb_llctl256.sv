@@ -48,7 +48,6 @@ module tb_llctl256
   } rx_beat_t;
 
   rx_beat_t    [1:0]                     rx_beat;
-  bit                                    rx_beats;
 
   string                                 scenario;
   int unsigned                           cycle = 0;
@@ -241,13 +240,10 @@ module tb_llctl256
     end
   end
 
-  // Receive beats, check the whole flit and hand it to the receive decode
-  // With +rx_beats=1 the flit is released beat by beat as the receive FEC does: a good
-  // protocol flit as four beats in the cycles after its last beat arrived, a control flit as
-  // its last beat alone, and a bad flit as one pulse. Otherwise the receive decode takes
-  // 528-bit flits, and each checked flit reaches it in that form: a control flit as its control
-  // slot, a protocol flit as an LLCRD with the trailer's acknowledgment and credits, whose
-  // messages reach the unpacker when the flit is accepted.
+  // Receive beats, check the whole flit and release it as the receive FEC does: a good protocol
+  // flit as four beats in the cycles after its last beat arrived, a control flit as its last
+  // beat alone, and a bad flit as one pulse. A flit that has reached the check is released
+  // whole even when the PHY goes down.
   rx_beat_t release_q[2][$];
 
   task automatic release_flit(int e, logic [Flit256Width-1:0] flit);
@@ -263,9 +259,8 @@ module tb_llctl256
     r.retry = marked;
     r.slots_zero = (flit[TrailerUnit*SlotWidth-1:0] == '0);
     if (flit_check_bytes(flit) != flit[(Crc64Bytes+8)*8+:FecCheckBytes*8] || !(plain || marked)) begin
+      r = '0;
       r.bad = 1'b1;
-      r.index = BeatIndexWidth'(Beats - 1);
-      r.last = 1'b1;
       release_q[e].push_back(r);
       return;
     end
@@ -280,51 +275,10 @@ module tb_llctl256
 
   logic [Flit256Width-1:0] rx_held [2];
   int unsigned             rx_next [2];
-  logic [Flit256Width-1:0] rx_prot [2];
-  bit                      rx_is_prot[2];
   int unsigned             dropped_partial = 0;
-
-  function automatic logic [FlitWidth-1:0] as_528(int e, logic [Flit256Width-1:0] flit);
-    logic [SlotWidth-1:0]    trailer;
-    logic [PayloadWidth-1:0] payload;
-    logic                    plain;
-    logic                    marked;
-    flit256_hdr_t            hdr;
-    llcrd_slot_t             llcrd;
-    trailer = flit[TrailerUnit*SlotWidth+:SlotWidth];
-    plain = (flit[Crc64Bytes*8+:Crc64Width] == flit_crc64(flit));
-    marked = (flit[Crc64Bytes*8+:Crc64Width] == (flit_crc64(flit) ^ RetryCrc64Mark));
-    rx_is_prot[e] = 1'b0;
-    payload = '0;
-    if (flit_check_bytes(flit) != flit[(Crc64Bytes+8)*8+:FecCheckBytes*8] || !(plain || marked))
-      return {~crc16(payload), payload};
-    if (trailer[0] || marked) begin
-      payload[SlotWidth-1:0] = trailer;
-      if (flit[TrailerUnit*SlotWidth-1:0] != '0) payload[SlotWidth] = 1'b1;
-      return {crc16(payload) ^ (marked ? RetryCrcMark : '0), payload};
-    end
-    hdr = flit256_hdr_t'(trailer);
-    if (hdr.rsvd_lo || hdr.rsvd_hi != '0 || hdr.rsvd_fmt != '0 || hdr.rsvd_top != '0) begin
-      end_a.errors++;
-      $error("tb_llctl256: reserved trailer bits set in a flit to end %0d", 1 - e);
-    end
-    llcrd = '0;
-    llcrd.ftype = 1'b1;
-    llcrd.ctype = CT_LLCRD;
-    llcrd.subtype = LlcrdSubAck;
-    llcrd.marker = CtlMarker;
-    llcrd.ak = hdr.ack[3];
-    llcrd.ack = {hdr.ack[7:4], 1'b0, hdr.ack[2:0]};
-    llcrd.crd = hdr.crd;
-    payload[SlotWidth-1:0] = llcrd;
-    rx_prot[e] = flit;
-    rx_is_prot[e] = 1'b1;
-    return {crc16(payload), payload};
-  endfunction
 
   always @(negedge clk) begin
     for (int e = 0; e < 2; e++) begin
-      rx_valid[1-e] = 1'b0;
       if (!phy_up) begin
         if (rx_next[e] != 0) dropped_partial++;
         rx_next[e] = 0;
@@ -339,12 +293,7 @@ module tb_llctl256
         if (int'(w.index) == rx_next[e]) begin
           rx_held[e][int'(w.index)*BeatWidth+:BeatWidth] = w.beat;
           rx_next[e] = (rx_next[e] + 1) % Beats;
-          if (rx_next[e] == 0 && rx_beats) begin
-            release_flit(e, rx_held[e]);
-          end else if (rx_next[e] == 0) begin
-            rx_valid[1-e] = 1'b1;
-            rx_flit[1-e] = as_528(e, rx_held[e]);
-          end
+          if (rx_next[e] == 0) release_flit(e, rx_held[e]);
         end
       end
     end
@@ -354,16 +303,8 @@ module tb_llctl256
   always @(negedge clk) begin
     for (int e = 0; e < 2; e++) begin
       rx_beat[1-e] = '0;
-      if (!phy_up) release_q[e].delete();
       if (release_q[e].size() != 0) rx_beat[1-e] = release_q[e].pop_front();
     end
-  end
-
-  // Pass the messages of an accepted protocol flit on
-  always @(negedge clk) begin
-    #0.5;
-    if (rx_valid[1] && rx_is_prot[0] && end_b.u_llctl.rx_accept) end_b.take_flit256(rx_prot[0]);
-    if (rx_valid[0] && rx_is_prot[1] && end_a.u_llctl.rx_accept) end_a.take_flit256(rx_prot[1]);
   end
 
   // Count what the scenarios need
@@ -449,7 +390,6 @@ module tb_llctl256
     if (!$value$plusargs("msgs=%d", msgs)) msgs = 400;
     if (!$value$plusargs("x8=%d", x8)) x8 = 1'b0;
     if (!$value$plusargs("error_every=%d", error_every)) error_every = 0;
-    if (!$value$plusargs("rx_beats=%d", rx_beats)) rx_beats = 1'b0;
     $display("tb_llctl256: scenario %s, %0d messages per class, replay buffer %0d rows, %s",
              scenario, msgs, LlrbDepth, x8 ? "x8" : "x16");
 
@@ -480,7 +420,6 @@ module tb_llctl256
       reqs_sent[e] = 0;
       acks_sent[e] = 0;
       rx_next[e] = 0;
-      rx_is_prot[e] = 1'b0;
       tx_held[e] = '0;
     end
     for (int m = 0; m < Beats; m++) finish_beats[m] = 0;
