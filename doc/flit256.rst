@@ -481,8 +481,8 @@ rows to the next flit.
 
 A replay reads the rows in order, from row ``4·Echo_Eseq`` to the last row of
 the newest flit, one row for each take with one row read ahead. A Retry.Req
-that arrives after the first row of a replayed flit has been taken is acted on
-once the flit's last row has been taken, so the flit is never cut.
+that arrives from the cycle in which the first row of a replayed flit is taken
+is acted on once the flit's last row has been taken, so the flit is never cut.
 
 Stopped stream
 ~~~~~~~~~~~~~~

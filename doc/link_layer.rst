@@ -760,6 +760,10 @@ checks of ``tb_llctl``.
      - The stream stops and retrains once after each beat position of a
        protocol flit that carries messages, and the flit is finished without
        takes.
+   * - ``llctl256_replay_retrain``
+     - The stream stops after beat 1 of a replayed flit early in a replay. The
+       Retry.Req after the retrain meets the rest of the replay and must wait
+       for the end of a replayed flit.
    * - ``llctl256_fr4``
      - End a's direction is held until end a's replay buffer is full. End b
        then sends, so end a owes acknowledgments and credits. End a must

@@ -411,9 +411,9 @@ module jy_llr
   end
 
   // Read ahead for the replay, never beside a write
-  // A Retry.Req that meets a 256-byte replay flit after its first row waits for the flit's last
-  // row, because the transmitter always finishes a flit it has begun.
-  assign mid_flit = flit256_i && (take_beat_q != '0);
+  // A Retry.Req that meets a 256-byte replay flit from the take of its first row waits for the
+  // flit's last row, because the transmitter always finishes a flit it has begun.
+  assign mid_flit = flit256_i && ((take_beat_q != '0) || replay_take_i);
   assign read_now = (ack_due_q || replaying_q) && !(req_valid && !mid_flit) && !wr_valid_i &&
                     (rd_ptr_q != wr_ptr_q) && (!rdata_valid_q || replay_take_i);
 

@@ -193,7 +193,8 @@ module tb_llctl256
         if (e == 0 && scenario == "init_corrupt" && inits_sent[e] == 1) bad = 1'b1;
       end
       if (error_every != 0 && $urandom_range(error_every - 1) == 0) bad = 1'b1;
-      if (e == 0 && scenario inside {"lost_req", "ack_crc"} && retryable[e] == 40) bad = 1'b1;
+      if (e == 0 && scenario inside {"lost_req", "ack_crc", "replay_retrain"} && retryable[e] == 40)
+        bad = 1'b1;
       if (e == 0 && scenario == "wrap_ack" && retryable[e] == 2 * (Flit256Wrap + 1) + 2) bad = 1'b1;
     end else if (slot.subtype == RT_REQ) begin
       reqs_sent[e]++;
@@ -313,8 +314,11 @@ module tb_llctl256
   int unsigned reserve_returns = 0;
   int unsigned return_only = 0;
   int unsigned wrap_acks = 0;
+  int unsigned held_restarts = 0;
   always @(posedge clk) begin
     if (rst_n) begin
+      if (end_a.u_llr.restart_d && !end_a.u_llr.restart_q) held_restarts++;
+      if (end_b.u_llr.restart_d && !end_b.u_llr.restart_q) held_restarts++;
       if (end_a.u_llctl.step_finish) finish_beats[end_a.u_llctl.next_beat_q]++;
       if (end_b.u_llctl.step_finish) finish_beats[end_b.u_llctl.next_beat_q]++;
       if (end_a.u_llctl.beat_load && end_a.u_llctl.beat_last &&
@@ -338,9 +342,9 @@ module tb_llctl256
 
   // Stop the stream at a given beat position of end a, then retrain
   int unsigned retrains = 0;
-  task automatic retrain_at(int unsigned position);
-    wait (end_a.u_llctl.flit_open_q && end_a.u_llctl.flit_source_q == SRC_PROTOCOL &&
-          end_a.u_llctl.flit_content_q);
+  task automatic retrain_at(int unsigned position, tx_source_e source);
+    wait (end_a.u_llctl.flit_open_q && end_a.u_llctl.flit_source_q == source &&
+          (source != SRC_PROTOCOL || end_a.u_llctl.flit_content_q));
     @(posedge clk);
     #0.1;
     while (!(take[0][2] && take_beat[0] == BeatIndexWidth'(position))) begin
@@ -365,10 +369,18 @@ module tb_llctl256
     if (scenario == "stop_beat") begin
       for (int unsigned position = 0; position < Beats; position++) begin
         repeat (300 + 97 * position) @(posedge clk);
-        retrain_at(position);
+        retrain_at(position, SRC_PROTOCOL);
         wait (end_a.u_llctl.ll_active_o && end_a.u_llr.normal_o && end_b.u_llr.normal_o);
       end
     end
+    // Retrain in the middle of a replayed flit, early in the replay, so that the Retry.Req after
+    // the retrain meets the rest of the replay
+    if (scenario == "replay_retrain") begin
+      wait (end_a.u_llr.replaying_q && end_a.u_llctl.flit_source_q == SRC_REPLAY);
+      repeat (8) @(posedge clk);
+      retrain_at(1, SRC_REPLAY);
+    end
+
     // Fill end a's replay buffer, then let end b send so that end a owes acknowledgments
     if (scenario == "fr4") begin
       repeat (200) @(posedge clk);
@@ -506,6 +518,7 @@ module tb_llctl256
              finish_beats[3]);
     $display("tb_llctl256: a sent %0d flits of returns only, %0d from the reserve, %0d Retry.Idle with returns owed",
              return_only, reserve_returns, idle_with_returns);
+    $display("tb_llctl256: %0d Retry.Req held until the replayed flit was out", held_restarts);
     failures += end_a.errors + end_b.errors + end_a.uncorr_seen + end_b.uncorr_seen;
     if (!end_a.u_llctl.ll_active_o || !end_b.u_llctl.ll_active_o) begin
       failures++;
@@ -516,13 +529,13 @@ module tb_llctl256
       $error("tb_llctl256: acknowledgments not flushed (%0d, %0d)", end_a.u_llr.unacked_q,
              end_b.u_llr.unacked_q);
     end
-    if (!(scenario inside {"stop_beat", "lost_req"}) &&
+    if (!(scenario inside {"stop_beat", "lost_req", "replay_retrain"}) &&
         (end_a.retry_reqs_rcvd != end_b.retry_reqs || end_b.retry_reqs_rcvd != end_a.retry_reqs)) begin
       failures++;
       $error("tb_llctl256: Retry.Req received %0d and %0d, sent by the far end %0d and %0d",
              end_a.retry_reqs_rcvd, end_b.retry_reqs_rcvd, end_b.retry_reqs, end_a.retry_reqs);
     end
-    if ((scenario inside {"crc", "init_corrupt", "lost_req", "ack_crc", "wrap_ack"}) &&
+    if ((scenario inside {"crc", "init_corrupt", "lost_req", "ack_crc", "wrap_ack", "replay_retrain"}) &&
         (end_b.retry_reqs == 0 || corrupted == 0)) begin
       failures++;
       $error("tb_llctl256: no retry seen");
@@ -555,6 +568,10 @@ module tb_llctl256
           $error("tb_llctl256: beat %0d never finished without a take", m);
         end
       end
+    end
+    if (scenario == "replay_retrain" && held_restarts == 0) begin
+      failures++;
+      $error("tb_llctl256: expected a Retry.Req in the middle of a replayed flit");
     end
     if (scenario == "fr4" && (reserve_returns == 0 || idle_with_returns == 0)) begin
       failures++;
