@@ -722,14 +722,13 @@ malformed flit keeps ``UE_MALFORMED``, also when a write disagrees with
 
 ``tb_llctl256`` connects two ends in the 256-byte mode beat by beat, through
 channels of 44 cycles that take a beat every cycle (every other cycle with
-``+x8=1``). The testbench seals each flit with the reference CRC-64 and FEC
-functions and checks both on receipt. A corrupted flit has two bytes of one
-codeword changed, which the FEC cannot correct. The testbench releases a
-checked flit to the receive decode as the receive FEC does: a protocol flit as
-four beats on consecutive cycles, a control flit as its last beat alone and a
-bad flit as one pulse. Its packer fills beats under the replay buffer
-thresholds of the mode, and its unpacker checks every beat that the receive
-decode passes on. Every test checks the wrap value 63 at both ends besides the
+``+x8=1``). Each direction has its own ``jy_fec_tx`` and ``jy_fec_rx``, and
+every beat that ``jy_fec_tx`` seals is compared with the reference CRC-64 and
+FEC functions. A corrupted flit has two bytes of one codeword changed, which
+the FEC cannot correct. The channel carries whole flits, so a flit cut by a
+retrain is lost before the receiver. Its packer fills beats under the replay
+buffer thresholds of the mode, and its unpacker checks every beat that the
+receive decode passes on. Every test checks the wrap value 63 at both ends besides the
 checks of ``tb_llctl``.
 
 .. list-table::

@@ -2,11 +2,17 @@
 ${JY_ROOT}/rtl/pkg/jy_pkg.sv
 ${JY_ROOT}/rtl/pkg/jy_reg_pkg.sv
 ${JY_ROOT}/rtl/link/jy_fec_pkg.sv
+${JY_ROOT}/rtl/link/jy_gf_pkg.sv
 ${JY_ROOT}/rtl/common/jy_ram_pkg.sv
 -f ${JY_ROOT}/rtl/common/macros/macros.f
 ${JY_ROOT}/rtl/common/jy_ram_1p_macro.sv
 ${JY_ROOT}/rtl/common/jy_ram_1p.sv
 ${JY_ROOT}/rtl/link/jy_crc16.sv
+${JY_ROOT}/rtl/link/jy_fec_crc64.sv
+${JY_ROOT}/rtl/link/jy_fec_rem.sv
+${JY_ROOT}/rtl/link/jy_fec_locate.sv
+${JY_ROOT}/rtl/link/jy_fec_tx.sv
+${JY_ROOT}/rtl/link/jy_fec_rx.sv
 ${JY_ROOT}/rtl/link/jy_llctl_rx256.sv
 ${JY_ROOT}/rtl/link/jy_llctl_rx.sv
 ${JY_ROOT}/rtl/link/jy_llctl.sv

@@ -48,6 +48,10 @@ module tb_llctl256
   } rx_beat_t;
 
   rx_beat_t    [1:0]                     rx_beat;
+  logic        [1:0][     BeatWidth-1:0] sealed;
+  logic        [1:0]                     chan_valid;
+  logic        [1:0][BeatIndexWidth-1:0] chan_index;
+  logic        [1:0][     BeatWidth-1:0] chan_data;
 
   string                                 scenario;
   int unsigned                           cycle = 0;
@@ -115,6 +119,39 @@ module tb_llctl256
     .csr_ctrl_i (csr_b)
   );
 
+  // Seal each direction's flits and check them on receipt
+  for (genvar e = 0; e < 2; e++) begin : gen_fec
+    jy_fec_tx u_fec_tx (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .clear_i     (!phy_up),
+      .beat_valid_i(tx_valid[e]),
+      .beat_i      (tx_beat[e]),
+      .retry_i     (tx_retry[e]),
+      .data_i      (tx_flit[e][BeatWidth-1:0]),
+      .data_o      (sealed[e])
+    );
+
+    jy_fec_rx u_fec_rx (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .clear_i         (1'b0),
+      .beat_valid_i    (chan_valid[e]),
+      .beat_i          (chan_index[e]),
+      .data_i          (chan_data[e]),
+      .out_valid_o     (rx_beat[1-e].valid),
+      .out_beat_o      (rx_beat[1-e].index),
+      .out_last_o      (rx_beat[1-e].last),
+      .out_data_o      (rx_beat[1-e].data),
+      .out_trailer_o   (rx_beat[1-e].trailer),
+      .out_retry_o     (rx_beat[1-e].retry),
+      .out_slots_zero_o(rx_beat[1-e].slots_zero),
+      .bad_o           (rx_beat[1-e].bad),
+      .fec_event_o     (),
+      .corrected_o     ()
+    );
+  end
+
   // Take every cycle at x16 and every other cycle at x8, beats counted from the start of data
   bit          data_on;
   bit          stop_take;
@@ -135,17 +172,20 @@ module tb_llctl256
     end
   end
 
-  // Seal each flit as the FEC does, from the beats the lane transmitter takes
+  // Compare each sealed beat with the reference functions
   logic [1:0][Flit256Width-1:0] tx_held;
+  int unsigned seal_errors = 0;
 
-  function automatic logic [BeatWidth-1:0] seal_beat(int e, logic [BeatWidth-1:0] beat,
-                                                     logic [BeatIndexWidth-1:0] index,
-                                                     logic retry);
+  function automatic void check_seal(int e, logic [BeatWidth-1:0] beat,
+                                     logic [BeatIndexWidth-1:0] index, logic retry,
+                                     logic [BeatWidth-1:0] sealed_beat);
     logic [Flit256Width-1:0] flit;
     tx_held[e][int'(index)*BeatWidth+:BeatWidth] = beat;
-    if (index != BeatIndexWidth'(Beats - 1)) return beat;
     flit = flit_seal(tx_held[e], retry);
-    return flit[(Beats-1)*BeatWidth+:BeatWidth];
+    if (sealed_beat != flit[int'(index)*BeatWidth+:BeatWidth]) begin
+      seal_errors++;
+      $error("tb_llctl256: beat %0d sealed wrong in direction %0d", index, e);
+    end
   endfunction
 
   // Channels with wire delay, a hold and error injection
@@ -212,9 +252,8 @@ module tb_llctl256
     for (int e = 0; e < 2; e++) begin
       wire_beat_t w;
       if (tx_valid[e] && phy_up) begin
-        logic [BeatWidth-1:0] sealed;
-        sealed = seal_beat(e, tx_flit[e][BeatWidth-1:0], tx_beat[e], tx_retry[e]);
-        flit_beats[e][int'(tx_beat[e])] = sealed;
+        check_seal(e, tx_flit[e][BeatWidth-1:0], tx_beat[e], tx_retry[e], sealed[e]);
+        flit_beats[e][int'(tx_beat[e])] = sealed[e];
         if (tx_beat[e] == BeatIndexWidth'(Beats - 1)) begin
           bit bad;
           logic [Flit256Width-1:0] flit;
@@ -241,70 +280,17 @@ module tb_llctl256
     end
   end
 
-  // Receive beats, check the whole flit and release it as the receive FEC does: a good protocol
-  // flit as four beats in the cycles after its last beat arrived, a control flit as its last
-  // beat alone, and a bad flit as one pulse. A flit that has reached the check is released
-  // whole even when the PHY goes down.
-  rx_beat_t release_q[2][$];
-
-  task automatic release_flit(int e, logic [Flit256Width-1:0] flit);
-    rx_beat_t r;
-    logic     plain;
-    logic     marked;
-    logic     control;
-    plain = (flit[Crc64Bytes*8+:Crc64Width] == flit_crc64(flit));
-    marked = (flit[Crc64Bytes*8+:Crc64Width] == (flit_crc64(flit) ^ RetryCrc64Mark));
-    r = '0;
-    r.valid = 1'b1;
-    r.trailer = flit[TrailerUnit*SlotWidth+:SlotWidth];
-    r.retry = marked;
-    r.slots_zero = (flit[TrailerUnit*SlotWidth-1:0] == '0);
-    if (flit_check_bytes(flit) != flit[(Crc64Bytes+8)*8+:FecCheckBytes*8] || !(plain || marked)) begin
-      r = '0;
-      r.bad = 1'b1;
-      release_q[e].push_back(r);
-      return;
-    end
-    control = r.trailer[0];
-    for (int m = control ? Beats - 1 : 0; m < Beats; m++) begin
-      r.index = BeatIndexWidth'(m);
-      r.last = (m == Beats - 1);
-      r.data = flit[m*BeatWidth+:BeatWidth];
-      release_q[e].push_back(r);
-    end
-  endtask
-
-  logic [Flit256Width-1:0] rx_held [2];
-  int unsigned             rx_next [2];
-  int unsigned             dropped_partial = 0;
-
+  // Hand the beats that arrive to the receive FEC
   always @(negedge clk) begin
     for (int e = 0; e < 2; e++) begin
-      if (!phy_up) begin
-        if (rx_next[e] != 0) dropped_partial++;
-        rx_next[e] = 0;
-      end
+      chan_valid[e] = 1'b0;
       if (channel[e].size() != 0 && channel[e][0].due <= cycle) begin
         wire_beat_t w;
         w = channel[e].pop_front();
-        if (int'(w.index) != rx_next[e]) begin
-          dropped_partial++;
-          rx_next[e] = 0;
-        end
-        if (int'(w.index) == rx_next[e]) begin
-          rx_held[e][int'(w.index)*BeatWidth+:BeatWidth] = w.beat;
-          rx_next[e] = (rx_next[e] + 1) % Beats;
-          if (rx_next[e] == 0) release_flit(e, rx_held[e]);
-        end
+        chan_valid[e] = 1'b1;
+        chan_index[e] = w.index;
+        chan_data[e] = w.beat;
       end
-    end
-  end
-
-  // Release one beat per cycle
-  always @(negedge clk) begin
-    for (int e = 0; e < 2; e++) begin
-      rx_beat[1-e] = '0;
-      if (release_q[e].size() != 0) rx_beat[1-e] = release_q[e].pop_front();
     end
   end
 
@@ -418,7 +404,9 @@ module tb_llctl256
     take_beat = '0;
     rx_valid = '0;
     rx_flit = '0;
-    rx_beat = '0;
+    chan_valid = '0;
+    chan_index = '0;
+    chan_data = '0;
     data_on = 1'b0;
     stop_take = 1'b0;
     for (int e = 0; e < 2; e++) begin
@@ -431,7 +419,6 @@ module tb_llctl256
       inits_sent[e] = 0;
       reqs_sent[e] = 0;
       acks_sent[e] = 0;
-      rx_next[e] = 0;
       tx_held[e] = '0;
     end
     for (int m = 0; m < Beats; m++) finish_beats[m] = 0;
@@ -513,13 +500,12 @@ module tb_llctl256
     $display("tb_llctl256: Retry.Req a %0d b %0d, timeouts a %0d b %0d, %0d flits corrupted",
              end_a.retry_reqs, end_b.retry_reqs, end_a.retry_timeouts, end_b.retry_timeouts,
              corrupted);
-    $display("tb_llctl256: a wrapped %0d times, %0d partial flits dropped, finished beats %0d %0d %0d %0d",
-             end_a.wraps, dropped_partial, finish_beats[0], finish_beats[1], finish_beats[2],
-             finish_beats[3]);
+    $display("tb_llctl256: a wrapped %0d times, finished beats %0d %0d %0d %0d", end_a.wraps,
+             finish_beats[0], finish_beats[1], finish_beats[2], finish_beats[3]);
     $display("tb_llctl256: a sent %0d flits of returns only, %0d from the reserve, %0d Retry.Idle with returns owed",
              return_only, reserve_returns, idle_with_returns);
     $display("tb_llctl256: %0d Retry.Req held until the replayed flit was out", held_restarts);
-    failures += end_a.errors + end_b.errors + end_a.uncorr_seen + end_b.uncorr_seen;
+    failures += end_a.errors + end_b.errors + end_a.uncorr_seen + end_b.uncorr_seen + seal_errors;
     if (!end_a.u_llctl.ll_active_o || !end_b.u_llctl.ll_active_o) begin
       failures++;
       $error("tb_llctl256: link not active at the end");
