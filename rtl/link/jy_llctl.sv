@@ -407,8 +407,8 @@ module jy_llctl
   assign step_beat = step_take ? tx_take_beat_i : next_beat_q;
 
   // Let the packer fill every beat of a protocol flit, and begin one only at a take
-  assign beat_protocol = beat_load && beat_first ? (first_source == SRC_PROTOCOL) :
-                         flit_open_q && (flit_source_q == SRC_PROTOCOL);
+  assign beat_protocol = (beat_load && beat_first) ? (first_source == SRC_PROTOCOL) :
+                         (flit_open_q && flit_source_q == SRC_PROTOCOL);
   assign beat_go = (step_beat == '0) ? step_take && pack_go_first : step && beat_protocol;
 
   // Load the beat announced in the cycle before
