@@ -1291,6 +1291,11 @@ whole step took 844 s, most of it the four-port receive queue proof.
      - ``abc pdr``
      - pass
      - 18 s
+   * - ``jy_llr_mode16``
+     - ``LlrbDepth`` 16 with 256-byte flits (four flits), accounting
+     - ``abc pdr``
+     - pass
+     - 63 s, run alone
    * - ``jy_snoop_table_entries3``
      - 3 entries, 4 tags
      - ``abc pdr``
@@ -1311,6 +1316,11 @@ The replay buffer RAM macro models are cut out of the ``jy_llr`` proof at
 ``LlrbDepth`` 8, so their read data is free, and that task proves the
 accounting properties only. At ``LlrbDepth`` 4 the buffer is built from flops
 and the replay properties are proved as well, on the low 8 bits of each flit.
+``jy_llr_mode16`` proves the accounting properties with 256-byte flits, counted
+in flits that commit with their fourth row. Its rows may be written into the
+empty entry, and only a commit needs 2 free entries. Its replay order is left
+to the unit tests. ``jy_llr_mode16_cover`` reaches a full buffer of four flits
+at the end of a replay.
 A Retry.Req outside the unacknowledged range ends the replay check, because
 it is uncorrectable and takes the link down. The snoop table keeps its fixed
 32 entries in the ``jy_cachetrk`` proof, and is proved on its own at 3

@@ -5,13 +5,15 @@ module jy_llr_formal
 #(
   parameter int unsigned LlrbDepth = 8,
   parameter int unsigned CheckBits = 8,
-  parameter bit CheckReplay = 1'b1
+  parameter bit CheckReplay = 1'b1,
+  parameter bit Flit256 = 1'b0
 ) (
   input logic                     clk_i,
   input logic                     rst_ni,
   input logic                     ll_clear_i,
   input logic                     phy_up_i,
   input logic                     wr_valid_i,
+  input logic                     wr_commit_i,
   input logic [    FlitWidth-1:0] wr_flit_i,
   input logic                     replay_take_i,
   input logic                     retry_take_i,
@@ -52,8 +54,12 @@ module jy_llr_formal
   always_comb if (first_q) assume (!rst_ni);
 
   // Write with the empty entry and this flit's entry free. The receive decode passes on only an
-  // acknowledgment within the room shown in the cycle its flit arrived, one cycle earlier.
-  always_comb if (wr_valid_i) assume (free >= SeqCountWidth'(2));
+  // acknowledgment within the room shown in the cycle its flit arrived, one cycle earlier. A
+  // 256-byte flit commits with its fourth row, and only its commit needs the free entry, so its
+  // rows may go into the empty entry.
+  always_comb if (Flit256 ? wr_commit_i : wr_valid_i) assume (free >= SeqCountWidth'(2));
+  always_comb
+    if (wr_commit_i) assume (Flit256 && wr_valid_i && u_dut.wr_beat_q == BeatIndexWidth'(3));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,9 +98,9 @@ module jy_llr_formal
     .rst_ni               (rst_ni),
     .ll_clear_i           (ll_clear_i),
     .phy_up_i             (phy_up_i),
-    .flit256_i            (1'b0),
+    .flit256_i            (Flit256),
     .wr_valid_i           (wr_valid_i),
-    .wr_commit_i          (1'b0),
+    .wr_commit_i          (wr_commit_i),
     .wr_flit_i            (wr_flit_i),
     .free_o               (free),
     .replay_valid_o       (replay_valid),
@@ -135,9 +141,9 @@ module jy_llr_formal
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .ll_clear_i      (ll_clear_i),
-    .flit256_i       (1'b0),
+    .flit256_i       (Flit256),
     .wr_valid_i      (wr_valid_i),
-    .wr_commit_i     (1'b0),
+    .wr_commit_i     (wr_commit_i),
     .free_o          (free),
     .ack_rcvd_valid_i(ack_rcvd_valid_i),
     .ack_rcvd_count_i(ack_rcvd_count_i),

@@ -131,6 +131,13 @@ module jy_llr_props
     if (wr_valid_i) copy_q[write_q] <= wr_flit_i[CheckBits-1:0];
   end
 
+  // Follow a change of mode, which the free count takes one cycle later
+  logic mode_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) mode_q <= 1'b0;
+    else mode_q <= flit256_i;
+  end
+
 `ifdef FORMAL
   always @(posedge clk_i) if (rst_ni) assert (!replay_valid_o || replay_match);
   always @(posedge clk_i) if (rst_ni) assert (replay_done);
@@ -139,20 +146,13 @@ module jy_llr_props
   always @(posedge clk_i)
     if (rst_ni)
       assert (write_addr == write_q && SeqCountWidth'(wr_ptr_q) < entries);
-  always @(posedge clk_i) if (rst_ni) assert (free_o == entries - held_count);
+  always @(posedge clk_i) if (rst_ni && mode_q == flit256_i) assert (free_o == entries - held_count);
   always @(posedge clk_i) if (rst_ni) assert (SeqCountWidth'(consumed_o) == held_count);
   always @(posedge clk_i)
     if (rst_ni)
       cover (wr_valid_i && ack_rcvd_valid_i && held_count == last_seq - 1);
   always @(posedge clk_i) if (rst_ni) cover (replay_ran_q && !replaying_q && held_count == last_seq);
 `else
-  // Follow a change of mode, which the free count takes one cycle later
-  logic mode_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) mode_q <= 1'b0;
-    else mode_q <= flit256_i;
-  end
-
   replay_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o |-> replay_match)
   else $error("assertion %m failed");
