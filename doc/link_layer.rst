@@ -720,6 +720,9 @@ malformed flit keeps ``UE_MALFORMED``, also when a write disagrees with
      - Host role, which checks only the opcodes of the device to host
        messages
 
+``tb_llctl_rx256`` checks the same decode with 256-byte flits, as
+:ref:`flit256` describes.
+
 ``tb_llctl256`` connects two ends in the 256-byte mode beat by beat, through
 channels of 44 cycles that take a beat every cycle (every other cycle with
 ``+x8=1``). Each direction has its own ``jy_fec_tx`` and ``jy_fec_rx``, and
@@ -728,8 +731,8 @@ FEC functions. A corrupted flit has two bytes of one codeword changed, which
 the FEC cannot correct. The channel carries whole flits, so a flit cut by a
 retrain is lost before the receiver. Its packer fills beats under the replay
 buffer thresholds of the mode, and its unpacker checks every beat that the
-receive decode passes on. Every test checks the wrap value 63 at both ends besides the
-checks of ``tb_llctl``.
+receive decode passes on. Every test checks the wrap value 63 at both ends
+besides the checks of ``tb_llctl``.
 
 .. list-table::
    :header-rows: 1
@@ -780,8 +783,8 @@ credit take beyond the count. With 256-byte flits they also check that the
 beat count follows the takes, that beats are built in order and a begun flit
 ends within seven cycles, that a flit commits only at its last beat and never
 as a Retry.Idle, that a flit of returns alone keeps the LLCRD reserve, and that
-a replayed flit's rows follow one another. The assertions on acknowledgments stay beside
-the checks on received values: an acknowledgment passed to ``jy_llr`` never
+a replayed flit's rows follow one another. The assertions on acknowledgments
+stay beside the checks on received values: an acknowledgment passed to ``jy_llr`` never
 exceeds the room shown when its flit arrived, a wrap value taken is never
 below 22, a Retry.Ack acted on has a discard count between the request span
 and the span, the discard count never exceeds the span, a refused Retry.Ack
