@@ -369,7 +369,6 @@ module llctl_end
   logic                                     flit_sz;
   logic                                     flit_be;
   logic                                     flit_has_data;
-  int unsigned                              beats_built = 0;
   int unsigned                              beats_taken = 0;
 
   always @(negedge clk_i) begin
@@ -394,7 +393,6 @@ module llctl_end
     int unsigned             c;
     bit                      carried;
 
-    beats_built++;
     if (beat == '0) begin
       flit_sz = 1'($urandom_range(1));
       flit_be = 1'($urandom_range(1));

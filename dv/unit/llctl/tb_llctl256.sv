@@ -205,7 +205,6 @@ module tb_llctl256
   int unsigned acks_sent   [2];
   int unsigned corrupted = 0;
   int unsigned error_every = 0;
-  bit          corrupt_next[2];
   logic [BeatWidth-1:0] flit_beats[2][Beats];
 
   // Break two bytes of one codeword, which no correction can repair
