@@ -80,6 +80,7 @@ module tb_fec;
   longint flits_corrected = 0;
   longint flits_behind = 0;
   longint flits_cut = 0;
+  int unsigned resets = 0;
   int clean_delay_min = 1000;
   int clean_delay_max = 0;
   int corrected_extra_min = 1000;
@@ -165,7 +166,7 @@ module tb_fec;
     for (int w = 0; w < Flit256Width / 32; w++) flit[32*w+:32] = $urandom;
     if (control) begin
       flit[SlotBits-1:0] = '0;
-      flit[ControlBit] = 1'b1;
+      flit[ControlBit]   = 1'b1;
     end else begin
       flit[ControlBit] = 1'b0;
       if ($urandom_range(0, 15) == 0) flit[SlotBits-1:0] = '0;
@@ -205,6 +206,20 @@ module tb_fec;
     end
     return mask;
   endfunction
+
+  // Check the generated tables against the reference multiply
+  task automatic check_tables();
+    logic [7:0] power;
+    power = 8'h01;
+    for (int exponent = 0; exponent < 255; exponent++) begin
+      if (jy_gf_pkg::GfAntilog[exponent] !== power) `TB_ERROR(("antilog of %0d is wrong", exponent))
+      if (jy_gf_pkg::GfLog[power] !== 8'(exponent)) `TB_ERROR(("log of %h is wrong", power))
+      power = gf_mul(power, 8'h02);
+    end
+    if (power !== 8'h01 || jy_gf_pkg::GfAntilog[255] !== 8'h01)
+      `TB_ERROR(("0x02 is not of order 255"))
+    $display("tables: log and antilog of 255 powers of 0x02 checked");
+  endtask
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(negedge clk);
@@ -325,11 +340,12 @@ module tb_fec;
               if (delay > clean_delay_max) clean_delay_max = delay;
               if (delay != 1) `TB_ERROR(("error-free flit released after %0d cycles", delay))
             end
-            if (corrected !== item.corrected) `TB_ERROR(("corrected %b, expected %b", corrected,
-                                                         item.corrected))
+            if (corrected !== item.corrected)
+              `TB_ERROR(("corrected %b, expected %b", corrected, item.corrected))
             if (fec_event.valid !== item.fec_event || (item.fec_event && (fec_event.uncorr ||
                 fec_event.cw_err !== item.cw_err || fec_event.byte_index !== item.byte_index)))
-              `TB_ERROR(("event %p, expected codewords %b byte %0d", fec_event, item.cw_err,
+              `TB_ERROR(
+                ("event %p, expected codewords %b byte %0d", fec_event, item.cw_err,
                          item.byte_index))
           end else begin
             if (corrected || fec_event.valid) `TB_ERROR(("event after the first beat"))
@@ -338,12 +354,12 @@ module tb_fec;
             `TB_ERROR(("beat %0d released, expected %0d", out_beat, next_out_beat))
           end
           if (out_data !== item.sealed[BeatWidth*next_out_beat+:BeatWidth]) begin
-            `TB_ERROR(("beat %0d of the flit sent at cycle %0d differs", next_out_beat,
-                       item.last_cycle))
+            `TB_ERROR(
+              ("beat %0d of the flit sent at cycle %0d differs", next_out_beat, item.last_cycle))
           end
           if (out_trailer !== item.sealed[ControlBit+:SlotWidth]) `TB_ERROR(("trailer differs"))
-          if (out_retry !== item.retry) `TB_ERROR(("retry mark %b, expected %b", out_retry,
-                                                   item.retry))
+          if (out_retry !== item.retry)
+            `TB_ERROR(("retry mark %b, expected %b", out_retry, item.retry))
           if (out_slots_zero !== (item.sealed[SlotBits-1:0] == '0)) begin
             `TB_ERROR(("slots zero %b is wrong", out_slots_zero))
           end
@@ -392,6 +408,22 @@ module tb_fec;
     beat_valid = 1'b0;
   endtask
 
+  // Reset both units in mid-traffic, then send in the first cycle after the reset
+  task automatic pulse_reset();
+    @(negedge clk);
+    #0.1;
+    rst_n = 1'b0;
+    beat_valid = $urandom_range(0, 1);
+    beat = '0;
+    error_beat = '0;
+    expected.delete();
+    in_flit = 1'b0;
+    delayed_ahead = 1'b0;
+    resets++;
+    idle($urandom_range(1, 3));
+    rst_n = 1'b1;
+  endtask
+
   task automatic run_seal(int unsigned count);
     for (int unsigned i = 0; i < count; i++) begin
       send_flit(random_flit($urandom_range(0, 5) == 0), $urandom_range(0, 3) == 0, '0);
@@ -414,8 +446,8 @@ module tb_fec;
           2: value = 8'hFF;
           default: value = 8'($urandom_range(1, 255));
         endcase
-        send_flit(random_flit($urandom_range(0, 7) == 0), $urandom_range(0, 3) == 0,
-                  byte_error(position, value));
+        send_flit(random_flit($urandom_range(0, 7) == 0), $urandom_range(0, 3) == 0, byte_error(
+                  position, value));
       end
       if (position % 64 == 63) $display("single: bytes 0 to %0d done", position);
     end
@@ -435,8 +467,8 @@ module tb_fec;
           flit_t mask = burst_error(narrow, lane, offset, length);
           for (int c = 0; c < FecCodewords; c++) begin
             if (bad_bytes(mask, c) > 1) begin
-              `TB_ERROR(("burst of %0d at %0d on lane %0d hits codeword %0d twice", length,
-                         offset, lane, c))
+              `TB_ERROR(
+                ("burst of %0d at %0d on lane %0d hits codeword %0d twice", length, offset, lane, c))
             end
           end
           send_flit(random_flit(1'b0), 1'b0, mask);
@@ -446,10 +478,10 @@ module tb_fec;
                flits_sent, flits_corrected);
     end
     drain();
-    $display("burst %s: %0d bursts of 1 to %0d bits, %0d corrected, %0d bad", narrow ? "x8" : "x16",
-             flits_sent, MaxBurst, flits_corrected, flits_bad);
-    if (flits_corrected != flits_sent) `TB_ERROR(("%0d bursts not corrected",
-                                                  flits_sent - flits_corrected))
+    $display("burst %s: %0d bursts of 1 to %0d bits, %0d corrected, %0d bad",
+             narrow ? "x8" : "x16", flits_sent, MaxBurst, flits_corrected, flits_bad);
+    if (flits_corrected != flits_sent)
+      `TB_ERROR(("%0d bursts not corrected", flits_sent - flits_corrected))
   endtask
 
   task automatic run_double(int unsigned count);
@@ -480,27 +512,32 @@ module tb_fec;
       flit_t mask = '0;
       int unsigned kind = $urandom_range(0, 3);
       case (kind)
-        0: mask = byte_error($urandom_range(trailer_first, Flit256Bytes - 1),
-                             8'($urandom_range(1, 255)));
+        0:
+        mask =
+          byte_error($urandom_range(trailer_first, Flit256Bytes - 1), 8'($urandom_range(1, 255)));
         1: begin
           for (int c = 0; c < FecCodewords; c++) begin
             if ($urandom_range(0, 1) == 1 || c == 0) begin
-              mask = mask | byte_error(FecCodewords * $urandom_range(trailer_first / 4,
-                                                                     FecSymbols - 1) + c,
-                                       8'($urandom_range(1, 255)));
+              mask = mask | byte_error(
+                FecCodewords * $urandom_range(
+                  trailer_first / 4, FecSymbols - 1
+                ) + c,
+                8'($urandom_range(
+                  1, 255))
+              );
             end
           end
         end
-        2: mask = byte_error(Crc64Bytes + $urandom_range(0, 3), 8'($urandom_range(1, 255))) |
+        2:
+        mask = byte_error(Crc64Bytes + $urandom_range(0, 3), 8'($urandom_range(1, 255))) |
           byte_error(Crc64Bytes + 4 + $urandom_range(0, 3), 8'($urandom_range(1, 255)));
-        default: mask = byte_error(Flit256Bytes - 8 + $urandom_range(0, 7),
-                                   8'($urandom_range(1, 255)));
+        default:
+        mask = byte_error(Flit256Bytes - 8 + $urandom_range(0, 7), 8'($urandom_range(1, 255)));
       endcase
       send_flit(random_flit($urandom_range(0, 3) == 0), $urandom_range(0, 3) == 0, mask);
     end
     drain();
-    $display("trailer: %0d flits, %0d corrected, %0d bad", flits_sent, flits_corrected,
-             flits_bad);
+    $display("trailer: %0d flits, %0d corrected, %0d bad", flits_sent, flits_corrected, flits_bad);
   endtask
 
   // Back-to-back traffic with corrections, control flits, bad flits, cuts and clears
@@ -535,6 +572,7 @@ module tb_fec;
         flits_cut++;
       end
       if (with_cuts && $urandom_range(0, 99) == 0) pulse_clear();
+      if (with_cuts && $urandom_range(0, 199) == 0) pulse_reset();
       send_flit(random_flit(control), $urandom_range(0, 3) == 0, mask);
       if ($urandom_range(0, 15) == 0) idle($urandom_range(1, 4));
       if (i % 1000 == 999) begin
@@ -543,6 +581,22 @@ module tb_fec;
       end
     end
     drain();
+  endtask
+
+  // Every flit corrected or bad, back to back with no control flit, which keeps the hold fullest
+  task automatic run_pressure(int unsigned count);
+    for (int unsigned i = 0; i < count; i++) begin
+      flit_t mask;
+      mask = byte_error($urandom_range(0, Flit256Bytes - 1), 8'($urandom_range(1, 255)));
+      if ($urandom_range(0, 9) == 0) begin
+        mask = mask | byte_error(4 * $urandom_range(0, 63), 8'($urandom_range(1, 255))) |
+          byte_error(4 * $urandom_range(0, 63), 8'($urandom_range(1, 255)));
+      end
+      send_flit(random_flit(1'b0), $urandom_range(0, 3) == 0, mask);
+    end
+    drain();
+    $display("pressure: %0d flits, %0d corrected, %0d bad, corrected extra delay %0d to %0d",
+             flits_sent, flits_corrected, flits_bad, corrected_extra_min, corrected_extra_max);
   endtask
 
   initial begin
@@ -556,6 +610,7 @@ module tb_fec;
     rst_n = 1'b1;
     wait_cycles(2);
     $display("scenario %s%s", scenario, x8 ? " at x8" : "");
+    check_tables();
 
     case (scenario)
       "seal": run_seal(2000);
@@ -563,6 +618,7 @@ module tb_fec;
       "burst_x16": run_burst(1'b0);
       "burst_x8": run_burst(1'b1);
       "double": run_double(1500);
+      "pressure": run_pressure(3000);
       "trailer": run_trailer(1500);
       "stream": begin
         run_stream(6000, 1'b0);
@@ -578,8 +634,9 @@ module tb_fec;
       end
       "cuts": begin
         run_stream(4000, 1'b1);
-        $display("cuts: %0d flits, %0d cut or dropped, %0d bad", flits_sent, flits_cut,
-                 flits_bad);
+        $display("cuts: %0d flits, %0d cut or dropped, %0d bad, %0d resets in traffic", flits_sent,
+                 flits_cut, flits_bad, resets);
+        if (resets == 0) `TB_ERROR(("no reset in traffic"))
       end
       default: `TB_ERROR(("unknown scenario %s", scenario))
     endcase
