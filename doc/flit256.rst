@@ -462,10 +462,9 @@ The packer gets ``pack_go_o`` at beat 0 only when the link layer is active,
 the PHY is up and no Retry flit or replay is waiting, and then at every
 further beat of the flit. At beat 0 the sources are taken in this order: a
 protocol flit that the packer began, a Retry flit, a replayed flit, INIT.Param
-and Retry.Idle. INIT.Param advertises ``LLRB_DEPTH / 4 - 1``, or 63 when that
-is larger. A flit that carries only acknowledgments or credit returns is also
-held back while chunks are owed, because its empty slots would break the owed
-rules.
+and Retry.Idle. A flit that carries only acknowledgments or credit returns is
+also held back while chunks are owed, because its empty slots would break the
+owed rules.
 
 Replay rows
 ~~~~~~~~~~~
@@ -493,6 +492,7 @@ x16 or at x8. It then builds the remaining beats of the flit in progress at one
 per cycle with ``pack_go_o`` high, and offers none of them. The next flit
 starts at beat 0 of the next start of data. A flit in which the link layer goes
 down or into error is dropped with its rows uncommitted.
+
 Link layer receive
 ------------------
 
