@@ -122,6 +122,7 @@ module jy_c2c
   ll_status_t                ll_status;
   phy_status_t               phy_status;
   corr_events_t              corr_events;
+  fec_event_t                fec_event;
   uncorr_event_t             uncorr_event;
   logic                      class_absent;
   proto_events_t             mem_proto_events;
@@ -164,6 +165,7 @@ module jy_c2c
     .ll_status_o   (ll_status),
     .phy_status_o  (phy_status),
     .corr_events_o (corr_events),
+    .fec_event_o   (fec_event),
     .uncorr_event_o(uncorr_event),
     .class_absent_o(class_absent)
   );
@@ -318,7 +320,7 @@ module jy_c2c
     .corr_events_i    (corr_events),
     .uncorr_event_i   (uncorr_event),
     .proto_events_i   (proto_events),
-    .fec_event_i      ('0),
+    .fec_event_i      (fec_event),
     .irq_o            (irq_o)
   );
 

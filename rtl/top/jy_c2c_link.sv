@@ -45,8 +45,12 @@ module jy_c2c_link
   output phy_status_t                            phy_status_o,
   output corr_events_t                           corr_events_o,
   output uncorr_event_t                          uncorr_event_o,
+  output fec_event_t                             fec_event_o,
   output logic                                   class_absent_o
 );
+
+  // The mode needs a wrap value of at least the least one a far end may announce
+  localparam bit Flit256Cap = (LlrbDepth / BeatsPerFlit256 - 1) >= MinWrap;
 
   // Lane PHY and training
   logic                                   rx_flit_valid;
@@ -73,39 +77,40 @@ module jy_c2c_link
   corr_events_t                           phy_corr_events;
   uncorr_event_t                          phy_uncorr_event;
   logic                                   flit256;
-
-  // Beat indices of 256-byte flits, which the link layer does not take yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [BeatIndexWidth-1:0]              tx_take_beat;
   logic [BeatIndexWidth-1:0]              rx_beat;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Link layer
   logic                                   ll_clear;
   logic                                   llr_clear;
   logic                                   pack_go;
 
-  // 256-byte flits stay off until the lane PHY, the packer and the FEC take the mode
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   flit256;
+  // 256-byte flits
   logic [BeatIndexWidth-1:0]              tx_beat;
   logic                                   tx_retry;
+  logic [BeatWidth-1:0]                   tx_sealed;
+  logic [FlitWidth-1:0]                   tx_lane_flit;
   logic [BeatIndexWidth-1:0]              pack_beat;
   slot_fmt_e [SlotsPerBeat-1:0]           up_fmt;
   logic                                   up_sz;
   logic                                   up_be;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                   llr_wr_commit;
-
-  assign flit256 = 1'b0;
+  logic                                   rx_beat_valid;
+  logic [BeatIndexWidth-1:0]              rx_beat_index;
+  logic                                   rx_beat_last;
+  logic [BeatWidth-1:0]                   rx_beat_data;
+  logic [SlotWidth-1:0]                   rx_beat_trailer;
+  logic                                   rx_beat_retry;
+  logic                                   rx_beat_slots_zero;
+  logic                                   rx_beat_bad;
+  logic                                   fec_corrected;
   logic                                   prot_valid;
   logic [PayloadWidth-1:0]                prot_payload;
   logic                                   prot_all_data;
   logic                                   tx_owed_zero;
-  // Beat outputs of the packer, read by the link layer once the 256-byte mode is wired
-  slot_fmt_e [SlotsPerBeat-1:0]           pack_beat_fmt_unused;
-  logic                                   pack_flit_sz_unused;
-  logic                                   pack_flit_be_unused;
+  slot_fmt_e [SlotsPerBeat-1:0]           prot_fmt;
+  logic                                   prot_sz;
+  logic                                   prot_be;
   logic [SeqCountWidth-1:0]               llr_free;
   logic                                   up_valid;
   logic [PayloadWidth-1:0]                up_payload;
@@ -182,7 +187,7 @@ module jy_c2c_link
     .rst_ni        (rst_ni),
     .flit256_i     (flit256),
     .flit_valid_i  (tx_flit_valid),
-    .flit_i        (tx_flit),
+    .flit_i        (tx_lane_flit),
     .take_o        (tx_take),
     .take_beat_o   (tx_take_beat),
     .pattern_i     (tx_pattern),
@@ -191,10 +196,9 @@ module jy_c2c_link
     .lane_data_o   (lane_data_o)
   );
 
-  // Advertise no 256-byte flits until the link layer carries them
   jy_train #(
     .SpareLanes(SpareLanes),
-    .Flit256Cap(1'b0)
+    .Flit256Cap(Flit256Cap)
   ) u_train (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -243,28 +247,28 @@ module jy_c2c_link
     .drained_i              (drained_i),
     .rx_flit_valid_i        (rx_flit_valid),
     .rx_flit_i              (rx_flit),
-    .rx_beat_valid_i        (1'b0),
-    .rx_beat_index_i        ('0),
-    .rx_beat_last_i         (1'b0),
-    .rx_beat_data_i         ('0),
-    .rx_beat_trailer_i      ('0),
-    .rx_beat_retry_i        (1'b0),
-    .rx_beat_slots_zero_i   (1'b0),
-    .rx_beat_bad_i          (1'b0),
+    .rx_beat_valid_i        (rx_beat_valid),
+    .rx_beat_index_i        (rx_beat_index),
+    .rx_beat_last_i         (rx_beat_last),
+    .rx_beat_data_i         (rx_beat_data),
+    .rx_beat_trailer_i      (rx_beat_trailer),
+    .rx_beat_retry_i        (rx_beat_retry),
+    .rx_beat_slots_zero_i   (rx_beat_slots_zero),
+    .rx_beat_bad_i          (rx_beat_bad),
     .tx_flit_valid_o        (tx_flit_valid),
     .tx_flit_o              (tx_flit),
     .tx_beat_o              (tx_beat),
     .tx_retry_o             (tx_retry),
     .tx_take_i              (tx_take),
-    .tx_take_beat_i         ('0),
+    .tx_take_beat_i         (tx_take_beat),
     .pack_go_o              (pack_go),
     .pack_beat_o            (pack_beat),
     .prot_valid_i           (prot_valid),
     .prot_payload_i         (prot_payload),
     .prot_all_data_i        (prot_all_data),
-    .prot_fmt_i             ({SlotsPerBeat{SF_EMPTY}}),
-    .prot_sz_i              (1'b0),
-    .prot_be_i              (1'b0),
+    .prot_fmt_i             (prot_fmt),
+    .prot_sz_i              (prot_sz),
+    .prot_be_i              (prot_be),
     .tx_owed_zero_i         (tx_owed_zero),
     .up_valid_o             (up_valid),
     .up_payload_o           (up_payload),
@@ -398,12 +402,12 @@ module jy_c2c_link
     .go_i           (pack_go),
     .flit_valid_o   (prot_valid),
     .flit_payload_o (prot_payload),
-    .flit256_i      (1'b0),
-    .go_beat_i      ('0),
+    .flit256_i      (flit256),
+    .go_beat_i      (pack_beat),
     .flit_all_data_o(prot_all_data),
-    .beat_fmt_o     (pack_beat_fmt_unused),
-    .flit_sz_o      (pack_flit_sz_unused),
-    .flit_be_o      (pack_flit_be_unused),
+    .beat_fmt_o     (prot_fmt),
+    .flit_sz_o      (prot_sz),
+    .flit_be_o      (prot_be),
     .owed_zero_o    (tx_owed_zero)
   );
 
@@ -418,11 +422,49 @@ module jy_c2c_link
     .flit_payload_i(up_payload),
     .flit_all_data_i(up_all_data),
     .flit_owed_i   (up_owed),
+    .flit256_i     (flit256),
+    .flit_fmt_i    (up_fmt),
+    .flit_sz_i     (up_sz),
+    .flit_be_i     (up_be),
     .rx_valid_o    (rx_valid_o),
     .rx_ready_i    (rx_ready_i),
     .rx_msg_o      (rx_msg_o),
     .free_o        (rx_free),
     .overflow_o    (rx_overflow)
+  );
+
+  // Seal 256-byte flits on their way to the lanes
+  jy_fec_tx u_fec_tx (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .clear_i     (!phy_up),
+    .beat_valid_i(tx_flit_valid && flit256),
+    .beat_i      (tx_beat),
+    .retry_i     (tx_retry),
+    .data_i      (tx_flit[BeatWidth-1:0]),
+    .data_o      (tx_sealed)
+  );
+
+  assign tx_lane_flit = flit256 ? FlitWidth'(tx_sealed) : tx_flit;
+
+  // Check and correct 256-byte flits from the lanes
+  jy_fec_rx u_fec_rx (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .clear_i         (!flit256),
+    .beat_valid_i    (rx_flit_valid && flit256),
+    .beat_i          (rx_beat),
+    .data_i          (rx_flit[BeatWidth-1:0]),
+    .out_valid_o     (rx_beat_valid),
+    .out_beat_o      (rx_beat_index),
+    .out_last_o      (rx_beat_last),
+    .out_data_o      (rx_beat_data),
+    .out_trailer_o   (rx_beat_trailer),
+    .out_retry_o     (rx_beat_retry),
+    .out_slots_zero_o(rx_beat_slots_zero),
+    .bad_o           (rx_beat_bad),
+    .fec_event_o     (fec_event_o),
+    .corrected_o     (fec_corrected)
   );
 
   // Status gathering
@@ -431,7 +473,10 @@ module jy_c2c_link
   assign ll_status_o.tx_credit = tx_credit_count;
   assign ll_status_o.link_up = phy_up;
 
-  assign corr_events_o = phy_corr_events | llr_corr_events | llctl_corr_events;
+  always_comb begin
+    corr_events_o = phy_corr_events | llr_corr_events | llctl_corr_events;
+    corr_events_o.fec_corrected = fec_corrected;
+  end
 
   // Pick one uncorrectable event per cycle, link layer first
   always_comb begin
