@@ -437,7 +437,7 @@ module jy_c2c_link
   jy_fec_tx u_fec_tx (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .clear_i     (!phy_up),
+    .clear_i     (!flit256),
     .beat_valid_i(tx_flit_valid && flit256),
     .beat_i      (tx_beat),
     .retry_i     (tx_retry),
