@@ -13,6 +13,11 @@ from pathlib import Path
 UNIT_FOLDERS = ["rtl/phy", "rtl/link", "rtl/track", "rtl/csr"]
 # The replay buffer is exercised only by the link-layer scenarios that corrupt flits
 PREFERRED_TESTS = {"llr": "llctl_crc_on_ack"}
+# Files that only the 256-byte flit mode runs, checked by that mode's unit tests
+PREFERRED_FILE_TESTS = {
+    "rtl/link/jy_pack_beat.sv": "pack256_s1",
+    "rtl/link/jy_llctl_rx256.sv": "llctl256_fields",
+}
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status", "note"]
 HEADER = [
     "# Mutant table: deliberate test bugs, one changed RTL line each.",
@@ -487,6 +492,7 @@ def main():
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--list", action="store_true", help="print the candidates and stop")
+    parser.add_argument("--files", nargs="+", help="draw only from these unit files (paths from the root)")
     args = parser.parse_args()
     root = args.root.resolve()
 
@@ -505,6 +511,8 @@ def main():
     sites_of = {}
     for path, unit in units.items():
         relative = path.relative_to(root).as_posix()
+        if args.files and relative not in args.files:
+            continue
         found = 0
         for number, text, kind, sites in scan_file(path):
             if (relative, text) in drawn:
@@ -544,7 +552,8 @@ def main():
         new_rows.append({
             "id": f"M{next_id:03d}", "unit": unit, "file": relative, "line": number,
             "kind": kind, "operator": operator, "old": text, "new": new_text,
-            "test": tests.get(unit, ""), "status": "not run", "note": "",
+            "test": PREFERRED_FILE_TESTS.get(relative, tests.get(unit, "")),
+            "status": "not run", "note": "",
         })
         print(f"draw: M{next_id:03d} {relative}:{number} {kind} {operator}")
         next_id += 1
