@@ -72,6 +72,11 @@ void hlink_set_flit256(int enable);
 int hlink_flit256(void);
 int hlink_flit256_capable(void);
 void hlink_tx_beat(uint32_t *beat, unsigned index);
+
+/* Beats left of a flit that the PHY cut, which the lanes still take while they stay in data mode, and the lanes
+   leaving data mode, which drops them */
+int hlink_tx_in_flit(void);
+void hlink_tx_stop(void);
 void hlink_rx_beat(const uint32_t *beat, unsigned index, int64_t cycle);
 
 /* Link layer instance that the calls above act on, 0 for the host end */

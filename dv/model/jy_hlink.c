@@ -234,6 +234,7 @@ typedef struct {
   /* 256-byte flits: the flit being sent, built beat by beat when the packer fills it */
   int tx256;
   unsigned tx_beat;
+  int tx_cut;
   flit256_t tx_flit;
   int tx_content;
   int tx_messages;
@@ -340,10 +341,10 @@ static void clear_session(void) {
   hl->session++;
 }
 
-static void finish_flit256(void);
+static void finish_flit256(int messages_allowed);
 
 static void enter_down(void) {
-  finish_flit256();
+  finish_flit256(0);
   clear_session();
   hl->state = LL_DOWN;
   hl->fresh = 1;
@@ -402,6 +403,7 @@ void hlink_reset(void) {
   hl->rx_hold_free = 0;
   hl->tx256 = TX256_NONE;
   hl->tx_beat = 0;
+  hl->tx_cut = 0;
   hl->flit256 = 0;
   hl->wrap = hl->wrap528;
   hl->ue_cause = UE_NONE;
@@ -1011,24 +1013,43 @@ static void start_flit256(void) {
   hl->tx_be = 0;
 }
 
-/* A begun packer flit is finished at once: owed chunks go on in their slots, no new message joins, and the
-   flit is committed if it is retryable. The PHY drops the beats it does not take. */
-static void finish_flit256(void) {
+/* Finish a begun packer flit at once and commit it if it is retryable. The remaining beats are filled under the
+   usual rules, so owed chunks go on in their slots. New messages join only while the session goes on, because a
+   link layer going down clears them. */
+static void finish_flit256(int messages_allowed) {
   if (hl->tx256 != TX256_PACK) return;
   hl->finished_early++;
   model_note("hlink: flit interrupted before beat %u at cycle %lld, finished and %s", hl->tx_beat,
              (long long)hl->cycle, hl->tx_content ? "committed" : "left uncommitted if nothing is due");
-  for (unsigned beat = hl->tx_beat; beat < BEATS_PER_FLIT256; beat++) pack_beat(beat, 0);
+  for (unsigned beat = hl->tx_beat; beat < BEATS_PER_FLIT256; beat++) pack_beat(beat, messages_allowed);
   close_flit();
   hl->tx256 = TX256_FIXED;
+}
+
+int hlink_tx_in_flit(void) { return hl->tx256 != TX256_NONE && hl->tx_beat != 0; }
+
+/* The lanes left data mode, so the beats of the flit in progress that were not taken never go out */
+void hlink_tx_stop(void) {
+  finish_flit256(1);
+  if (hlink_tx_in_flit()) {
+    model_note("hlink: beats %u to 3 of the flit in progress dropped as the lanes left data mode at cycle %lld",
+               hl->tx_beat, (long long)hl->cycle);
+  }
+  hl->tx256 = TX256_NONE;
+  hl->tx_beat = 0;
+  hl->tx_cut = 0;
 }
 
 /* Fill the beat that the lane PHY takes in this cycle, beat index counted from the start of data */
 void hlink_tx_beat(uint32_t *beat, unsigned index) {
   if (hl->tx256 == TX256_NONE || index == 0) {
-    if (hl->tx256 != TX256_NONE && hl->tx_beat != 0) {
+    if (hl->tx256 != TX256_NONE && hl->tx_beat != 0 && hl->tx_cut) {
+      model_note("hlink: beats %u to 3 of the flit cut by the PHY dropped, the lanes started again at beat 0",
+                 hl->tx_beat);
+    } else if (hl->tx256 != TX256_NONE && hl->tx_beat != 0) {
       model_error("hlink: beat 0 taken with beat %u of a flit still to send", hl->tx_beat);
     }
+    hl->tx_cut = 0;
     hl->tx_beat = 0;
     if (index == 0) {
       start_flit256();
@@ -1046,7 +1067,10 @@ void hlink_tx_beat(uint32_t *beat, unsigned index) {
   }
   memcpy(beat, &hl->tx_flit.w[BEAT_WORDS * index], BEAT_WORDS * sizeof(uint32_t));
   hl->tx_beat = (index + 1) % BEATS_PER_FLIT256;
-  if (hl->tx_beat == 0) hl->tx256 = TX256_NONE;
+  if (hl->tx_beat == 0) {
+    hl->tx256 = TX256_NONE;
+    hl->tx_cut = 0;
+  }
 }
 
 /* Receive: a data message has all its chunks */
@@ -1666,6 +1690,7 @@ void hlink_set_flit256(int enable) {
   if (hl->wrap > FLIT256_WRAP && enable) hl->wrap = FLIT256_WRAP;
   hl->tx256 = TX256_NONE;
   hl->tx_beat = 0;
+  hl->tx_cut = 0;
   hl->rx_beats = 0;
 }
 
@@ -1688,11 +1713,12 @@ void hlink_rx_flit(const hflit_t *flit, int64_t last_cycle) {
 
 void hlink_phy_up(void) { hl->phy_up = 1; }
 
-/* Flits in flight are lost, so the local state machine asks again once the PHY is back */
+/* Flits in flight are lost, so the local state machine asks again once the PHY is back. The remaining beats of a
+   flit in progress still go out while the lanes stay in data mode, because the lanes must never carry part of a
+   flit. */
 void hlink_phy_down(void) {
-  finish_flit256();
-  hl->tx256 = TX256_NONE;
-  hl->tx_beat = 0;
+  finish_flit256(1);
+  hl->tx_cut = hlink_tx_in_flit();
   if (hl->rx_beats) {
     hl->partial_dropped++;
     model_note("hlink: partial flit of %u beats dropped as the PHY went down", hl->rx_beats);

@@ -402,6 +402,7 @@ static int64_t sideband_unframe(uint64_t bits) {
 }
 
 static void enter_state(int state) {
+  if (phy.state == HT_ACTIVE && state != HT_ACTIVE) hlink_tx_stop();
   if (state != phy.state) {
     model_note("hphy: training %s -> %s at cycle %lld", state_names[phy.state], state_names[state],
                (long long)phy.cycle);
@@ -1091,13 +1092,14 @@ static void receive(const uint32_t *rx_words, uint32_t rx_lock) {
 }
 
 /* Transmit beats of 256-byte flits, bypassing the gearbox: a beat per cycle at x16, or its low half on lanes
-   0 to 7 and then its high half at x8. Until the PHY is up the filler is Retry.Idle, beat by beat. */
+   0 to 7 and then its high half at x8. While the PHY is down the filler is Retry.Idle, beat by beat, once the
+   link layer's flit in progress has gone out whole. */
 static void transmit_beats(uint32_t *tx_words) {
   int width = used_lanes();
   unsigned index = phy.tx_take % BEATS_PER_FLIT256;
   unsigned half = width == 8 ? phy.tx_take_half : 0;
   if (half == 0) {
-    if (phy.up) {
+    if (phy.up || (index != 0 && hlink_tx_in_flit())) {
       hlink_tx_beat(phy.tx_beat, index);
       phy.tx_beats++;
     } else {

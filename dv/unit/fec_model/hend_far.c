@@ -18,6 +18,8 @@
 #define hlink_tick far_hlink_tick
 #define hlink_tx_beat far_hlink_tx_beat
 #define hlink_tx_flit far_hlink_tx_flit
+#define hlink_tx_in_flit far_hlink_tx_in_flit
+#define hlink_tx_stop far_hlink_tx_stop
 #define hlink_up far_hlink_up
 #define hphy_get far_hphy_get
 #define hphy_reset far_hphy_reset
