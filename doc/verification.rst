@@ -519,9 +519,15 @@ takes every acknowledgment owed (up to 255) and every pending credit return (up
 to 1023 per class). A Retry.Idle takes no sequence number and no replay entry,
 and no LLCRD is sent. The host end advertises a wrap value of
 ``LLRB_DEPTH / 4 - 1``, at most 63, and expects the same from the device. A
-flit begun before the PHY goes down is finished at once. Its remaining slots
-carry only the chunks still owed, and it is committed if it is retryable. On
-receive, the host end runs the FEC decode and then the CRC check on each whole
+flit begun before the PHY goes down is finished at once, with its remaining
+beats filled under the usual packing rules, and it is committed if it is
+retryable. New messages join it only when the session goes on, not when the
+link layer goes down. The host end's PHY goes down as soon as the device
+leaves data mode, while its own lanes stay in data mode until training
+restarts, so the remaining beats of the finished flit still go out whole and
+the Retry.Idle filler starts at the next beat 0. They are dropped when the
+lanes leave data mode, and the next start of data begins with beat 0 of a new
+flit. On receive, the host end runs the FEC decode and then the CRC check on each whole
 flit, drops a partial flit that a retrain cut off, applies every check of
 :ref:`flits-and-messages` to the trailer and the 14 slots (the message limits
 per beat), and fails the test if the device sends an LLCRD or a retryable flit
