@@ -1393,6 +1393,9 @@ module tb;
     end
     $display("tb: traffic complete at cycle %0d, %0d bit errors injected toward the host end, %0d toward the device",
              cycle, to_far.errors_injected, to_dev.errors_injected);
+    if (event_name != "" && !event_fired) begin
+      $error("tb: traffic ended before the %s planned %0d cycles after link up", event_name, event_at);
+    end
     if (check_lanes) check_lane_registers("after traffic");
 
     // Errors and events logged at the device
