@@ -33,6 +33,8 @@ static struct {
   int64_t rx_beat_samples[4];
   int64_t rx_late_worst;
   int64_t rx_late_samples;
+  int64_t rx_late_beat_worst[4];
+  int64_t rx_late_beat_samples[4];
   int64_t rx_skew_max;
 } measure;
 
@@ -69,11 +71,16 @@ void measure_axi_ar(unsigned id, int64_t cycle) {
   measure.rx_arrival[id & 255] = 0;
   if (measure.beat256) {
     int beat = measure.rx_beat[id & 255] & 3;
-    if (cycle - arrival > measure.rx_beat_worst[beat]) measure.rx_beat_worst[beat] = cycle - arrival;
-    measure.rx_beat_samples[beat]++;
+
+    /* Keep reads behind a corrected flit apart, so that they are compared with the error-free ones */
     if (measure.rx_late[id & 255]) {
       if (cycle - arrival > measure.rx_late_worst) measure.rx_late_worst = cycle - arrival;
       measure.rx_late_samples++;
+      if (cycle - arrival > measure.rx_late_beat_worst[beat]) measure.rx_late_beat_worst[beat] = cycle - arrival;
+      measure.rx_late_beat_samples[beat]++;
+    } else {
+      if (cycle - arrival > measure.rx_beat_worst[beat]) measure.rx_beat_worst[beat] = cycle - arrival;
+      measure.rx_beat_samples[beat]++;
     }
   }
 }
@@ -117,7 +124,8 @@ void measure_flit_message(int side, uint64_t hdr, int64_t first_cycle, int64_t l
 }
 
 /* A message of a 256-byte flit. Every lane carries the flit's last word, so the receive latency runs from that
-   word's arrival on an unskewed lane, and the bound adds the largest skew, which the deskew waits for. */
+   word's arrival on an unskewed lane, and the bound adds the largest skew, which the deskew waits for. Beats
+   leave the check one per cycle, so beat m is allowed 6 + m cycles, which is 9 for the last beat. */
 void measure_beat_message(int side, uint64_t hdr, int64_t first_cycle, int64_t last_cycle, int beat) {
   unsigned tag = msg_tag(hdr);
   measure.beat256 = 1;
@@ -128,7 +136,7 @@ void measure_beat_message(int side, uint64_t hdr, int64_t first_cycle, int64_t l
     }
     measure.rx_skew_max = skew_max;
     measure.rx_arrival[tag] = last_cycle + model_setting("wire_cycles", 40);
-    measure.rx_bound = (beat == 0 ? 6 : 9) + skew_max;
+    measure.rx_bound = 6 + beat + skew_max;
     if (measure.rx_bound > measure.rx_bound_max) measure.rx_bound_max = measure.rx_bound;
     measure.rx_allowed[tag] = measure.rx_bound;
     measure.rx_beat[tag] = beat;
@@ -190,12 +198,13 @@ int measure_final(void) {
       failed = 1;
     } else {
       int pass = measure.rx_excess <= 0;
-      model_note("measure: receive latency %lld cycles at most over %lld reads, each within 6 plus the deskew of "
-                 "the lane carrying the flit's last word (at most %lld): %s",
-                 (long long)measure.rx_worst, (long long)measure.rx_samples, (long long)measure.rx_bound_max,
-                 pass ? "PASS" : "FAIL");
+      model_note("measure: receive latency %lld cycles at most over %lld reads, each within %s (at most %lld): %s",
+                 (long long)measure.rx_worst, (long long)measure.rx_samples,
+                 measure.beat256 ? "the bound of its beat" : "6 plus the deskew of the lane carrying the flit's last word",
+                 (long long)measure.rx_bound_max, pass ? "PASS" : "FAIL");
       if (!pass) {
-        model_error("measure: receive latency exceeds 6 plus the deskew by %lld cycles", (long long)measure.rx_excess);
+        model_error("measure: receive latency exceeds %s by %lld cycles",
+                    measure.beat256 ? "the bound of its beat" : "6 plus the deskew", (long long)measure.rx_excess);
         failed = 1;
       }
     }
@@ -204,20 +213,36 @@ int measure_final(void) {
     int64_t first_bound = 6 + measure.rx_skew_max;
     int64_t last_bound = 9 + measure.rx_skew_max;
     int first_pass = measure.rx_beat_worst[0] <= first_bound;
-    int last_pass = measure.rx_beat_worst[1] <= last_bound && measure.rx_beat_worst[2] <= last_bound
+    int last_pass = measure.rx_beat_worst[1] <= first_bound + 1 && measure.rx_beat_worst[2] <= first_bound + 2
                     && measure.rx_beat_worst[3] <= last_bound;
     model_note("measure: 256-byte flits, last lane word to the first beat's messages %lld cycles over %lld reads, "
                "target %lld (6 plus the deskew): %s", (long long)measure.rx_beat_worst[0],
                (long long)measure.rx_beat_samples[0], (long long)first_bound, first_pass ? "PASS" : "FAIL");
     model_note("measure: 256-byte flits, last lane word to the last beat's messages %lld cycles over %lld reads "
-               "(beats 1 and 2 %lld and %lld), target %lld (9 plus the deskew): %s",
+               "(beats 1 and 2 %lld and %lld, targets 7 and 8 plus the deskew), target %lld (9 plus the deskew): %s",
                (long long)measure.rx_beat_worst[3], (long long)measure.rx_beat_samples[3],
                (long long)measure.rx_beat_worst[1], (long long)measure.rx_beat_worst[2], (long long)last_bound,
                last_pass ? "PASS" : "FAIL");
-    if (measure.rx_late_samples) {
-      model_note("measure: 256-byte flits, corrected flits and those behind them %lld cycles at most over %lld reads, "
-                 "target 2 more than an error-free flit's: %s", (long long)measure.rx_late_worst,
-                 (long long)measure.rx_late_samples, measure.rx_excess <= 0 ? "PASS" : "FAIL");
+    /* Compare each beat of a corrected flit with the same beat of the error-free flits of this run */
+    for (int beat = 0; beat < 4; beat++) {
+      int64_t late = measure.rx_late_beat_worst[beat];
+      int64_t clean = measure.rx_beat_worst[beat];
+      int pass;
+      if (measure.rx_late_beat_samples[beat] == 0) continue;
+      pass = measure.rx_beat_samples[beat] != 0 && late <= clean + 2;
+      model_note("measure: 256-byte flits, beat %d of corrected flits and those behind them %lld cycles at most over "
+                 "%lld reads, error-free %lld over %lld reads, target 2 more than error-free: %s", beat,
+                 (long long)late, (long long)measure.rx_late_beat_samples[beat], (long long)clean,
+                 (long long)measure.rx_beat_samples[beat], pass ? "PASS" : "FAIL");
+      if (measure.rx_beat_samples[beat] == 0) {
+        model_error("measure: no error-free read reached beat %d, the corrected-flit latency has nothing to compare "
+                    "with", beat);
+        failed = 1;
+      } else if (!pass) {
+        model_error("measure: beat %d of a corrected flit took %lld cycles, more than 2 beyond the error-free %lld",
+                    beat, (long long)late, (long long)clean);
+        failed = 1;
+      }
     }
     if (model_setting("expect_late_reads", 0) && measure.rx_late_samples == 0) {
       model_error("measure: no read arrived in a corrected flit, the corrected-flit latency was not measured");
