@@ -837,7 +837,8 @@ static const field_t fields[] = {
 #define NUM_FIELDS ((int)(sizeof fields / sizeof fields[0]))
 
 #define MAX_FAULTS 16
-#define MAX_ACTIONS 64
+/* A resealed 256-byte flit can change every bit of its trailer in one go */
+#define MAX_ACTIONS 1024
 
 typedef struct {
   int side;
