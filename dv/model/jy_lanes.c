@@ -1335,6 +1335,7 @@ static struct {
   int64_t log;
   int late;
   int64_t retry_idles_full;
+  int64_t retry_idles_owed;
   int64_t ack_only;
   int64_t empty_with_owed;
   int64_t beats_one_class;
@@ -1495,6 +1496,8 @@ typedef struct {
   int lane;
   int64_t done[2];
   int64_t next_cycle;
+  uint8_t offsets[2][256];
+  int width[2];
 } sweep_t;
 static sweep_t sweeps[MAX_SWEEPS];
 
@@ -1668,6 +1671,10 @@ static void plan_sweeps256(int side, unsigned kinds, int *beat) {
         int lane_bits = 32 * F256_WORDS / phy->width;
         int offset = (int)(step % lane_bits);
         int length = step < lane_bits ? 25 : 1 + (int)model_below_in(RS_LANES, 25);
+        if (step < lane_bits) {
+          sweep->offsets[side][offset] = 1;
+          sweep->width[side] = step == 0 || sweep->width[side] == phy->width ? phy->width : -1;
+        }
         place_burst(side, phy->physical_of[sweep->lane % phy->width], current256.cycle[0], offset, length,
                     step >= lane_bits);
         break;
@@ -1961,7 +1968,12 @@ static void lanes_flit256(int side, const uint32_t *flit, int64_t index) {
     if (!current256.kind_control) model_error("lanes: side %d flit with the Retry CRC is no control flit", side);
     control_base = F256_TRAILER;
     take_control(side, control, 1, &kinds);
-    if (((kinds >> FK_IDLE) & 1) && occupancy(side) >= (int64_t)self->wrap - 3) fec[side].retry_idles_full++;
+    if (((kinds >> FK_IDLE) & 1) && occupancy(side) >= (int64_t)self->wrap - 3) {
+      fec[side].retry_idles_full++;
+
+      /* Count those sent while this side owed the far end acknowledgments for flits it had received */
+      if (lanes_delivered(!side) > self->acks) fec[side].retry_idles_owed++;
+    }
     self->control_flits++;
     finish256(side, kinds, -1);
     control_base = 0;
@@ -2123,6 +2135,20 @@ int lanes_check256(void) {
   }
   for (int i = 0; i < sweep_count; i++) {
     int64_t done = sweeps[i].done[0] + sweeps[i].done[1];
+    /* A burst sweep must cover every bit offset of a lane in a flit at one width */
+    for (int side = 0; side < 2 && sweeps[i].type == SW_BURSTS; side++) {
+      int covered = 0;
+      int lane_bits = sweeps[i].width[side] > 0 ? 32 * F256_WORDS / sweeps[i].width[side] : 0;
+      if (sweeps[i].done[side] == 0) continue;
+      for (int offset = 0; offset < 256; offset++) covered += sweeps[i].offsets[side][offset];
+      model_note("lanes: cover: bursts of 25 bits on side %d's lanes at %d of the %d bit offsets of a lane at x%d", side,
+                 covered, lane_bits, sweeps[i].width[side]);
+      if (lane_bits == 0 || covered < lane_bits) {
+        model_error("lanes: bursts on side %d's lanes covered %d bit offsets of a lane, at x%d", side, covered,
+                    sweeps[i].width[side]);
+        failed = 1;
+      }
+    }
     model_note("lanes: sweep of %s errors placed %lld of %lld", sweep_names[sweeps[i].type], (long long)done,
                (long long)sweeps[i].count);
     if (done < sweeps[i].count) {
@@ -2172,12 +2198,25 @@ int lanes_check256(void) {
     model_error("lanes: no flit met a wire error");
     failed = 1;
   }
-  if (model_setting("expect_beat_full", 0) >= 1 && fec[0].beats_one_class + fec[1].beats_one_class == 0) {
-    model_error("lanes: no beat carried four messages of one class");
+  /* Full beats must reach the device's receive queues, so only the host end's beats count */
+  if (model_setting("expect_beat_full", 0) >= 1) {
+    model_note("lanes: cover: %lld beats toward the device with four messages of one class, %lld with four of each "
+               "of two classes", (long long)fec[1].beats_one_class, (long long)fec[1].beats_two_classes);
+  }
+  if (model_setting("expect_beat_full", 0) >= 1 && fec[1].beats_one_class == 0) {
+    model_error("lanes: no beat toward the device carried four messages of one class");
     failed = 1;
   }
-  if (model_setting("expect_beat_full", 0) >= 2 && fec[0].beats_two_classes + fec[1].beats_two_classes == 0) {
-    model_error("lanes: no beat carried four messages of each of two classes");
+  if (model_setting("expect_beat_full", 0) >= 2 && fec[1].beats_two_classes == 0) {
+    model_error("lanes: no beat toward the device carried four messages of each of two classes");
+    failed = 1;
+  }
+  if (model_setting("ack_hold_at", -1) >= 0) {
+    model_note("lanes: cover: %lld Retry.Idle flits from the device with a full buffer, %lld of them while it owed "
+               "acknowledgments", (long long)fec[0].retry_idles_full, (long long)fec[0].retry_idles_owed);
+  }
+  if (model_setting("ack_hold_at", -1) >= 0 && fec[0].retry_idles_owed == 0) {
+    model_error("lanes: the device sent no Retry.Idle flit with a full buffer while it owed acknowledgments");
     failed = 1;
   }
   if (model_setting("ack_hold_at", -1) >= 0 && fec[0].retry_idles_full < model_setting("ack_hold_idles", 16)) {
