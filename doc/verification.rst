@@ -240,7 +240,7 @@ Plusargs
        ``lock_drop``, ``outage``, ``error_ll_reset`` (a malformed flit with
        a good CRC to the device, 300 cycles of link down, then LL_Reset) or
        ``error_rst`` (the same flit, then ``rst_ni`` as soon as the error
-       interrupt rises)
+       interrupt rises). A test whose traffic ends before its event fails
    * - ``+error_plan=PLAN``, ``+error_restart``
      - The planned faults of ``error_ll_reset`` in place of the malformed
        flit, in the form of ``+faults``. With ``+error_restart`` the device
@@ -406,12 +406,14 @@ Plusargs
        sets the acknowledgment of every far-end flit to zero and keeps the
        count. It gives the count back in later flits once the device has
        sent N Retry.Idle flits (16 by default) with its replay buffer within
-       3 flits of the wrap value
+       3 flits of the wrap value. The test fails unless at least one of
+       them was sent while the device owed the far end acknowledgments
    * - ``+expect_beat_full=1``, ``+expect_beat_full=2``, ``+expect_beats=1``,
        ``+expect_late_reads=1``
-     - Cover points of the 256-byte mode: a beat with four messages of one
-       class, or of each of two classes; reads carried in both the first and
-       the last beat; reads in a corrected flit or behind one
+     - Cover points of the 256-byte mode: a far-end beat with four messages
+       of one class, or of each of two classes, which the device's receive
+       queues must take; reads carried in both the first and the last beat;
+       reads in a corrected flit or behind one
 
 Link layer of the host end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1247,12 +1249,20 @@ carry acknowledgments or credits, and the monitor fails it when its replay
 buffer had fewer than 2 free entries (4 for credits alone) before it.
 
 In a latency test the receive latency of a read runs from the flit's last
-lane word at the receiver and is checked against 6 cycles plus the largest
-lane skew when the read is in the first beat, and 9 cycles plus that skew in
-the other beats. Reads in a corrected flit, or behind one before a control
-flit, may take 2 cycles more. A replay is checked against
-2 × (40 + 5 + 9 + skew) + 48 cycles. Single bit errors are corrected in this
-mode, so the replay tests place two bad bytes in one codeword.
+lane word at the receiver. A read in beat ``m`` of an error-free flit is
+checked against 6 + ``m`` cycles plus the largest lane skew, because the
+beats leave the check one per cycle, so the first beat has 6 and the last 9.
+Reads in a corrected flit, or behind one before a control flit, are kept
+apart, and the worst of them in each beat may exceed the worst error-free
+read of the same beat in the same run by at most 2 cycles. A test with
+such reads fails when a beat that has them has no error-free read to compare
+with. A replay is checked against 2 × (40 + 5 + 9 + skew) + 48 cycles.
+Single bit errors are corrected in this mode, so a test that needs a CRC
+error places two bad bytes in one codeword, which the FEC cannot correct.
+
+Each burst sweep must place a 25-bit burst at every bit offset of its lane
+in a flit (128 at x16, 256 at x8) at one width, and the model prints how
+many offsets it covered.
 
 .. list-table::
    :header-rows: 1
@@ -1273,7 +1283,8 @@ mode, so the replay tests place two bad bytes in one codeword.
    * - ``c2c256_latency_corrected``
      - As ``c2c256_latency_skew``, with a single-bit error on 32 far-end
        flits that carry reads
-     - Corrected flit, at most 2 cycles more, no retry
+     - Corrected flit, at most 2 cycles more than the error-free reads of
+       the same beat, no retry
    * - ``c2c256_replay_skew``
      - 32 flits with two bad bytes in one codeword, alternating in
        direction, at 6 cycles of skew, the first bad byte in each beat and
@@ -1304,7 +1315,10 @@ mode, so the replay tests place two bad bytes in one codeword.
        replayed, a CRC error on a Retry.Ack, sequence wrap at 63 as the Ack
        Force Threshold fires (a trailer that acknowledges at least 16 flits
        across the wrap), a lane dying mid-replay, and credits returned for
-       an omitted class
+       an omitted class. In ``c2c256_wrap_ack`` the host end's flush timer
+       is 256 cycles, because at the default of 32 cycles it always fires
+       before 16 flits of 4 cycles each have arrived, so no trailer would
+       carry 16 acknowledgments
      - None
    * - ``c2c256_fec_bytes``
      - A single-bit error and then a random byte value on each of the 256
@@ -1326,15 +1340,20 @@ mode, so the replay tests place two bad bytes in one codeword.
    * - ``c2c256_retrain_beat0`` to ``c2c256_retrain_beat3``,
        ``c2c256_degrade_beat0`` to ``c2c256_degrade_beat3``
      - A retrain requested, and a lane dying into x8, at each beat of a flit
-       in traffic (FR1)
+       in traffic (FR1). In the degrade tests two lanes are dead from the
+       start and take both spares, and a third dies 1,000 cycles after link
+       up, so the link must degrade
      - None
    * - ``c2c256_pack_reads``, ``c2c256_pack_two_classes``
-     - Beats packed with four messages of one class, and of each of two
-       classes (FR3)
+     - Far-end beats packed with four messages of one class, and of each of
+       two classes, into the device's receive queues (FR3). The model prints
+       both counts, and the test fails when its count is zero
      - None
    * - ``c2c256_full_ack_hold``
      - The far end's acknowledgments held back until the device has a full
-       replay buffer and only acknowledgments and credits pending (FR4)
+       replay buffer and only acknowledgments and credits pending (FR4). The
+       model counts the device's Retry.Idle flits sent with a full buffer
+       while it owed acknowledgments, and the test fails when there are none
      - None
    * - ``c2c256_mismatch_far``, ``c2c256_mismatch_dev``
      - Only the device, or only the far end, enables the mode. The link
@@ -1349,10 +1368,50 @@ mode, so the replay tests place two bad bytes in one codeword.
      - ``c2c_far_rtl_mix`` in the mode against the host-role RTL
      - None
 
-None of these tests has passed yet. They were written before the device RTL
-ran the mode, and against that RTL each one fails at the first flit, which the
-flit monitor finds is not a 256-byte flit, or at the FLIT_MODE check. The
-targets in this table have therefore not been measured.
+The receive latency targets of the mode are not met yet. In
+``c2c256_latency`` the messages of the first beat reach the ports 9 cycles
+after the flit's last lane word and those of the last beat 12 cycles after
+it, 3 cycles over the bounds in every beat, and ``c2c256_latency_skew`` and
+``c2c256_latency_corrected`` fail by the same 3 cycles. A corrected flit
+takes exactly 2 cycles more than an error-free one in each beat, which meets
+its own target. The other targets are met on the seeds of ``tests.txt``.
+
+.. list-table:: Targets of the 256-byte mode, one run
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Target
+     - Test
+     - Measured
+   * - Idle message to the lanes (5)
+     - ``c2c256_latency``
+     - 4 cycles
+   * - First beat, last beat (6 and 9 plus the deskew)
+     - ``c2c256_latency``
+     - 9 and 12 cycles, missed
+   * - Corrected flit (2 more than error-free)
+     - ``c2c256_latency_corrected``
+     - 2 more in each beat
+   * - Replay after one uncorrectable flit (168 at 6 cycles of skew)
+     - ``c2c256_replay_skew``
+     - 148 cycles
+   * - 64-byte reads (17.5 GB/s)
+     - ``c2c256_bw_read``
+     - 19.2 GB/s
+   * - One-lane bursts of up to 25 bits corrected, no retry
+     - ``c2c256_fec_bursts_x16``, ``c2c256_fec_bursts_x8``
+     - All 128 and 256 offsets, no retry
+   * - Uncorrectable patterns caught and retried
+     - ``c2c256_fec_double``, ``c2c256_replay_skew``
+     - Every one
+
+In the same run ``c2c256_retrain``, ``c2c256_reset_rst``,
+``c2c256_reset_por``, ``c2c256_mode_change`` and ``c2c256_ll_reset`` fail
+where the host end's lanes stop in the middle of a flit: the flit monitor
+finds wrong check bytes in the host end's flit after the stop.
+``c2c256_ll_reset`` also fails the assertions ``beat_whole_flit_a`` of
+``jy_lphy_tx`` and ``beat_order_a`` of ``jy_llctl_rx256``.
+``c2c256_nocache`` and ``c2c256_nocache_credits`` were not run.
 
 Results
 -------
