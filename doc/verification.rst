@@ -1346,8 +1346,10 @@ many offsets it covered.
      - None
    * - ``c2c256_pack_reads``, ``c2c256_pack_two_classes``
      - Far-end beats packed with four messages of one class, and of each of
-       two classes, into the device's receive queues (FR3). The model prints
-       both counts, and the test fails when its count is zero
+       two classes, into the device's receive queues (FR3). The two-class
+       test runs read bursts beside snoops of 256 host lines at every
+       chance. The model prints both counts, and the test fails when its
+       count is zero
      - None
    * - ``c2c256_full_ack_hold``
      - The far end's acknowledgments held back until the device has a full
