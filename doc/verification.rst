@@ -385,7 +385,9 @@ Plusargs
        offset ``k`` modulo the lane's bits in a flit, 25 bits long on the
        first pass and 1 to 25 bits with random inner bits after that.
        ``double`` places two bad bytes in one codeword, stepping over the
-       codewords and the beat of the first byte. ``trailer`` places one bad
+       codewords and the beat of the first byte. ``spread`` places a
+       single-bit error on byte ``37k mod 256``, which moves through every
+       beat and codeword. ``trailer`` places one bad
        byte in bytes 224 to 255, and ``trailer2`` two bad bytes of one
        codeword there. Patterns that the FEC cannot correct wait until no
        replay is pending
@@ -1282,7 +1284,7 @@ many offsets it covered.
        beat (9 plus the deskew)
    * - ``c2c256_latency_corrected``
      - As ``c2c256_latency_skew``, with a single-bit error on 32 far-end
-       flits that carry reads
+       flits that carry reads, spread over the beats and codewords
      - Corrected flit, at most 2 cycles more than the error-free reads of
        the same beat, no retry
    * - ``c2c256_replay_skew``

@@ -1472,8 +1472,9 @@ static void flip_crc256(int side) {
 }
 
 /* Bursts on one lane, and sweeps of error patterns over many flits */
-enum { SW_BYTES, SW_BURSTS, SW_DOUBLE, SW_TRAILER, SW_TRAILER_DOUBLE, NUM_SWEEP_TYPES };
-static const char *const sweep_names[NUM_SWEEP_TYPES] = {"bytes", "bursts", "double", "trailer", "trailer2"};
+enum { SW_BYTES, SW_BURSTS, SW_DOUBLE, SW_TRAILER, SW_TRAILER_DOUBLE, SW_SPREAD, NUM_SWEEP_TYPES };
+static const char *const sweep_names[NUM_SWEEP_TYPES] = {"bytes", "bursts", "double", "trailer", "trailer2",
+                                                         "spread"};
 
 typedef struct {
   int side;
@@ -1688,6 +1689,10 @@ static void plan_sweeps256(int side, unsigned kinds, int *beat) {
       }
       case SW_TRAILER:
         flip_byte256(side, 224 + (unsigned)(step % 32), 1 + model_below_in(RS_LANES, 255));
+        break;
+      case SW_SPREAD:
+        /* One bit of byte 37k mod 256, which steps through every beat and codeword in turn */
+        flip_byte256(side, (unsigned)((37 * step) % F256_BYTES), 1u << (step % 8));
         break;
       default:
         /* Two bytes of one codeword within the trailer, symbols 56 to 63 */
