@@ -2146,8 +2146,8 @@ int lanes_check256(void) {
       int lane_bits = sweeps[i].width[side] > 0 ? 32 * F256_WORDS / sweeps[i].width[side] : 0;
       if (sweeps[i].done[side] == 0) continue;
       for (int offset = 0; offset < 256; offset++) covered += sweeps[i].offsets[side][offset];
-      model_note("lanes: cover: bursts of 25 bits on side %d's lanes at %d of the %d bit offsets of a lane at x%d", side,
-                 covered, lane_bits, sweeps[i].width[side]);
+      model_note("lanes: cover: bursts of 25 bits on side %d's lanes at %d of the %d bit offsets of a lane at x%d",
+                 side, covered, lane_bits, sweeps[i].width[side]);
       if (lane_bits == 0 || covered < lane_bits) {
         model_error("lanes: bursts on side %d's lanes covered %d bit offsets of a lane, at x%d", side, covered,
                     sweeps[i].width[side]);

@@ -200,7 +200,8 @@ int measure_final(void) {
       int pass = measure.rx_excess <= 0;
       model_note("measure: receive latency %lld cycles at most over %lld reads, each within %s (at most %lld): %s",
                  (long long)measure.rx_worst, (long long)measure.rx_samples,
-                 measure.beat256 ? "the bound of its beat" : "6 plus the deskew of the lane carrying the flit's last word",
+                 measure.beat256 ? "the bound of its beat"
+                                 : "6 plus the deskew of the lane carrying the flit's last word",
                  (long long)measure.rx_bound_max, pass ? "PASS" : "FAIL");
       if (!pass) {
         model_error("measure: receive latency exceeds %s by %lld cycles",
