@@ -570,9 +570,12 @@ replay buffer thresholds, the header slot choice, that nothing eligible is
 left behind while a message position is free, the starvation bound, that a
 flit is built whenever there is something to carry, and delivery once and in
 order. At the end it stops ``go_i`` and checks that the Mem Req_Rsp queue
-takes exactly four messages. ``tb_unpack`` connects ``jy_pack`` to ``jy_unpack`` at the flit level
-and checks every delivered message, its data and its byte enables, under
-receive backpressure and clears.
+takes exactly four messages. ``tb_pack_nocache`` runs it on the build
+without the cache classes (``pack_nocache_s1``), where the starvation bound is
+not reached because only the two memory classes are left. ``tb_unpack``
+connects ``jy_pack`` to ``jy_unpack`` at the flit level and checks every
+delivered message, its data and its byte enables, under receive backpressure
+and clears.
 
 .. list-table:: Unit test results
    :header-rows: 1

@@ -801,7 +801,9 @@ every beat against a reference of these rules and of `Packing`_, with beats
 every cycle or every other cycle, ``go_i`` low for whole flits or single
 beats, random credits and a replay buffer of 64 flits. A flit takes its
 entry in the testbench's replay buffer one cycle after its last beat comes
-out, if it carried anything.
+out, if it carried anything. ``pack256_nocache_s1`` runs the same phases on
+the build without the cache classes (``tb_pack_nocache``), where the packer
+must never read the size of a data class that has no queue.
 
 .. list-table:: Beat results, seeds 1 to 3
    :header-rows: 1

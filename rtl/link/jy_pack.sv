@@ -482,8 +482,10 @@ module jy_pack
             be_en = be_en | be_en_d[d][head_q[cls]+PtrWidth'(t+o)];
           end
         end
-        head_full_q[d][o]  <= full;
-        head_be_en_q[d][o] <= be_en;
+        // Hold an absent class at zero. Its entries are never written, and the beat assignment
+        // reads the sizes of the first data class even in a beat that places no data.
+        head_full_q[d][o]  <= present[cls] && full;
+        head_be_en_q[d][o] <= present[cls] && be_en;
       end
     end
   end

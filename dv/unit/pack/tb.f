@@ -6,3 +6,4 @@ ${JY_ROOT}/rtl/link/jy_pack_build.sv
 ${JY_ROOT}/rtl/link/jy_pack_beat.sv
 ${JY_ROOT}/rtl/link/jy_pack.sv
 ${JY_ROOT}/dv/unit/pack/tb_pack.sv
+${JY_ROOT}/dv/unit/pack/tb_pack_nocache.sv

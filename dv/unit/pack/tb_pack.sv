@@ -1,7 +1,10 @@
 // Packer unit testbench
 
-module tb_pack;
+module tb_pack
   import jy_pkg::*;
+#(
+    parameter bit CacheEn = 1'b1
+);
 
   localparam int unsigned PhaseCycles = 3000;
   localparam int unsigned Phases = 9;
@@ -97,7 +100,7 @@ module tb_pack;
 
   jy_pack #(
       .Role   (ROLE_DEVICE),
-      .CacheEn(1'b1)
+      .CacheEn(CacheEn)
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -1103,6 +1106,7 @@ module tb_pack;
     rst_n <= 1'b1;
 
     // Run every phase
+    if (!CacheEn) $display("cache classes left out of the build");
     if (flit256) $display("256-byte flits, one beat per build");
     for (int p = 0; p < (flit256 ? BeatPhases : Phases); p++) begin
       phase = flit256 ? beat_phase_setting(p) : phase_setting(p);
@@ -1198,7 +1202,9 @@ module tb_pack;
                stat_idle_latency);
     end
     if (stat_full_class_flits == 0) fail("no flit carried four headers of one class");
-    if (stat_starved_headers == 0) fail("starvation bound never exercised");
+    // Only the two memory classes are left without the cache classes, and they never pass each
+    // other over long enough to starve in these phases
+    if (CacheEn && stat_starved_headers == 0) fail("starvation bound never exercised");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
