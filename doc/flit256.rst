@@ -491,6 +491,7 @@ end's last LOCK frame is lost and the far end moves on to REPORT, it sends no
 further frame with the mode bits, so an end with the mode enabled stays in LOCK
 until a time limit restarts the training (up to 15,616 cycles). Without the
 mode the same loss costs one frame time.
+
 Transmit FEC
 ------------
 
@@ -516,18 +517,6 @@ slow corner in synthesis.
 .. list-table:: jy_fec_tx ports
    :header-rows: 1
    :widths: 24 10 66
-Packing beats
--------------
-
-In this mode ``jy_pack`` builds one beat per cycle in which ``go_i`` is high,
-from the same class queues, ages, credits and owed stream as a 528-bit flit.
-``go_beat_i`` gives the index of that beat within its flit, and the beat comes
-out of the packer in the next cycle. A beat with ``go_i`` low is empty, and
-``go_beat_i`` is not read then.
-
-.. list-table:: Packer ports in this mode
-   :header-rows: 1
-   :widths: 24 8 68
 
    * - Port
      - Dir
@@ -689,6 +678,23 @@ reported by ``bad_o`` alone, with no FEC event.
    * - ``corrected_o``
      - out
      - Pulse for a flit that needed a correction and passed its CRC.
+
+Packing beats
+-------------
+
+In this mode ``jy_pack`` builds one beat per cycle in which ``go_i`` is high,
+from the same class queues, ages, credits and owed stream as a 528-bit flit.
+``go_beat_i`` gives the index of that beat within its flit, and the beat comes
+out of the packer in the next cycle. A beat with ``go_i`` low is empty, and
+``go_beat_i`` is not read then.
+
+.. list-table:: Packer ports in this mode
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Meaning
    * - ``flit256_i``
      - in
      - The link session uses 256-byte flits. Stable while the link is up.
@@ -916,6 +922,7 @@ without a data header. The packer's phases are the same traffic shapes.
    * - Packer beats completing two data messages of one class
      - 91
      - 101
+
 Link layer transmit and replay
 ------------------------------
 
