@@ -685,8 +685,9 @@ Packing beats
 In this mode ``jy_pack`` builds one beat per cycle in which ``go_i`` is high,
 from the same class queues, ages, credits and owed stream as a 528-bit flit.
 ``go_beat_i`` gives the index of that beat within its flit, and the beat comes
-out of the packer in the next cycle. A beat with ``go_i`` low is empty, and
-``go_beat_i`` is not read then.
+out of the packer in the next cycle. A beat with ``go_i`` low is empty. The
+packer also reads ``go_beat_i`` in cycles with ``go_i`` low, to see where each
+flit ends.
 
 .. list-table:: Packer ports in this mode
    :header-rows: 1
@@ -700,7 +701,9 @@ out of the packer in the next cycle. A beat with ``go_i`` low is empty, and
      - The link session uses 256-byte flits. Stable while the link is up.
    * - ``go_beat_i``
      - in
-     - Index (0 to 3) of the beat built in a cycle with ``go_i`` high.
+     - Index (0 to 3) of the beat stepped in this cycle, which the packer
+       builds when ``go_i`` is high. In a cycle without a beat it holds the
+       last index or gives the next one.
    * - ``flit_valid_o``
      - out
      - The beat built in the previous cycle carries at least one message or
@@ -717,9 +720,8 @@ out of the packer in the next cycle. A beat with ``go_i`` low is empty, and
      - out
      - The ``sz`` and ``be`` of the flit that the beat belongs to, as its
        first data header set them, and 0 while the flit has no data header.
-       They hold until the packer builds a beat of the next flit, so they
-       are right for the trailer even when ``go_i`` was low for the last
-       beat.
+       They return to 0 in the cycle after ``go_beat_i`` falls, so they are
+       still right for the trailer when ``go_i`` was low for the last beat.
    * - ``credit_take_o``
      - out
      - Messages of each class placed in the beat built in this cycle.
@@ -746,16 +748,19 @@ packer.
 Flits as the packer sees them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The packer sees flit boundaries only through the beats that it builds. A beat
-starts a new flit, with ``sz`` and ``be`` free again, when its index is not
-above the index of the last beat built. If ``go_i`` stays low across a flit
-boundary and the next beat built has a higher index than the last one (beat 1
-built, then beat 2 of the next flit), the packer counts both flits as one. The
-data headers of the second flit then keep the first flit's ``sz`` and ``be``,
-so the data headers of each flit still match, but ``flit_sz_o`` and
-``flit_be_o`` can be 1 in a flit that carries no data header. A link layer that
-raises ``go_i`` in beat 0 of every flit that the packer fills never meets this
-case.
+The packer takes a fall of ``go_beat_i`` below its value in the cycle before
+as the end of a flit, whether ``go_i`` is high or low. The first beat built
+after the fall starts a new flit, with ``sz`` and ``be`` free again, so a flit
+boundary is seen even when no beat of the flit before or after it was built
+at that point (beat 1 built, then ``go_i`` low until beat 2 of the next flit).
+The link layer must therefore never let the index fall within a flit, and it
+must let it fall between the last beat of a flit and the next beat stepped.
+
+``jy_llctl`` drives ``pack_beat_o`` in every cycle. In a cycle with a take
+announced it gives the take's index, and otherwise the index of the next beat
+to be stepped, which is 0 once a flit has ended. At x8 the cycle between two
+takes therefore already shows the next index, and a stopped stream shows 0.
+After ``ll_clear_i`` the packer starts a new flit at its next beat.
 
 With ``mdh_disable_i`` set, a flit carries at most one data header, counted
 over its four beats.
@@ -807,7 +812,11 @@ every beat against a reference of these rules and of `Packing`_, with beats
 every cycle or every other cycle, ``go_i`` low for whole flits or single
 beats, random credits and a replay buffer of 64 flits. A flit takes its
 entry in the testbench's replay buffer one cycle after its last beat comes
-out, if it carried anything. ``pack256_nocache_s1`` runs the same phases on
+out, if it carried anything. Between beats ``go_beat_i`` holds its value or
+shows the next index at random, and every beat's ``sz`` and ``be`` are checked
+against the flit that the beat belongs to on the lanes. After a beat 0 with
+``go_i`` low, ``flit_sz_o`` and ``flit_be_o`` must be 0.
+``pack256_nocache_s1`` runs the same phases on
 the build without the cache classes (``tb_pack_nocache``), where the packer
 must never read the size of a data class that has no queue.
 
@@ -821,6 +830,9 @@ must never read the size of a data class that has no queue.
      - 0.749 lines per beat and per cycle (19.2 GB/s at 400 MHz)
    * - Longest run of beats passing an eligible class
      - 11 (the testbench fails above 15)
+   * - Flits whose first beat built has a higher index than the last beat
+       built before them
+     - 80, 64 and 82
 
 Unpacking beats
 ---------------

@@ -92,16 +92,17 @@ module jy_pack_beat
     return sum;
   endfunction
 
-  // Tell flits apart by the beat index. A beat whose index is not above the last one built
-  // starts a new flit, so a flit whose beats were all skipped still frees sz and be.
-  logic [BeatIndexWidth-1:0] last_beat_q;
+  // Tell flits apart by the beat index, which the link layer gives in every cycle. A flit has
+  // ended when the index falls, with go high or low, so a flit with no beat built is seen too.
+  logic [BeatIndexWidth-1:0] seen_beat_q;
+  logic ended_q;
   logic group_set_q;
   logic group_full_q;
   logic group_be_q;
   logic flit_start;
   logic fixed;
 
-  assign flit_start = beat_i <= last_beat_q;
+  assign flit_start = ended_q || (beat_i < seen_beat_q);
   assign fixed = group_set_q && !flit_start;
 
   // Find eligible classes and their caps
@@ -531,20 +532,23 @@ module jy_pack_beat
   assign chunk_num_o = chunk_num;
   assign eligible_o = eligible;
 
-  // Hold the flit's sz and be until the next flit starts
+  // Hold the flit's sz and be until the flit ends
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_beat_q  <= BeatIndexWidth'(LastBeat);
+      seen_beat_q  <= '0;
+      ended_q      <= 1'b1;
       group_set_q  <= 1'b0;
       group_full_q <= 1'b0;
       group_be_q   <= 1'b0;
     end else if (clear_i) begin
-      last_beat_q  <= BeatIndexWidth'(LastBeat);
+      seen_beat_q  <= '0;
+      ended_q      <= 1'b1;
       group_set_q  <= 1'b0;
       group_full_q <= 1'b0;
       group_be_q   <= 1'b0;
-    end else if (enable_i) begin
-      last_beat_q <= beat_i;
+    end else begin
+      seen_beat_q <= beat_i;
+      ended_q <= flit_start && !enable_i;
       if (!fixed) begin
         group_set_q  <= data_placed;
         group_full_q <= data_placed && group_full;
@@ -587,6 +591,7 @@ module jy_pack_beat
     end
     `JY_ASSERT(complete_limit_a, build_o |-> (release_o[d] <= TakeWidth'(2)))
   end
+  `JY_ASSERT(group_clear_a, !group_set_q |-> !group_full_q && !group_be_q)
   `JY_ASSERT(fixed_group_a, build_o && fixed |-> (group_full == group_full_q) &&
                                                  (group_be == group_be_q))
   `JY_ASSERT(one_header_a, build_o && mdh_disable_i |-> (new_count <= TakeWidth'(!fixed)))

@@ -175,7 +175,7 @@ module tb_pack
   int unsigned stat_idle_beat        [BeatsPerFlit256];
   int unsigned stat_resume;
   int unsigned stat_commits;
-  int unsigned stat_boundary_missed;
+  int unsigned stat_hidden_boundary;
   int unsigned stat_two_done;
 
   always_comb begin
@@ -867,7 +867,7 @@ module tb_pack
     s.go_beat = go_beat;
     s.flit_id = beat_flit;
     s.pending = 1'b0;
-    s.new_flit = (s.go_beat <= ref_last_beat);
+    s.new_flit = (s.flit_id != go_flit);
     s.grp_set = !s.new_flit && grp_set;
     s.grp_full = s.grp_set && grp_full;
     s.grp_be = s.grp_set && grp_be;
@@ -909,6 +909,7 @@ module tb_pack
     grp_be = 1'b0;
     ref_last_beat = BeatsPerFlit256 - 1;
     flit_data_headers = 0;
+    go_flit = 0;
   endfunction
 
   // Per-cycle reference and stimulus
@@ -933,14 +934,26 @@ module tb_pack
       commit_now = 1'b0;
       if (flit256) begin
         if (snap.valid && snap.go && !snap.clear) begin
-          if (!snap.new_flit && snap.flit_id != go_flit) stat_boundary_missed++;
+          if (snap.new_flit && snap.go_beat > ref_last_beat) stat_hidden_boundary++;
           go_flit = snap.flit_id;
         end
         if (flit_valid) begin
           check_beat(snap);
         end else begin
           if (must_build_beat(snap)) fail("packer held a beat that had something to carry");
-          if (snap.valid && snap.go && !snap.clear) enter_beat(snap);
+          if (snap.valid && snap.go && !snap.clear) begin
+            enter_beat(snap);
+            if (flit_sz !== (grp_set && grp_full) || flit_be !== (grp_set && grp_be)) begin
+              fail($sformatf("flit sz %0d be %0d after a beat with nothing built, want %0d %0d",
+                             flit_sz, flit_be, grp_set && grp_full, grp_set && grp_be));
+            end
+          end
+        end
+
+        // A flit's sz and be never reach past its end
+        if (snap.valid && !snap.clear && snap.beat_slot && snap.beat == 0 && !snap.go &&
+            (flit_sz !== 1'b0 || flit_be !== 1'b0)) begin
+          fail($sformatf("flit sz %0d be %0d after beat 0 of a flit with go low", flit_sz, flit_be));
         end
         if (!flit_valid && snap.valid && snap.go && !snap.clear && snap.llr_free < BeatDataFree) begin
           stat_reserve_blocks++;
@@ -1015,7 +1028,9 @@ module tb_pack
         beat_true <= index;
         beat_flit <= true_flit;
         go <= high;
-        go_beat <= high ? BeatIndexWidth'(index) : BeatIndexWidth'($urandom_range(3, 0));
+        // Between beats the index shows the next beat or stays, as a link layer may give it
+        if (slot) go_beat <= BeatIndexWidth'(index);
+        else if ($urandom_range(1, 0) == 1) go_beat <= BeatIndexWidth'(beat_next);
         if (phase_index == 2 && slot) stat_line_beats++;
       end else begin
         begin
@@ -1183,14 +1198,14 @@ module tb_pack
       $display("beats held by the replay reserve %0d", stat_reserve_blocks);
       $display("idle messages sent in the next beat, by beat 0 to 3: %0d %0d %0d %0d",
                stat_idle_beat[0], stat_idle_beat[1], stat_idle_beat[2], stat_idle_beat[3]);
-      $display("flit boundaries passed with go low and no lower beat index after %0d",
-               stat_boundary_missed);
+      $display("flits begun above the index of the last beat built %0d", stat_hidden_boundary);
       $display("messages per class %0d %0d %0d %0d %0d, longest run of beats passing a class %0d",
                stat_msgs[0], stat_msgs[1], stat_msgs[2], stat_msgs[3], stat_msgs[4], stat_max_pass);
       for (int b = 0; b < BeatsPerFlit256; b++) begin
         if (stat_idle_beat[b] == 0) fail($sformatf("no idle message sent in beat %0d", b));
       end
       if (stat_resume == 0) fail("no beat took messages after a data header's chunks");
+      if (stat_hidden_boundary == 0) fail("no flit begun above the index of the last beat built");
     end else begin
       $display("flits %0d, all-data %0d, four-header flits %0d, starved header slots %0d",
                stat_flits, stat_all_data, stat_full_class_flits, stat_starved_headers);
