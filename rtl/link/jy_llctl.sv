@@ -21,6 +21,8 @@ module jy_llctl
     output logic                                                  phy_retrain_o,
     output logic                                                  ll_clear_o,
     output logic                                                  llr_clear_o,
+    output logic                                                  rx_clear_o,
+    output logic                                                  tx_clear_o,
     output logic                                                  link_down_o,
     input  logic                                                  drained_i,
     input  logic                                                  rx_flit_valid_i,
@@ -142,6 +144,7 @@ module jy_llctl
   logic                              reset_busy_q;
   logic                              far_fresh_q;
   logic                              down_entry_q;
+  logic                              llr_clear_wait_q;
   logic                              reset_seen_q;
   logic          [SeqCountWidth-1:0] ack_count_d;
   logic          [SeqCountWidth-1:0] ack_count_q;
@@ -169,7 +172,7 @@ module jy_llctl
   ) u_rx (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .clear_i         (llr_clear_o),
+      .clear_i         (rx_clear_o),
       .enable_i        (state_q != LL_ERROR && !down_entry_q),
       .init_only_i     (state_q == LL_DOWN),
       .flit256_i       (flit256_i),
@@ -401,8 +404,7 @@ module jy_llctl
 
   assign stream_stopped = !tx_take_i[2] && !tx_take_i[1];
   assign step_take = flit256_i && tx_take_i[2];
-  assign step_finish = flit256_i && stream_stopped && flit_open_q && (next_beat_q != '0) &&
-                       !ll_clear_o;
+  assign step_finish = flit256_i && stream_stopped && flit_open_q && (next_beat_q != '0);
   assign step = step_take || step_finish;
   assign step_beat = step_take ? tx_take_beat_i : next_beat_q;
 
@@ -415,8 +417,8 @@ module jy_llctl
   assign beat_step = flit256_i && (tx_take_i[1] || finish_q);
   assign beat_first = (load_beat_q == '0);
   assign beat_last = (load_beat_q == LastBeat);
-  assign beat_load = beat_step && !ll_clear_o &&
-                     (beat_first ? (pack_go_q || sending) : flit_open_q);
+  assign beat_load = beat_step &&
+                     (beat_first ? (!ll_clear_o && (pack_go_q || sending)) : flit_open_q);
   assign beat_offer = beat_load && tx_take_i[1];
 
   // Choose the source at the first beat
@@ -443,7 +445,7 @@ module jy_llctl
   logic returns_room;
   assign flit_content = flit_content_q || prot_valid_i;
   assign returns_due = (ack_count_q != '0 || credit_ret_pending_i) && (ack_force || flush_due) &&
-                       tx_owed_zero_i;
+                       tx_owed_zero_i && !ll_clear_o;
   assign returns_room = (ack_count_q != '0) ? (llr_free_i >= FreeForAckLlcrd) :
                                               (llr_free_i >= FreeForCreditLlcrd);
   assign beat_retryable = flit_content || (returns_due && returns_room);
@@ -458,12 +460,12 @@ module jy_llctl
     hdr = '0;
     hdr.sz = prot_valid_i ? prot_sz_i : flit_sz_q;
     hdr.be = prot_valid_i ? prot_be_i : flit_be_q;
-    hdr.ack = ack_count_q[AckWidth-1:0];
+    hdr.ack = ll_clear_o ? '0 : ack_count_q[AckWidth-1:0];
     hdr.fmt[Flit256Slots-SlotsLastBeat-1:0] = flit_fmt_q;
     for (int i = 0; i < SlotsLastBeat; i++) begin
       hdr.fmt[Flit256Slots-SlotsLastBeat+i] = prot_valid_i ? prot_fmt_i[i] : SF_EMPTY;
     end
-    hdr.crd = credit_ret_llcrd_i;
+    hdr.crd = ll_clear_o ? '0 : credit_ret_llcrd_i;
 
     init = '0;
     init.ftype = 1'b1;
@@ -479,10 +481,13 @@ module jy_llctl
     idle.subtype = RT_IDLE;
     idle.marker = CtlMarker;
 
+    // Finish a flit that the link layer left for down or error with no acknowledgment, credit,
+    // INIT.Param or Retry message, because those belong to the session that has ended
     unique case (beat_source)
       SRC_PROTOCOL: trailer = beat_retryable ? SlotWidth'(hdr) : SlotWidth'(idle);
-      SRC_CONTROL:  trailer = SlotWidth'(init);
-      default:      trailer = (retry_send_i && !beat_idle) ? retry_slot_i : SlotWidth'(idle);
+      SRC_CONTROL:  trailer = ll_clear_o ? SlotWidth'(idle) : SlotWidth'(init);
+      default:      trailer = (retry_send_i && !beat_idle && !ll_clear_o) ? retry_slot_i :
+                                                                           SlotWidth'(idle);
     endcase
 
     beat_data = '0;
@@ -493,7 +498,7 @@ module jy_llctl
         beat_marked = !beat_retryable;
       end
       SRC_REPLAY: beat_data = replay_flit_i[BeatWidth-1:0];
-      SRC_CONTROL: ;
+      SRC_CONTROL: beat_marked = ll_clear_o;
       default: beat_marked = 1'b1;
     endcase
 
@@ -504,13 +509,15 @@ module jy_llctl
     end
   end
 
-  assign beat_write = beat_load && (beat_source == SRC_PROTOCOL || beat_source == SRC_CONTROL);
+  // Write no rows once the link layer has left, and take nothing from the cleared units
+  assign beat_write = beat_load && !ll_clear_o &&
+                      (beat_source == SRC_PROTOCOL || beat_source == SRC_CONTROL);
   assign beat_commit = beat_write && beat_last &&
                        (beat_source == SRC_CONTROL || beat_retryable);
-  assign trailer_send = beat_load && beat_last && beat_source == SRC_PROTOCOL && beat_retryable;
-  assign beat_init_send = beat_load && beat_last && beat_source == SRC_CONTROL;
-  assign beat_retry_take = beat_load && beat_last && beat_source == SRC_RETRY && !beat_idle &&
-                           retry_send_i;
+  assign trailer_send = beat_write && beat_last && beat_source == SRC_PROTOCOL && beat_retryable;
+  assign beat_init_send = beat_write && beat_last && beat_source == SRC_CONTROL;
+  assign beat_retry_take = beat_load && !ll_clear_o && beat_last && beat_source == SRC_RETRY &&
+                           !beat_idle && retry_send_i;
   assign beat_replay_take = beat_load && beat_source == SRC_REPLAY;
 
   // Track the flit in progress
@@ -536,7 +543,6 @@ module jy_llctl
       end else if (stream_stopped && !flit_open_q) begin
         next_beat_q <= '0;
       end
-      if (ll_clear_o) flit_open_q <= 1'b0;
       if (beat_load) begin
         flit_open_q <= !beat_last;
         tx_beat_q <= load_beat_q;
@@ -715,7 +721,18 @@ module jy_llctl
 
   // Clear the receive side only on entry to DOWN, because the far end may send INIT.Param
   // as soon as it sees the PHY's filler flits, before the drain here has finished.
-  assign llr_clear_o = (state_q == LL_ERROR) || down_entry_q;
+  assign rx_clear_o = (state_q == LL_ERROR) || down_entry_q;
+
+  // Hold the packer and the replay buffer out of their clear until the flit in progress is
+  // finished, because its later beats still need the owed chunks or the replayed rows.
+  assign tx_clear_o = ll_clear_o && !flit_open_q;
+  assign llr_clear_o = (rx_clear_o || llr_clear_wait_q) && !flit_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) llr_clear_wait_q <= 1'b0;
+    else llr_clear_wait_q <= (rx_clear_o || llr_clear_wait_q) && flit_open_q;
+  end
+
   assign link_down_o = (state_q != LL_ACTIVE);
   assign ll_active_o = (state_q == LL_ACTIVE);
   assign ll_fresh_o = fresh_q;
@@ -757,7 +774,6 @@ module jy_llctl
   logic [BeatIndexWidth-1:0] expect_beat_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) expect_beat_q <= '0;
-    else if (ll_clear_o) expect_beat_q <= '0;
     else if (beat_load) expect_beat_q <= load_beat_q + 1'b1;
   end
 

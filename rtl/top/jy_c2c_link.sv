@@ -83,6 +83,10 @@ module jy_c2c_link
   // Link layer
   logic                                   ll_clear;
   logic                                   llr_clear;
+  logic                                   rx_clear;
+  logic                                   tx_clear;
+  logic [NumClasses-1:0]                  pack_valid;
+  logic [NumClasses-1:0]                  pack_ready;
   logic                                   pack_go;
 
   // 256-byte flits
@@ -243,6 +247,8 @@ module jy_c2c_link
     .phy_retrain_o          (ll_retrain),
     .ll_clear_o             (ll_clear),
     .llr_clear_o            (llr_clear),
+    .rx_clear_o             (rx_clear),
+    .tx_clear_o             (tx_clear),
     .link_down_o            (link_down_o),
     .drained_i              (drained_i),
     .rx_flit_valid_i        (rx_flit_valid),
@@ -390,11 +396,11 @@ module jy_c2c_link
   ) u_pack (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .ll_clear_i     (ll_clear),
+    .ll_clear_i     (tx_clear),
     .mdh_disable_i  (csr_ctrl_i.mdh_disable),
     .port_en_i      (port_en_i),
-    .tx_valid_i     (tx_valid_i),
-    .tx_ready_o     (tx_ready_o),
+    .tx_valid_i     (pack_valid),
+    .tx_ready_o     (pack_ready),
     .tx_msg_i       (tx_msg_i),
     .credit_ge_i    (tx_credit_ge),
     .credit_take_o  (tx_credit_take),
@@ -432,6 +438,10 @@ module jy_c2c_link
     .free_o        (rx_free),
     .overflow_o    (rx_overflow)
   );
+
+  // Take no message while the packer only finishes a flit for a link layer that has gone down
+  assign pack_valid = tx_valid_i & {NumClasses{!ll_clear}};
+  assign tx_ready_o = pack_ready & {NumClasses{!ll_clear}};
 
   // Seal 256-byte flits on their way to the lanes
   jy_fec_tx u_fec_tx (

@@ -53,6 +53,7 @@ module llctl_end
   // Link layer under test
   logic                                                  ll_clear;
   logic                                                  llr_clear;
+  logic                                                  tx_clear;
   logic                                                  link_down;
   logic                                                  pack_go;
   logic                                                  prot_valid;
@@ -128,6 +129,8 @@ module llctl_end
     .phy_retrain_o          (),
     .ll_clear_o             (ll_clear),
     .llr_clear_o            (llr_clear),
+    .rx_clear_o             (),
+    .tx_clear_o             (tx_clear),
     .link_down_o            (link_down),
     .drained_i              (drained_i),
     .rx_flit_valid_i        (rx_valid_i),
@@ -375,7 +378,7 @@ module llctl_end
     tx_take = '0;
     build_valid = 1'b0;
     build_fmt = '{default: SF_EMPTY};
-    if (!rst_ni || ll_clear) begin
+    if (!rst_ni || tx_clear) begin
       tx_owed.delete();
       flit_has_data = 1'b0;
     end else if (pack_go) begin
