@@ -533,7 +533,8 @@ module jy_llctl_rx256
              (flit256_i && beat_valid_i && !is_control) |-> (beat_index_i == expect_q))
   `JY_ASSERT(beat_last_a,
              (flit256_i && beat_valid_i) |-> (beat_last_i == (beat_index_i == 2'(LastBeat))))
-  `JY_ASSERT(beat_next_a, (flit256_i && beat_valid_i && !beat_last_i) |=> beat_valid_i)
+  `JY_ASSERT(beat_next_a,
+             (flit256_i && beat_valid_i && !beat_last_i && !clear_i) |=> beat_valid_i)
   `JY_ASSERT(control_alone_a,
              (flit256_i && beat_valid_i && is_control) |-> (beat_last_i && expect_q == '0))
   `JY_ASSERT(bad_between_flits_a, (flit256_i && beat_bad_i) |-> (!beat_valid_i && expect_q == '0))

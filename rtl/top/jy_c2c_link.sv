@@ -458,10 +458,12 @@ module jy_c2c_link
   assign tx_lane_flit = flit256 ? FlitWidth'(tx_sealed) : tx_flit;
 
   // Check and correct 256-byte flits from the lanes
+  // Clear it with the receive decode, so that the decode never meets the later beats of a flit
+  // that the clear cut.
   jy_fec_rx u_fec_rx (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .clear_i         (!flit256),
+    .clear_i         (!flit256 || rx_clear),
     .beat_valid_i    (rx_flit_valid && flit256),
     .beat_i          (rx_beat),
     .data_i          (rx_flit[BeatWidth-1:0]),
