@@ -87,6 +87,7 @@ module jy_c2c_link
   logic                                   tx_clear;
   logic [NumClasses-1:0]                  pack_valid;
   logic [NumClasses-1:0]                  pack_ready;
+  logic [NumClasses-1:0][3:0]             pack_credit_ge;
   logic                                   pack_go;
 
   // 256-byte flits
@@ -402,7 +403,7 @@ module jy_c2c_link
     .tx_valid_i     (pack_valid),
     .tx_ready_o     (pack_ready),
     .tx_msg_i       (tx_msg_i),
-    .credit_ge_i    (tx_credit_ge),
+    .credit_ge_i    (pack_credit_ge),
     .credit_take_o  (tx_credit_take),
     .llr_free_i     (llr_free),
     .go_i           (pack_go),
@@ -439,9 +440,11 @@ module jy_c2c_link
     .overflow_o    (rx_overflow)
   );
 
-  // Take no message while the packer only finishes a flit for a link layer that has gone down
+  // Take and place no message while the packer only finishes a flit for a link layer that has
+  // gone down. The credits of the cycle in which it leaves are not yet cleared.
   assign pack_valid = tx_valid_i & {NumClasses{!ll_clear}};
   assign tx_ready_o = pack_ready & {NumClasses{!ll_clear}};
+  assign pack_credit_ge = ll_clear ? '0 : tx_credit_ge;
 
   // Seal 256-byte flits on their way to the lanes
   jy_fec_tx u_fec_tx (
