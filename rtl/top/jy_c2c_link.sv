@@ -399,7 +399,7 @@ module jy_c2c_link
     .rst_ni         (rst_ni),
     .ll_clear_i     (tx_clear),
     .mdh_disable_i  (csr_ctrl_i.mdh_disable),
-    .port_en_i      (port_en_i),
+    .port_en_i      (port_en_i && !ll_clear),
     .tx_valid_i     (pack_valid),
     .tx_ready_o     (pack_ready),
     .tx_msg_i       (tx_msg_i),
