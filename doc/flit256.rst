@@ -284,6 +284,13 @@ The Retry.Req after the retrain replays the flit. The receiver drops a partial
 flit that has not reached the check, and finishes releasing every flit that
 has.
 
+A flit in which the link layer goes down or into error is finished on the
+lanes as well. Its remaining beats carry the chunks still owed and no new
+message, its trailer carries no acknowledgment or credit return, and it is not
+kept for replay. An INIT.Param or a Retry flit in progress is finished as a
+Retry.Idle. A receiver whose link layer goes down drops every flit that it
+holds.
+
 Receive check
 ~~~~~~~~~~~~~
 
@@ -973,8 +980,25 @@ Stopped stream
 ``take_o[1]`` is high in one cycle, which never happens while data flows at
 x16 or at x8. It then builds the remaining beats of the flit in progress at one
 per cycle with ``pack_go_o`` high, and offers none of them. The next flit
-starts at beat 0 of the next start of data. A flit in which the link layer goes
-down or into error is dropped with its rows uncommitted.
+starts at beat 0 of the next start of data.
+
+Link down in mid-flit
+~~~~~~~~~~~~~~~~~~~~~
+
+When the link layer goes down or into error in the middle of a flit,
+``jy_llctl`` still builds the remaining beats and offers each one that the lane
+transmitter takes, so the lanes carry either the whole flit or a flit that the
+stream stopped. The packer and the replay buffer are held out of their clear
+until the last beat is built (``tx_clear_o`` and ``llr_clear_o``), so a
+protocol flit still gets its owed chunks and a replayed flit its rows. The
+packer sees no credit from the cycle in which the link layer leaves, so it
+places no new message, and the ports refuse messages as before. No row is
+written or committed, and the trailer carries no acknowledgment and no credit
+return. A protocol flit that carries nothing goes out as Retry.Idle, and so
+does an INIT.Param or a Retry flit in progress.
+
+The receive side is cleared at once (``rx_clear_o``), and ``jy_fec_rx`` with
+it, so the decode never takes the later beats of a flit that the clear cut.
 
 Link layer receive
 ------------------
