@@ -83,6 +83,11 @@ module jy_c2c_link
   // Link layer
   logic                                   ll_clear;
   logic                                   llr_clear;
+  logic                                   rx_clear;
+  logic                                   tx_clear;
+  logic [NumClasses-1:0]                  pack_valid;
+  logic [NumClasses-1:0]                  pack_ready;
+  logic [NumClasses-1:0][3:0]             pack_credit_ge;
   logic                                   pack_go;
 
   // 256-byte flits
@@ -243,6 +248,8 @@ module jy_c2c_link
     .phy_retrain_o          (ll_retrain),
     .ll_clear_o             (ll_clear),
     .llr_clear_o            (llr_clear),
+    .rx_clear_o             (rx_clear),
+    .tx_clear_o             (tx_clear),
     .link_down_o            (link_down_o),
     .drained_i              (drained_i),
     .rx_flit_valid_i        (rx_flit_valid),
@@ -390,13 +397,13 @@ module jy_c2c_link
   ) u_pack (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .ll_clear_i     (ll_clear),
+    .ll_clear_i     (tx_clear),
     .mdh_disable_i  (csr_ctrl_i.mdh_disable),
-    .port_en_i      (port_en_i),
-    .tx_valid_i     (tx_valid_i),
-    .tx_ready_o     (tx_ready_o),
+    .port_en_i      (port_en_i && !ll_clear),
+    .tx_valid_i     (pack_valid),
+    .tx_ready_o     (pack_ready),
     .tx_msg_i       (tx_msg_i),
-    .credit_ge_i    (tx_credit_ge),
+    .credit_ge_i    (pack_credit_ge),
     .credit_take_o  (tx_credit_take),
     .llr_free_i     (llr_free),
     .go_i           (pack_go),
@@ -433,6 +440,12 @@ module jy_c2c_link
     .overflow_o    (rx_overflow)
   );
 
+  // Take and place no message while the packer only finishes a flit for a link layer that has
+  // gone down. The credits of the cycle in which it leaves are not yet cleared.
+  assign pack_valid = tx_valid_i & {NumClasses{!ll_clear}};
+  assign tx_ready_o = pack_ready & {NumClasses{!ll_clear}};
+  assign pack_credit_ge = ll_clear ? '0 : tx_credit_ge;
+
   // Seal 256-byte flits on their way to the lanes
   jy_fec_tx u_fec_tx (
     .clk_i       (clk_i),
@@ -448,10 +461,12 @@ module jy_c2c_link
   assign tx_lane_flit = flit256 ? FlitWidth'(tx_sealed) : tx_flit;
 
   // Check and correct 256-byte flits from the lanes
+  // Clear it with the receive decode, so that the decode never meets the later beats of a flit
+  // that the clear cut.
   jy_fec_rx u_fec_rx (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .clear_i         (!flit256),
+    .clear_i         (!flit256 || rx_clear),
     .beat_valid_i    (rx_flit_valid && flit256),
     .beat_i          (rx_beat),
     .data_i          (rx_flit[BeatWidth-1:0]),
