@@ -18,6 +18,7 @@ module jy_fec_rx_formal
   logic       [     SlotWidth-1:0] out_trailer;
   logic                            out_retry;
   logic                            out_slots_zero;
+  logic [Flit256Slots*SlotWidth-1:0] out_slots;
   logic                            bad;
   fec_event_t                      fec_event;
   logic                            corrected;
@@ -41,6 +42,7 @@ module jy_fec_rx_formal
     .out_trailer_o   (out_trailer),
     .out_retry_o     (out_retry),
     .out_slots_zero_o(out_slots_zero),
+    .out_slots_o     (out_slots),
     .bad_o           (bad),
     .fec_event_o     (fec_event),
     .corrected_o     (corrected)

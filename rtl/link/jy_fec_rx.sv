@@ -5,22 +5,23 @@
 module jy_fec_rx
   import jy_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  logic                            clear_i,
-  input  logic                            beat_valid_i,
-  input  logic       [BeatIndexWidth-1:0] beat_i,
-  input  logic       [     BeatWidth-1:0] data_i,
-  output logic                            out_valid_o,
-  output logic       [BeatIndexWidth-1:0] out_beat_o,
-  output logic                            out_last_o,
-  output logic       [     BeatWidth-1:0] out_data_o,
-  output logic       [     SlotWidth-1:0] out_trailer_o,
-  output logic                            out_retry_o,
-  output logic                            out_slots_zero_o,
-  output logic                            bad_o,
-  output fec_event_t                      fec_event_o,
-  output logic                            corrected_o
+  input  logic                                    clk_i,
+  input  logic                                    rst_ni,
+  input  logic                                    clear_i,
+  input  logic                                    beat_valid_i,
+  input  logic       [        BeatIndexWidth-1:0] beat_i,
+  input  logic       [             BeatWidth-1:0] data_i,
+  output logic                                    out_valid_o,
+  output logic       [        BeatIndexWidth-1:0] out_beat_o,
+  output logic                                    out_last_o,
+  output logic       [             BeatWidth-1:0] out_data_o,
+  output logic       [             SlotWidth-1:0] out_trailer_o,
+  output logic       [Flit256Slots*SlotWidth-1:0] out_slots_o,
+  output logic                                    out_retry_o,
+  output logic                                    out_slots_zero_o,
+  output logic                                    bad_o,
+  output fec_event_t                              fec_event_o,
+  output logic                                    corrected_o
 );
 
   // Two flits are enough, because beats are replaced one at a time. A beat leaves at most 6 cycles
@@ -395,6 +396,7 @@ module jy_fec_rx
   assign out_last_o = out_valid_o && (head_control || (release_beat_q == LastBeat));
   assign out_data_o = head_flit[out_beat_o];
   assign out_trailer_o = head_flit[LastBeat][TrailerLow+:SlotWidth];
+  assign out_slots_o = SlotBits'(head_flit);
   assign out_retry_o = head_retry;
   assign out_slots_zero_o = head_zero;
   assign bad_o = head_ready && head_bad;

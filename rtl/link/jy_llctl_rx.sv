@@ -8,48 +8,49 @@ module jy_llctl_rx
   parameter role_e Role    = ROLE_DEVICE,
   parameter bit    CacheEn = 1'b1
 ) (
-  input  logic                                                clk_i,
-  input  logic                                                rst_ni,
-  input  logic                                                clear_i,
-  input  logic                                                enable_i,
-  input  logic                                                init_only_i,
-  input  logic                                                flit256_i,
-  input  logic                                                flit_valid_i,
-  input  logic          [     FlitWidth-1:0]                  flit_i,
-  input  logic                                                beat_valid_i,
-  input  logic          [BeatIndexWidth-1:0]                  beat_index_i,
-  input  logic                                                beat_last_i,
-  input  logic          [     BeatWidth-1:0]                  beat_data_i,
-  input  logic          [     SlotWidth-1:0]                  beat_trailer_i,
-  input  logic                                                beat_retry_i,
-  input  logic                                                beat_slots_zero_i,
-  input  logic                                                beat_bad_i,
-  input  logic                                                discard_i,
-  input  logic          [ SeqCountWidth-1:0]                  ack_room_i,
-  output logic                                                good_o,
-  output logic                                                retryable_good_o,
-  output logic                                                accept_o,
-  output logic                                                crc_error_o,
-  output logic                                                retry_valid_o,
-  output logic          [     SlotWidth-1:0]                  retry_slot_o,
-  output logic                                                init_rcvd_o,
-  output logic                                                wrap_valid_o,
-  output logic          [      SeqWidth-1:0]                  wrap_o,
-  output logic          [               3:0]                  version_o,
-  output logic                                                ack_valid_o,
-  output logic          [      AckWidth-1:0]                  ack_count_o,
-  output logic                                                credit_valid_o,
-  output logic          [    NumClasses-1:0][CreditWidth-1:0] credit_o,
-  output logic                                                up_valid_o,
-  output logic          [  PayloadWidth-1:0]                  up_payload_o,
-  output logic                                                up_all_data_o,
-  output logic          [     OwedWidth-1:0]                  up_owed_o,
-  output slot_fmt_e     [  SlotsPerBeat-1:0]                  up_fmt_o,
-  output logic                                                up_sz_o,
-  output logic                                                up_be_o,
-  output logic                                                class_absent_o,
-  output logic                                                crc_event_o,
-  output uncorr_event_t                                       uncorr_event_o
+  input  logic                                                        clk_i,
+  input  logic                                                        rst_ni,
+  input  logic                                                        clear_i,
+  input  logic                                                        enable_i,
+  input  logic                                                        init_only_i,
+  input  logic                                                        flit256_i,
+  input  logic                                                        flit_valid_i,
+  input  logic          [             FlitWidth-1:0]                  flit_i,
+  input  logic                                                        beat_valid_i,
+  input  logic          [        BeatIndexWidth-1:0]                  beat_index_i,
+  input  logic                                                        beat_last_i,
+  input  logic          [             BeatWidth-1:0]                  beat_data_i,
+  input  logic          [             SlotWidth-1:0]                  beat_trailer_i,
+  input  logic                                                        beat_retry_i,
+  input  logic                                                        beat_slots_zero_i,
+  input  logic                                                        beat_bad_i,
+  input  logic          [Flit256Slots*SlotWidth-1:0]                  beat_slots_i,
+  input  logic                                                        discard_i,
+  input  logic          [         SeqCountWidth-1:0]                  ack_room_i,
+  output logic                                                        good_o,
+  output logic                                                        retryable_good_o,
+  output logic                                                        accept_o,
+  output logic                                                        crc_error_o,
+  output logic                                                        retry_valid_o,
+  output logic          [             SlotWidth-1:0]                  retry_slot_o,
+  output logic                                                        init_rcvd_o,
+  output logic                                                        wrap_valid_o,
+  output logic          [              SeqWidth-1:0]                  wrap_o,
+  output logic          [                       3:0]                  version_o,
+  output logic                                                        ack_valid_o,
+  output logic          [              AckWidth-1:0]                  ack_count_o,
+  output logic                                                        credit_valid_o,
+  output logic          [            NumClasses-1:0][CreditWidth-1:0] credit_o,
+  output logic                                                        up_valid_o,
+  output logic          [          PayloadWidth-1:0]                  up_payload_o,
+  output logic                                                        up_all_data_o,
+  output logic          [             OwedWidth-1:0]                  up_owed_o,
+  output slot_fmt_e     [          SlotsPerBeat-1:0]                  up_fmt_o,
+  output logic                                                        up_sz_o,
+  output logic                                                        up_be_o,
+  output logic                                                        class_absent_o,
+  output logic                                                        crc_event_o,
+  output uncorr_event_t                                               uncorr_event_o
 );
 
   localparam int unsigned ClassCountWidth = 3;
@@ -631,42 +632,42 @@ module jy_llctl_rx
   end
 
   // Check the beats of 256-byte flits
-  logic                                              beat_good;
-  logic                                              beat_retryable_good;
-  logic                                              beat_accept;
-  logic                                              beat_crc_error;
-  logic                                              beat_retry_valid;
-  logic                                              beat_init_rcvd;
-  logic                                              beat_wrap_valid;
-  logic          [    SeqWidth-1:0]                  beat_wrap;
-  logic          [             3:0]                  beat_version;
-  logic                                              beat_last;
-  logic                                              beat_ack_valid;
-  logic          [    AckWidth-1:0]                  beat_ack_count;
-  logic                                              beat_credit_valid;
-  logic          [  NumClasses-1:0][CreditWidth-1:0] beat_credits;
-  logic                                              beat_load;
-  logic                                              beat_up_valid;
-  logic          [   BeatWidth-1:0]                  beat_payload;
-  slot_fmt_e     [SlotsPerBeat-1:0]                  beat_fmt;
-  logic                                              beat_sz;
-  logic                                              beat_be;
-  logic          [   OwedWidth-1:0]                  beat_owed;
-  logic                                              beat_class_absent;
-  logic                                              beat_crc_event;
-  uncorr_event_t                                     beat_uncorr;
-  logic          [ MsgsPerBeat-1:0]                  beat_msg_allowed;
+  logic                                                          beat_good;
+  logic                                                          beat_retryable_good;
+  logic                                                          beat_accept;
+  logic                                                          beat_crc_error;
+  logic                                                          beat_retry_valid;
+  logic                                                          beat_init_rcvd;
+  logic                                                          beat_wrap_valid;
+  logic          [                SeqWidth-1:0]                  beat_wrap;
+  logic          [                         3:0]                  beat_version;
+  logic                                                          beat_check;
+  logic                                                          beat_ack_valid;
+  logic          [                AckWidth-1:0]                  beat_ack_count;
+  logic                                                          beat_credit_valid;
+  logic          [              NumClasses-1:0][CreditWidth-1:0] beat_credits;
+  logic                                                          beat_load;
+  logic                                                          beat_up_valid;
+  logic          [               BeatWidth-1:0]                  beat_payload;
+  slot_fmt_e     [            SlotsPerBeat-1:0]                  beat_fmt;
+  logic                                                          beat_sz;
+  logic                                                          beat_be;
+  logic          [               OwedWidth-1:0]                  beat_owed;
+  logic                                                          beat_class_absent;
+  logic                                                          beat_crc_event;
+  uncorr_event_t                                                 beat_uncorr;
+  logic          [Flit256Slots*MsgsPerSlot-1:0]                  flit_msg_allowed;
 
-  // Check each message of the beat against the flit's sz and be
+  // Check each message of the flit against its sz and be
   always_comb begin
     // Only sz and be of the trailer are read here
     /* verilator lint_off UNUSEDSIGNAL */
     flit256_hdr_t trailer;
     /* verilator lint_on UNUSEDSIGNAL */
     trailer = flit256_hdr_t'(beat_trailer_i);
-    for (int p = 0; p < MsgsPerBeat; p++) begin
-      beat_msg_allowed[p] =
-        msg_allowed(msg_t'(beat_data_i[p*MsgWidth+:MsgWidth]), trailer.sz, trailer.be);
+    for (int p = 0; p < Flit256Slots * MsgsPerSlot; p++) begin
+      flit_msg_allowed[p] =
+        msg_allowed(msg_t'(beat_slots_i[p*MsgWidth+:MsgWidth]), trailer.sz, trailer.be);
     end
   end
 
@@ -687,7 +688,8 @@ module jy_llctl_rx
     .beat_retry_i      (beat_retry_i),
     .beat_slots_zero_i (beat_slots_zero_i),
     .beat_bad_i        (beat_bad_i),
-    .beat_msg_allowed_i(beat_msg_allowed),
+    .beat_slots_i      (beat_slots_i),
+    .flit_msg_allowed_i(flit_msg_allowed),
     .discard_i         (discard_i),
     .ack_room_i        (ack_room_i),
     .good_o            (beat_good),
@@ -699,7 +701,7 @@ module jy_llctl_rx
     .wrap_valid_o      (beat_wrap_valid),
     .wrap_o            (beat_wrap),
     .version_o         (beat_version),
-    .last_beat_o       (beat_last),
+    .check_o           (beat_check),
     .ack_valid_o       (beat_ack_valid),
     .ack_count_o       (beat_ack_count),
     .credit_valid_o    (beat_credit_valid),
@@ -732,7 +734,7 @@ module jy_llctl_rx
         up_all_data_q <= is_all_data;
         up_owed_q <= owed_q;
       end
-      if (beat_last) begin
+      if (beat_check) begin
         ack_count_q <= beat_ack_count;
         credit_q <= beat_credits;
       end
@@ -873,9 +875,9 @@ module jy_llctl_rx
   `JY_ASSERT_KNOWN(up_valid_known_a, flit_up_valid)
   `JY_ASSERT_KNOWN(rx_events_known_a, {flit_retryable_good, flit_crc_error, flit_retry_valid})
 
-  // Keep the modes apart, and pass each beat four cycles after it arrived
+  // Keep the modes apart, and pass each beat in the cycle after its release
   `JY_ASSERT(modes_apart_a, !(flit_up_valid && beat_up_valid_q) && !(flit_good && beat_good))
-  `JY_ASSERT(beat_delay_a, beat_up_valid_q |-> $past(beat_valid_i && flit256_i, BeatsPerFlit256))
+  `JY_ASSERT(beat_delay_a, beat_up_valid_q |-> $past(beat_valid_i && flit256_i))
   `JY_ASSERT_KNOWN(beat_up_valid_known_a, beat_up_valid_q)
 
 endmodule

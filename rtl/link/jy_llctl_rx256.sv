@@ -7,101 +7,79 @@ module jy_llctl_rx256
 #(
   parameter bit CacheEn = 1'b1
 ) (
-  input  logic                                                clk_i,
-  input  logic                                                rst_ni,
-  input  logic                                                clear_i,
-  input  logic                                                enable_i,
-  input  logic                                                init_only_i,
-  input  logic                                                flit256_i,
-  input  logic                                                beat_valid_i,
-  input  logic          [BeatIndexWidth-1:0]                  beat_index_i,
-  input  logic                                                beat_last_i,
-  input  logic          [     BeatWidth-1:0]                  beat_data_i,
-  input  logic          [     SlotWidth-1:0]                  beat_trailer_i,
-  input  logic                                                beat_retry_i,
-  input  logic                                                beat_slots_zero_i,
-  input  logic                                                beat_bad_i,
-  input  logic          [   MsgsPerBeat-1:0]                  beat_msg_allowed_i,
-  input  logic                                                discard_i,
-  input  logic          [ SeqCountWidth-1:0]                  ack_room_i,
-  output logic                                                good_o,
-  output logic                                                retryable_good_o,
-  output logic                                                accept_o,
-  output logic                                                crc_error_o,
-  output logic                                                retry_valid_o,
-  output logic                                                init_rcvd_o,
-  output logic                                                wrap_valid_o,
-  output logic          [      SeqWidth-1:0]                  wrap_o,
-  output logic          [               3:0]                  version_o,
-  output logic                                                last_beat_o,
-  output logic                                                ack_valid_o,
-  output logic          [      AckWidth-1:0]                  ack_count_o,
-  output logic                                                credit_valid_o,
-  output logic          [    NumClasses-1:0][CreditWidth-1:0] credit_o,
-  output logic                                                next_load_o,
-  output logic                                                next_valid_o,
-  output logic          [     BeatWidth-1:0]                  next_payload_o,
-  output slot_fmt_e     [  SlotsPerBeat-1:0]                  next_fmt_o,
-  output logic                                                next_sz_o,
-  output logic                                                next_be_o,
-  output logic          [     OwedWidth-1:0]                  next_owed_o,
-  output logic                                                class_absent_o,
-  output logic                                                crc_event_o,
-  output uncorr_event_t                                       uncorr_event_o
+  input  logic                                                          clk_i,
+  input  logic                                                          rst_ni,
+  input  logic                                                          clear_i,
+  input  logic                                                          enable_i,
+  input  logic                                                          init_only_i,
+  input  logic                                                          flit256_i,
+  input  logic                                                          beat_valid_i,
+  input  logic          [          BeatIndexWidth-1:0]                  beat_index_i,
+  input  logic                                                          beat_last_i,
+  input  logic          [               BeatWidth-1:0]                  beat_data_i,
+  input  logic          [               SlotWidth-1:0]                  beat_trailer_i,
+  input  logic                                                          beat_retry_i,
+  input  logic                                                          beat_slots_zero_i,
+  input  logic                                                          beat_bad_i,
+  input  logic          [  Flit256Slots*SlotWidth-1:0]                  beat_slots_i,
+  input  logic          [Flit256Slots*MsgsPerSlot-1:0]                  flit_msg_allowed_i,
+  input  logic                                                          discard_i,
+  input  logic          [           SeqCountWidth-1:0]                  ack_room_i,
+  output logic                                                          good_o,
+  output logic                                                          retryable_good_o,
+  output logic                                                          accept_o,
+  output logic                                                          crc_error_o,
+  output logic                                                          retry_valid_o,
+  output logic                                                          init_rcvd_o,
+  output logic                                                          wrap_valid_o,
+  output logic          [                SeqWidth-1:0]                  wrap_o,
+  output logic          [                         3:0]                  version_o,
+  output logic                                                          check_o,
+  output logic                                                          ack_valid_o,
+  output logic          [                AckWidth-1:0]                  ack_count_o,
+  output logic                                                          credit_valid_o,
+  output logic          [              NumClasses-1:0][CreditWidth-1:0] credit_o,
+  output logic                                                          next_load_o,
+  output logic                                                          next_valid_o,
+  output logic          [               BeatWidth-1:0]                  next_payload_o,
+  output slot_fmt_e     [            SlotsPerBeat-1:0]                  next_fmt_o,
+  output logic                                                          next_sz_o,
+  output logic                                                          next_be_o,
+  output logic          [               OwedWidth-1:0]                  next_owed_o,
+  output logic                                                          class_absent_o,
+  output logic                                                          crc_event_o,
+  output uncorr_event_t                                                 uncorr_event_o
 );
 
   localparam int unsigned LastBeat = BeatsPerFlit256 - 1;
-  localparam int unsigned HoldStages = BeatsPerFlit256 - 1;
+  localparam int unsigned MsgsPerFlit = Flit256Slots * MsgsPerSlot;
   localparam int unsigned ClassCountWidth = $clog2(MsgsPerBeat + 1);
   localparam logic [OwedWidth-1:0] MaxOwedAtEnd = OwedWidth'(10);
 
   flit256_hdr_t hdr;
   logic         is_control;
-  logic         last_beat;
+  logic         first_beat;
+  logic         check;
   logic         verdict;
 
+  // Check a flit whole at its first release, which is beat 0 or the lone beat of a control flit
   assign hdr = flit256_hdr_t'(beat_trailer_i);
   assign is_control = hdr.ftype;
-  assign last_beat = flit256_i && beat_valid_i && beat_last_i;
-  assign verdict = last_beat && !is_control;
+  assign first_beat = (beat_index_i == '0);
+  assign check = flit256_i && beat_valid_i && (first_beat || is_control);
+  assign verdict = check && !is_control;
 
   // Owed state at the start of the flit, from the last accepted protocol flit
-  logic                      init_rcvd_q;
-  logic [     OwedWidth-1:0] owed_q;
-  logic                      owed_be_q;
-  logic                      owed_sz_q;
-
-  // Running state of the flit in progress, at the start of the next beat
-  logic [     OwedWidth-1:0] run_old_q;
-  logic [     OwedWidth-1:0] run_new_q;
-  logic [     OwedWidth-1:0] run_used_q;
-  logic                      run_malformed_q;
-  logic                      run_field_bad_q;
-  logic [              31:0] run_field_info_q;
-  logic                      run_absent_q;
-  logic [BeatIndexWidth-1:0] expect_q;
-
-  // Pick the state at the start of this beat
-  logic                      first_beat;
-  logic [     OwedWidth-1:0] old_left;
-  logic [     OwedWidth-1:0] new_left;
-  logic [     OwedWidth-1:0] new_used;
-  logic                      prior_malformed;
-  logic                      prior_field_bad;
-  logic                      prior_absent;
-
-  assign first_beat = (beat_index_i == '0);
-  assign old_left = first_beat ? owed_q : run_old_q;
-  assign new_left = first_beat ? '0 : run_new_q;
-  assign new_used = first_beat ? '0 : run_used_q;
-  assign prior_malformed = !first_beat && run_malformed_q;
-  assign prior_field_bad = !first_beat && run_field_bad_q;
-  assign prior_absent = !first_beat && run_absent_q;
+  logic                           init_rcvd_q;
+  logic      [     OwedWidth-1:0] owed_q;
+  logic                           owed_be_q;
+  logic                           owed_sz_q;
+  logic      [BeatIndexWidth-1:0] expect_q;
 
   // Formats of the slots in this beat
   // Beat 3 carries slots 12 and 13 only, and its upper half is the trailer.
-  slot_fmt_e [SlotsPerBeat-1:0] beat_fmt;
-  logic      [   BeatWidth-1:0] beat_payload;
+  slot_fmt_e [  SlotsPerBeat-1:0] beat_fmt;
+  logic      [     BeatWidth-1:0] beat_payload;
   always_comb begin
     beat_fmt = '{default: SF_EMPTY};
     unique case (beat_index_i)
@@ -131,80 +109,96 @@ module jy_llctl_rx256
                   (index inside {6'd2, 6'd5, 6'd8, 6'd11, 6'd14}));
   endfunction
 
-  // Check the slots of this beat against the chunks owed ahead of each
-  // As in the 528-bit decode, each slot counts the data slots and data headers ahead of it from
-  // the format codes, so the slots are checked side by side. The first wrong slot sees the count
-  // of a walk in slot order, and the flit is malformed whatever the later slots see.
-  logic                 beat_malformed;
-  logic                 beat_absent;
-  logic [OwedWidth-1:0] beat_data_slots;
-  logic [OwedWidth-1:0] beat_data_msgs;
+  // Mark the data slots and the data headers
+  logic [Flit256Slots-1:0] slot_is_data;
+  logic [ MsgsPerFlit-1:0] msg_has_data;
   always_comb begin
-    logic      [OwedWidth-1:0] data_slots;
-    logic      [OwedWidth-1:0] data_msgs;
-    logic      [OwedWidth-1:0] left;
-    logic      [OwedWidth-1:0] chunk_index;
+    // Only the class of each message is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    msg_t msg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int k = 0; k < Flit256Slots; k++) begin
+      slot_is_data[k] = (hdr.fmt[k] == SF_DATA) || (hdr.fmt[k] == SF_BE);
+    end
+    for (int p = 0; p < MsgsPerFlit; p++) begin
+      msg = msg_t'(beat_slots_i[p*MsgWidth+:MsgWidth]);
+      msg_has_data[p] = (hdr.fmt[p/MsgsPerSlot] == SF_MSG) && class_has_data(msg.cls);
+    end
+  end
+
+  // Count them ahead of each slot
+  // Each count is a tree of its own rather than a running sum, to keep the depth of the check down.
+  logic [Flit256Slots:0][OwedWidth-1:0] data_slots_before;
+  logic [Flit256Slots:0][OwedWidth-1:0] data_msgs_before;
+  always_comb begin
+    logic [Flit256Slots:0] slots_ahead;
+    logic [ MsgsPerFlit:0] msgs_ahead;
+    for (int k = 0; k <= Flit256Slots; k++) begin
+      slots_ahead = {1'b0, slot_is_data} & (((Flit256Slots + 1)'(1) << k) - 1'b1);
+      msgs_ahead = {1'b0, msg_has_data} & (((MsgsPerFlit + 1)'(1) << (MsgsPerSlot * k)) - 1'b1);
+      data_slots_before[k] = OwedWidth'($countones(slots_ahead));
+      data_msgs_before[k] = OwedWidth'($countones(msgs_ahead));
+    end
+  end
+
+  // Chunks owed ahead of each slot, and at the end of the flit
+  // The counts hold only up to the first wrong slot, which is all the check needs, because a
+  // slot is read as a message only where nothing is owed.
+  logic [Flit256Slots:0][OwedWidth-1:0] owed_before;
+  always_comb begin
+    for (int k = 0; k <= Flit256Slots; k++) begin
+      owed_before[k] = owed_q + owed_chunks(data_msgs_before[k], hdr.sz, hdr.be) -
+        data_slots_before[k];
+    end
+  end
+
+  // Check every slot against the chunks owed ahead of it
+  logic slots_malformed;
+  logic absent_seen;
+  always_comb begin
     logic      [SlotWidth-1:0] slot;
     logic                      expect_be;
-    logic                      present;
     logic                      any_half;
     msg_t                      msg;
     slot_fmt_e                 expect_fmt;
 
-    beat_malformed = 1'b0;
-    beat_absent = 1'b0;
-    data_slots = '0;
-    data_msgs = '0;
-    any_half = 1'b0;
     msg = '0;
-    for (int k = 0; k < SlotsPerBeat; k++) begin
-      slot = beat_payload[k*SlotWidth+:SlotWidth];
-      present = !beat_last_i || (k < SlotsLastBeat);
-      left = old_left + new_left + owed_chunks(data_msgs, hdr.sz, hdr.be) - data_slots;
-      chunk_index = new_used + data_slots - old_left;
-      if (data_slots < old_left)
-        expect_be = be_from_end(old_left - data_slots, owed_sz_q, owed_be_q);
-      else expect_be = be_from_start(chunk_index, hdr.sz, hdr.be);
+    slots_malformed = 1'b0;
+    absent_seen = 1'b0;
+    for (int k = 0; k < Flit256Slots; k++) begin
+      slot = beat_slots_i[k*SlotWidth+:SlotWidth];
+      if (data_slots_before[k] < owed_q) begin
+        expect_be = be_from_end(owed_q - data_slots_before[k], owed_sz_q, owed_be_q);
+      end else begin
+        expect_be = be_from_start(data_slots_before[k] - owed_q, hdr.sz, hdr.be);
+      end
       expect_fmt = expect_be ? SF_BE : SF_DATA;
-      if (!present) begin
-        any_half = 1'b0;
-      end else if (left != '0) begin
-        if (beat_fmt[k] != expect_fmt) beat_malformed = 1'b1;
-        if (expect_be && slot[SlotWidth-1:MsgWidth] != '0) beat_malformed = 1'b1;
-      end else if (beat_fmt[k] == SF_EMPTY) begin
-        if (slot != '0) beat_malformed = 1'b1;
-      end else if (beat_fmt[k] == SF_MSG) begin
-        any_half = 1'b0;
+      any_half   = 1'b0;
+      if (owed_before[k] != '0) begin
+        if (hdr.fmt[k] != expect_fmt) slots_malformed = 1'b1;
+        if (expect_be && slot[SlotWidth-1:MsgWidth] != '0) slots_malformed = 1'b1;
+      end else if (hdr.fmt[k] == SF_EMPTY) begin
+        if (slot != '0) slots_malformed = 1'b1;
+      end else if (hdr.fmt[k] == SF_MSG) begin
         for (int h = 0; h < MsgsPerSlot; h++) begin
           msg = msg_t'(slot[h*MsgWidth+:MsgWidth]);
           if (msg.cls == MC_NONE) begin
-            if (msg != '0) beat_malformed = 1'b1;
+            if (msg != '0) slots_malformed = 1'b1;
           end else if (int'(msg.cls) > NumClasses) begin
-            beat_malformed = 1'b1;
+            slots_malformed = 1'b1;
           end else begin
             any_half = 1'b1;
           end
+          if (!CacheEn && msg.cls != MC_NONE && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
         end
-        if (!any_half) beat_malformed = 1'b1;
+        if (!any_half) slots_malformed = 1'b1;
       end else begin
-        beat_malformed = 1'b1;
-      end
-
-      // Count the data slots and data headers for the slots after this one
-      if (beat_fmt[k] == SF_DATA || beat_fmt[k] == SF_BE) data_slots = data_slots + 1'b1;
-      if (beat_fmt[k] == SF_MSG) begin
-        for (int h = 0; h < MsgsPerSlot; h++) begin
-          msg = msg_t'(slot[h*MsgWidth+:MsgWidth]);
-          if (class_has_data(msg.cls)) data_msgs = data_msgs + 1'b1;
-          if (!CacheEn && msg.cls != MC_NONE && msg.cls <= MC_CACHE_DATA) beat_absent = 1'b1;
-        end
+        slots_malformed = 1'b1;
       end
     end
-    beat_data_slots = data_slots;
-    beat_data_msgs  = data_msgs;
   end
 
-  // Count headers per class in this beat
+  // Count headers per class in each beat
   logic class_over;
   always_comb begin
     logic [NumClasses-1:0][ClassCountWidth-1:0] class_count;
@@ -212,60 +206,42 @@ module jy_llctl_rx256
     /* verilator lint_off UNUSEDSIGNAL */
     msg_t                                       msg;
     /* verilator lint_on UNUSEDSIGNAL */
-    class_count = '0;
-    for (int p = 0; p < MsgsPerBeat; p++) begin
-      msg = msg_t'(beat_payload[p*MsgWidth+:MsgWidth]);
-      for (int c = 0; c < NumClasses; c++) begin
-        if (beat_fmt[p/MsgsPerSlot] == SF_MSG && msg.cls == msg_class_e'(c + 1)) begin
-          class_count[c] = class_count[c] + 1'b1;
+    class_over = 1'b0;
+    for (int m = 0; m < BeatsPerFlit256; m++) begin
+      class_count = '0;
+      for (int p = m * MsgsPerBeat; p < (m + 1) * MsgsPerBeat && p < MsgsPerFlit; p++) begin
+        msg = msg_t'(beat_slots_i[p*MsgWidth+:MsgWidth]);
+        for (int c = 0; c < NumClasses; c++) begin
+          if (hdr.fmt[p/MsgsPerSlot] == SF_MSG && msg.cls == msg_class_e'(c + 1)) begin
+            class_count[c] = class_count[c] + 1'b1;
+          end
         end
       end
-    end
-    class_over = 1'b0;
-    for (int c = 0; c < NumClasses; c++) begin
-      if (class_count[c] > ClassCountWidth'(MaxHdrPerClass)) class_over = 1'b1;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (class_count[c] > ClassCountWidth'(MaxHdrPerClass)) class_over = 1'b1;
+      end
     end
   end
 
-  // Find the first refused message of this beat
-  logic                   beat_field_bad;
-  logic [           31:0] beat_field_info;
-  logic [MsgsPerBeat-1:0] beat_refused;
+  // Find the first refused message of the flit
+  logic                   field_bad;
+  logic [           31:0] field_info;
+  logic [MsgsPerFlit-1:0] msg_refused;
   always_comb begin
-    for (int p = 0; p < MsgsPerBeat; p++) begin
-      beat_refused[p] = (beat_fmt[p/MsgsPerSlot] == SF_MSG) && !beat_msg_allowed_i[p];
+    for (int p = 0; p < MsgsPerFlit; p++) begin
+      msg_refused[p] = (hdr.fmt[p/MsgsPerSlot] == SF_MSG) && !flit_msg_allowed_i[p];
     end
-    beat_field_info = '0;
-    for (int p = MsgsPerBeat - 1; p >= 0; p--) begin
-      if (beat_refused[p]) beat_field_info = beat_payload[p*MsgWidth+:32];
+    field_info = '0;
+    for (int p = MsgsPerFlit - 1; p >= 0; p--) begin
+      if (msg_refused[p]) field_info = beat_slots_i[p*MsgWidth+:32];
     end
-    beat_field_bad = (beat_refused != '0);
+    field_bad = !is_control && (msg_refused != '0);
   end
 
-  // Carry the owed count to the next beat
-  // The chunks of earlier flits come first, and a flit that passes finishes all of them.
-  logic [OwedWidth-1:0] next_old;
-  logic [OwedWidth-1:0] next_new;
-  logic [OwedWidth-1:0] next_used;
-  always_comb begin
-    logic [OwedWidth-1:0] old_taken;
-    old_taken = (beat_data_slots < old_left) ? beat_data_slots : old_left;
-    next_old = old_left - old_taken;
-    next_new = new_left + owed_chunks(beat_data_msgs, hdr.sz, hdr.be) -
-      (beat_data_slots - old_taken);
-    next_used = new_used + beat_data_slots - old_taken;
-  end
-
-  // Check the trailer and the flit as a whole
+  // Check the trailer of a protocol flit
   logic proto_malformed;
-  logic field_bad;
-  logic [31:0] field_info;
-  logic absent_seen;
-  assign proto_malformed = prior_malformed || beat_malformed || class_over || hdr.rsvd_lo ||
+  assign proto_malformed = slots_malformed || class_over || hdr.rsvd_lo ||
                            (hdr.rsvd_hi != '0) || (hdr.rsvd_fmt != '0) || (hdr.rsvd_top != '0);
-  assign field_bad = !is_control && (prior_field_bad || beat_field_bad);
-  assign field_info = prior_field_bad ? run_field_info_q : beat_field_info;
-  assign absent_seen = prior_absent || beat_absent;
 
   // Check the fixed bits of a Retry flit in unit 14
   logic retry_fixed_ok;
@@ -343,12 +319,11 @@ module jy_llctl_rx256
   assign wrap_bad = (init.wrap < SeqWidth'(MinWrap)) || (init.wrap > SeqWidth'(Flit256Wrap));
   assign ack_over = (SeqCountWidth'(ack_count) > ack_room_i) && (!is_control || is_llcrd);
 
-  assign good_o = enable_i && last_beat && (!beat_retry_i || retry_fixed_ok);
-  assign retryable_good_o = enable_i && last_beat && !beat_retry_i && (!init_only_i || init_flit);
-  assign retry_valid_o = enable_i && last_beat && beat_retry_i && retry_fixed_ok;
-  assign crc_error_o = enable_i && flit256_i &&
-                       (beat_bad_i || (beat_valid_i && beat_last_i && beat_retry_i &&
-                                       !retry_fixed_ok));
+  assign good_o = enable_i && check && (!beat_retry_i || retry_fixed_ok);
+  assign retryable_good_o = enable_i && check && !beat_retry_i && (!init_only_i || init_flit);
+  assign retry_valid_o = enable_i && check && beat_retry_i && retry_fixed_ok;
+  assign crc_error_o = enable_i && ((flit256_i && beat_bad_i) ||
+                                    (check && beat_retry_i && !retry_fixed_ok));
   assign accept_o = retryable_good_o && !discard_i;
 
   // Refuse the flit with the causes of the 528-bit mode, in the same order
@@ -392,75 +367,42 @@ module jy_llctl_rx256
   assign pass = verdict && take_data;
   assign init_take = accept_o && init_flit && !init_rcvd_q && !wrap_bad;
 
-  // Hold the beats until their flit is checked
-  logic      [HoldStages-1:0]                   valid_q;
-  logic      [HoldStages-1:0]                   pass_q;
-  logic      [HoldStages-1:0][   BeatWidth-1:0] payload_q;
-  slot_fmt_e [HoldStages-1:0][SlotsPerBeat-1:0] fmt_q;
-  logic      [HoldStages-1:0]                   sz_q;
-  logic      [HoldStages-1:0]                   be_q;
-  logic      [HoldStages-1:0][   OwedWidth-1:0] owed_at_q;
-  logic                                         hold_in;
+  // Pass the beats of a flit that passed as they are released
+  // Beat 0 goes with the verdict, and beats 1 to 3 follow on consecutive cycles with the owed
+  // counts found at the check.
+  logic                                      beat_in;
+  logic                                      pass_q;
+  logic [BeatsPerFlit256-1:1][OwedWidth-1:0] owed_at_q;
 
-  assign hold_in = flit256_i && beat_valid_i && !is_control;
+  assign beat_in = flit256_i && beat_valid_i && !is_control;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      pass_q  <= '0;
-    end else if (clear_i) begin
-      valid_q <= '0;
-      pass_q  <= '0;
-    end else begin
-      valid_q <= {valid_q[HoldStages-2:0], hold_in};
-      // Mark every held beat of the flit at its last beat, as they are all of that flit
-      if (verdict) pass_q <= {HoldStages{pass}};
-      else pass_q <= {pass_q[HoldStages-2:0], 1'b0};
-    end
-  end
-
-  // Held beats without reset
-  always_ff @(posedge clk_i) begin
-    payload_q <= {payload_q[HoldStages-2:0], beat_payload};
-    fmt_q <= {fmt_q[HoldStages-2:0], beat_fmt};
-    sz_q <= {sz_q[HoldStages-2:0], hdr.sz};
-    be_q <= {be_q[HoldStages-2:0], hdr.be};
-    owed_at_q <= {owed_at_q[HoldStages-2:0], old_left + new_left};
-  end
-
-  assign next_load_o = valid_q[HoldStages-1];
-  assign next_valid_o = valid_q[HoldStages-1] && (verdict ? pass : pass_q[HoldStages-1]) &&
-                        !clear_i;
-  assign next_payload_o = payload_q[HoldStages-1];
-  assign next_fmt_o = fmt_q[HoldStages-1];
-  assign next_sz_o = sz_q[HoldStages-1];
-  assign next_be_o = be_q[HoldStages-1];
-  assign next_owed_o = owed_at_q[HoldStages-1];
-
-  // Track the flit in progress
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      pass_q   <= 1'b0;
       expect_q <= '0;
-      run_old_q <= '0;
-      run_new_q <= '0;
-      run_used_q <= '0;
-      run_malformed_q <= 1'b0;
-      run_field_bad_q <= 1'b0;
-      run_field_info_q <= '0;
-      run_absent_q <= 1'b0;
     end else if (clear_i) begin
+      pass_q   <= 1'b0;
       expect_q <= '0;
-    end else if (hold_in) begin
+    end else if (beat_in) begin
+      pass_q   <= first_beat ? pass : (pass_q && !beat_last_i);
       expect_q <= beat_last_i ? '0 : beat_index_i + 1'b1;
-      run_old_q <= next_old;
-      run_new_q <= next_new;
-      run_used_q <= next_used;
-      run_malformed_q <= prior_malformed || beat_malformed || class_over;
-      run_field_bad_q <= prior_field_bad || beat_field_bad;
-      if (!prior_field_bad) run_field_info_q <= beat_field_info;
-      run_absent_q <= absent_seen;
     end
   end
+
+  // Owed counts without reset, read only behind pass_q
+  always_ff @(posedge clk_i) begin
+    if (verdict) begin
+      for (int m = 1; m < BeatsPerFlit256; m++) owed_at_q[m] <= owed_before[m*SlotsPerBeat];
+    end
+  end
+
+  assign next_load_o = beat_in;
+  assign next_valid_o = beat_in && (first_beat ? pass : pass_q) && !clear_i;
+  assign next_payload_o = beat_payload;
+  assign next_fmt_o = beat_fmt;
+  assign next_sz_o = hdr.sz;
+  assign next_be_o = hdr.be;
+  assign next_owed_o = first_beat ? owed_q : owed_at_q[beat_index_i];
 
   // Register the outcome of the flit
   logic                         wrap_valid_q;
@@ -505,7 +447,7 @@ module jy_llctl_rx256
           version_q <= init.version;
         end
         if (take_data) begin
-          owed_q <= next_old + next_new;
+          owed_q <= owed_before[Flit256Slots];
           owed_be_q <= hdr.be;
           owed_sz_q <= hdr.sz;
         end
@@ -521,7 +463,7 @@ module jy_llctl_rx256
   assign wrap_valid_o = wrap_valid_q;
   assign wrap_o = wrap_q;
   assign version_o = version_q;
-  assign last_beat_o = last_beat;
+  assign check_o = check;
   assign ack_valid_o = ack_valid_q;
   assign credit_valid_o = credit_valid_q;
   assign class_absent_o = class_absent_q;
@@ -529,37 +471,40 @@ module jy_llctl_rx256
   assign uncorr_event_o = uncorr_q;
 
   // Beats in order, each flit whole and on consecutive cycles
-  `JY_ASSERT(beat_order_a,
-             (flit256_i && beat_valid_i && !is_control) |-> (beat_index_i == expect_q))
+  `JY_ASSERT(beat_order_a, beat_in |-> (beat_index_i == expect_q))
   `JY_ASSERT(beat_last_a,
              (flit256_i && beat_valid_i) |-> (beat_last_i == (beat_index_i == 2'(LastBeat))))
   `JY_ASSERT(beat_next_a, (flit256_i && beat_valid_i && !beat_last_i) |=> beat_valid_i)
   `JY_ASSERT(control_alone_a,
              (flit256_i && beat_valid_i && is_control) |-> (beat_last_i && expect_q == '0))
   `JY_ASSERT(bad_between_flits_a, (flit256_i && beat_bad_i) |-> (!beat_valid_i && expect_q == '0))
+  `JY_ASSERT(trailer_steady_a, (beat_in && !first_beat) |-> $stable(beat_trailer_i))
 
   // One outcome per flit, given once
   `JY_ASSERT(one_outcome_a, $onehot0({retryable_good_o, retry_valid_o, crc_error_o}))
   `JY_ASSERT(
     outcome_per_flit_a,
-    (enable_i && (last_beat || (flit256_i && beat_bad_i))) |-> (retryable_good_o || retry_valid_o || crc_error_o || (init_only_i && !beat_retry_i)))
-  `JY_ASSERT(outcome_at_end_a,
-             (retryable_good_o || retry_valid_o || crc_error_o) |-> (last_beat || beat_bad_i))
+    (enable_i && (check || (flit256_i && beat_bad_i))) |-> (retryable_good_o || retry_valid_o || crc_error_o || (init_only_i && !beat_retry_i)))
+  `JY_ASSERT(outcome_at_check_a,
+             (retryable_good_o || retry_valid_o || crc_error_o) |-> (check || beat_bad_i))
 
   // Nothing of a refused, discarded or bad flit reaches the unpacker
   `JY_ASSERT(
     refused_passes_nothing_a,
     (verdict && !pass) |-> (!next_valid_o ##1 !next_valid_o ##1 !next_valid_o ##1
                                         !next_valid_o))
-  `JY_ASSERT(passed_beats_whole_a, pass |-> (valid_q == '1))
+  `JY_ASSERT(passed_beats_whole_a, (pass && !clear_i) |=> pass_q)
   `JY_ASSERT(pass_needs_accept_a, pass |-> (accept_o && !uncorr_d.valid && !discard_i))
   `JY_ASSERT(passed_after_init_a, next_valid_o |-> init_rcvd_q)
-  `JY_ASSERT(no_control_held_a, (flit256_i && beat_valid_i && is_control) |=> !valid_q[0])
+  `JY_ASSERT(no_control_passed_a, (flit256_i && beat_valid_i && is_control) |-> !next_load_o)
   `JY_ASSERT(refused_passes_no_credit_a,
              uncorr_d.valid |=> !(ack_valid_o || credit_valid_o || wrap_valid_o || class_absent_o))
 
   // Owed count within the limits of the format
-  `JY_ASSERT(owed_small_a, pass |-> ((next_old == '0) && (next_new <= MaxOwedAtEnd)))
+  `JY_ASSERT(owed_small_a, pass |-> (owed_before[Flit256Slots] <= MaxOwedAtEnd))
+  `JY_ASSERT(
+    owed_beats_small_a,
+    pass |-> ((owed_before[SlotsPerBeat] <= MaxOwedAtEnd) && (owed_before[2*SlotsPerBeat] <= MaxOwedAtEnd) && (owed_before[3*SlotsPerBeat] <= MaxOwedAtEnd)))
   `JY_ASSERT(control_no_owed_a, (accept_o && is_control && !malformed) |-> (owed_q == '0))
   `JY_ASSERT(
     wrap_allowed_a,

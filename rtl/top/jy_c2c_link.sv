@@ -103,6 +103,7 @@ module jy_c2c_link
   logic                                   rx_beat_retry;
   logic                                   rx_beat_slots_zero;
   logic                                   rx_beat_bad;
+  logic [Flit256Slots*SlotWidth-1:0]      rx_beat_slots;
   logic                                   fec_corrected;
   logic                                   prot_valid;
   logic [PayloadWidth-1:0]                prot_payload;
@@ -255,6 +256,7 @@ module jy_c2c_link
     .rx_beat_retry_i        (rx_beat_retry),
     .rx_beat_slots_zero_i   (rx_beat_slots_zero),
     .rx_beat_bad_i          (rx_beat_bad),
+    .rx_beat_slots_i        (rx_beat_slots),
     .tx_flit_valid_o        (tx_flit_valid),
     .tx_flit_o              (tx_flit),
     .tx_beat_o              (tx_beat),
@@ -462,6 +464,7 @@ module jy_c2c_link
     .out_trailer_o   (rx_beat_trailer),
     .out_retry_o     (rx_beat_retry),
     .out_slots_zero_o(rx_beat_slots_zero),
+    .out_slots_o     (rx_beat_slots),
     .bad_o           (rx_beat_bad),
     .fec_event_o     (fec_event_o),
     .corrected_o     (fec_corrected)

@@ -56,6 +56,7 @@ module tb_fec;
   logic [SlotWidth-1:0] out_trailer;
   logic out_retry;
   logic out_slots_zero;
+  logic [SlotBits-1:0] out_slots;
   logic bad;
   fec_event_t fec_event;
   logic corrected;
@@ -118,6 +119,7 @@ module tb_fec;
     .out_trailer_o   (out_trailer),
     .out_retry_o     (out_retry),
     .out_slots_zero_o(out_slots_zero),
+    .out_slots_o     (out_slots),
     .bad_o           (bad),
     .fec_event_o     (fec_event),
     .corrected_o     (corrected)
@@ -362,6 +364,9 @@ module tb_fec;
             `TB_ERROR(("retry mark %b, expected %b", out_retry, item.retry))
           if (out_slots_zero !== (item.sealed[SlotBits-1:0] == '0)) begin
             `TB_ERROR(("slots zero %b is wrong", out_slots_zero))
+          end
+          if (!in_flit && out_slots !== item.sealed[SlotBits-1:0]) begin
+            `TB_ERROR(("slots of the flit differ at its first release"))
           end
           if (out_last !== (next_out_beat == BeatsPerFlit256 - 1)) `TB_ERROR(("last misplaced"))
           in_flit = !out_last;

@@ -32,6 +32,7 @@ module llctl_end
   input  logic                      rx_beat_retry_i,
   input  logic                      rx_beat_slots_zero_i,
   input  logic                      rx_beat_bad_i,
+  input  logic [Flit256Slots*SlotWidth-1:0] rx_beat_slots_i,
   input  csr_ctrl_t                 csr_ctrl_i
 );
 
@@ -140,6 +141,7 @@ module llctl_end
     .rx_beat_retry_i        (rx_beat_retry_i),
     .rx_beat_slots_zero_i   (rx_beat_slots_zero_i),
     .rx_beat_bad_i          (rx_beat_bad_i),
+    .rx_beat_slots_i        (rx_beat_slots_i),
     .tx_flit_valid_o        (tx_valid_o),
     .tx_flit_o              (tx_flit_o),
     .tx_beat_o              (tx_beat_o),

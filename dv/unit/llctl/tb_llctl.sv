@@ -64,6 +64,7 @@ module tb_llctl
     .rx_beat_retry_i(1'b0),
     .rx_beat_slots_zero_i(1'b0),
     .rx_beat_bad_i(1'b0),
+    .rx_beat_slots_i('0),
     .csr_ctrl_i (csr)
   );
 
@@ -92,6 +93,7 @@ module tb_llctl
     .rx_beat_retry_i(1'b0),
     .rx_beat_slots_zero_i(1'b0),
     .rx_beat_bad_i(1'b0),
+    .rx_beat_slots_i('0),
     .csr_ctrl_i (csr_b)
   );
 

@@ -45,6 +45,7 @@ module tb_llctl256
     logic                      retry;
     logic                      slots_zero;
     logic                      bad;
+    logic [Flit256Slots*SlotWidth-1:0] slots;
   } rx_beat_t;
 
   rx_beat_t    [1:0]                     rx_beat;
@@ -86,6 +87,7 @@ module tb_llctl256
     .rx_beat_retry_i(rx_beat[0].retry),
     .rx_beat_slots_zero_i(rx_beat[0].slots_zero),
     .rx_beat_bad_i(rx_beat[0].bad),
+    .rx_beat_slots_i(rx_beat[0].slots),
     .csr_ctrl_i (csr)
   );
 
@@ -116,6 +118,7 @@ module tb_llctl256
     .rx_beat_retry_i(rx_beat[1].retry),
     .rx_beat_slots_zero_i(rx_beat[1].slots_zero),
     .rx_beat_bad_i(rx_beat[1].bad),
+    .rx_beat_slots_i(rx_beat[1].slots),
     .csr_ctrl_i (csr_b)
   );
 
@@ -146,6 +149,7 @@ module tb_llctl256
       .out_trailer_o   (rx_beat[1-e].trailer),
       .out_retry_o     (rx_beat[1-e].retry),
       .out_slots_zero_o(rx_beat[1-e].slots_zero),
+      .out_slots_o     (rx_beat[1-e].slots),
       .bad_o           (rx_beat[1-e].bad),
       .fec_event_o     (),
       .corrected_o     ()

@@ -76,6 +76,7 @@ module tb_llctl_fields
     .beat_retry_i     (1'b0),
     .beat_slots_zero_i(1'b0),
     .beat_bad_i       (1'b0),
+    .beat_slots_i     ('0),
     .discard_i        (1'b0),
     .ack_room_i       (SeqCountWidth'(255)),
     .good_o           (good),

@@ -12,7 +12,7 @@ module tb_llctl_rx256
 
   localparam int unsigned Positions = Flit256Slots * MsgsPerSlot;
   localparam int unsigned TimeoutCycles = 2000000;
-  localparam int unsigned ExpectCycles = BeatsPerFlit256;
+  localparam int unsigned ExpectCycles = 1;
   localparam int unsigned SettleCycles = 8;
   localparam int unsigned SlotBits = Flit256Slots * SlotWidth;
 
@@ -47,6 +47,7 @@ module tb_llctl_rx256
   logic                                                beat_retry;
   logic                                                beat_slots_zero;
   logic                                                beat_bad;
+  logic          [      SlotBits-1:0]                  beat_slots;
   logic                                                discard;
   logic          [ SeqCountWidth-1:0]                  ack_room;
   logic                                                good;
@@ -102,6 +103,7 @@ module tb_llctl_rx256
     .beat_retry_i     (beat_retry),
     .beat_slots_zero_i(beat_slots_zero),
     .beat_bad_i       (beat_bad),
+    .beat_slots_i     (beat_slots),
     .discard_i        (discard),
     .ack_room_i       (ack_room),
     .good_o           (good),
@@ -455,6 +457,7 @@ module tb_llctl_rx256
       beat_trailer = flit[TrailerUnit*SlotWidth+:SlotWidth];
       beat_retry = retry;
       beat_slots_zero = (flit[SlotBits-1:0] == '0);
+      beat_slots = flit[SlotBits-1:0];
       discard = is_discarded;
     end
   endtask
@@ -1223,6 +1226,7 @@ module tb_llctl_rx256
     beat_trailer = '0;
     beat_retry = 1'b0;
     beat_slots_zero = 1'b0;
+    beat_slots = '0;
     beat_bad = 1'b0;
     discard = 1'b0;
     ack_room = SeqCountWidth'(255);
