@@ -596,6 +596,11 @@ one cycle in the release order, in which ``bad_o`` pulses and nothing is
 released. ``corrected_o`` and ``fec_event_o`` pulse in the flit's first
 release cycle, or with ``bad_o``.
 
+The first release also presents the slots of the whole flit on
+``out_slots_o``, so the link layer can check the flit before its later beats
+leave. They are valid in that cycle only, because a beat of the flit two places
+behind may be written over a beat that has already left.
+
 A flit waits for the one ahead of it. At one beat per cycle a corrected flit
 starts 2 cycles late, and every flit behind it starts 2 cycles late as well,
 until a flit that takes one release cycle (a control flit or a bad flit), or a
@@ -672,6 +677,10 @@ reported by ``bad_o`` alone, with no FEC event.
    * - ``out_trailer_o[127:0]``
      - out
      - Unit 14 of the flit released, corrected, valid with every release.
+   * - ``out_slots_o[1791:0]``
+     - out
+     - Slots 0 to 13 of the flit released, corrected, valid in the flit's
+       first release only.
    * - ``out_retry_o``
      - out
      - The CRC matched with the Retry mark.
@@ -981,22 +990,26 @@ Link layer receive
 
 ``jy_llctl_rx`` takes the beats that ``jy_fec_rx`` releases. Each beat comes
 from a flit that has passed the FEC and its CRC, and the beats of a protocol
-flit arrive in order on consecutive cycles. The decode checks the slots of each
-beat as it arrives, against the chunks owed at the start of that beat, and
-checks the trailer with the last beat. A flit is accepted or refused whole, so
-the decode holds every beat until the last one has been checked. It then
-passes the beats to ``jy_unpack`` one per cycle, each with the formats of its
-four slots, the flit's ``sz`` and ``be`` and the chunks owed at the start of
-the beat. The last beat carries slots 12 and 13 in bits 255:0, zeros above
-them, and ``SF_EMPTY`` as the format of its two upper slots.
+flit arrive in order on consecutive cycles. With the first release of a flit
+(beat 0, or the lone last beat of a control flit) ``jy_fec_rx`` also presents
+slots 0 to 13 of the whole flit on ``beat_slots_i``, so the decode checks every
+slot and the trailer in that one cycle and accepts or refuses the flit whole.
+The chunks owed ahead of each slot are counted from the format codes and the
+data headers in front of it, side by side for all 14 slots, and the counts at
+the starts of beats 1 to 3 are registered with the outcome.
+
+A flit that passes goes to ``jy_unpack`` one beat per cycle, as ``jy_fec_rx``
+releases its beats, each with the formats of its four slots, the flit's ``sz``
+and ``be`` and the chunks owed at the start of the beat. A refused, discarded
+or bad flit passes none of its beats. The last beat carries slots 12 and 13 in bits 255:0, zeros above them,
+and ``SF_EMPTY`` as the format of its two upper slots.
 
 Timing
 ~~~~~~
 
-Cycles count from the cycle in which ``jy_fec_rx`` releases beat 0 of a
-protocol flit. A control flit is released as its last beat alone, and the
-outcome of a flit that fails the FEC or the CRC (``beat_bad_i``) comes in the
-cycle of that pulse.
+Cycles count from the first release of a flit by ``jy_fec_rx``. The outcome
+of a flit that fails the FEC or the CRC (``beat_bad_i``) comes in the cycle of
+that pulse.
 
 .. list-table:: Receive decode timing
    :header-rows: 1
@@ -1006,22 +1019,46 @@ cycle of that pulse.
      - Cycle
    * - ``retryable_good_o``, ``accept_o``, ``retry_valid_o``,
        ``crc_error_o`` and ``retry_slot_o`` (unit 14), once per flit
-     - 3, with the last beat
+     - 0, with the first release
    * - Acknowledgment, credits, wrap value, ``class_absent_o`` and the
        uncorrectable event of the flit
-     - 4
+     - 1
    * - ``up_valid_o`` of beat ``m``
-     - 4 + ``m``
+     - 1 + ``m``
 
-The sequence number is taken at the last beat, and ``discard_i`` is read in
-that cycle for the whole flit. In the 528-bit mode a flit reaches ``jy_unpack``
-one cycle after it arrives. In this mode the first beat takes three cycles
-more, because the last beat, which arrives three cycles after it, must be
-checked first. The 528-bit mode takes 5 cycles from a flit's last lane word to
-its messages (``c2c_latency``). Adding the cycle of ``jy_fec_rx`` and these
-three gives 9 cycles plus the deskew for the messages of the first beat and 12
-for the last, against the targets of 6 and 9, unless the lane receiver saves
-cycles in this mode. This is listed among the known issues.
+The sequence number is taken at the first release, and ``discard_i`` is read
+in that cycle for the whole flit. Each beat reaches ``jy_unpack`` one cycle
+after ``jy_fec_rx`` releases it, as a 528-bit flit does one cycle after it
+arrives. With the cycle that ``jy_fec_rx`` adds, the messages of a flit's first
+beat come 6 cycles plus the deskew after its last lane word and those of its
+last beat 9, and a corrected flit takes 2 cycles more.
+
+.. list-table:: Receive latency measured from the last lane word
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - First beat
+     - Last beat
+     - Skew
+   * - ``c2c256_latency``
+     - 6
+     - 9
+     - 0
+   * - ``c2c256_latency_skew``
+     - 12
+     - 15
+     - 6
+   * - ``c2c256_latency_corrected``, reads in corrected flits and behind
+       them
+     - 14
+     - 17
+     - 6
+
+The check of all 14 slots is the longest path of the decode. It starts at the
+hold select of ``jy_fec_rx`` and ends at the outcome and the logged
+information. The counts ahead of each slot are separate adder trees rather
+than one running sum, which would chain 14 adders.
 
 Checks and their causes
 ~~~~~~~~~~~~~~~~~~~~~~~
