@@ -402,7 +402,16 @@ module jy_llctl_rx256
   assign next_fmt_o = beat_fmt;
   assign next_sz_o = hdr.sz;
   assign next_be_o = hdr.be;
-  assign next_owed_o = first_beat ? owed_q : owed_at_q[beat_index_i];
+
+  // Pick the owed count of the beat, beat 0 from the state of the flit ahead
+  always_comb begin
+    unique case (beat_index_i)
+      2'd1: next_owed_o = owed_at_q[1];
+      2'd2: next_owed_o = owed_at_q[2];
+      2'd3: next_owed_o = owed_at_q[3];
+      default: next_owed_o = owed_q;
+    endcase
+  end
 
   // Register the outcome of the flit
   logic                         wrap_valid_q;
