@@ -1055,9 +1055,9 @@ last beat 9, and a corrected flit takes 2 cycles more.
      - 17
      - 6
 
-The check of all 14 slots is the longest path of the decode. It starts at the
-hold select of ``jy_fec_rx`` and ends at the outcome and the logged
-information. The counts ahead of each slot are separate adder trees rather
+The check of all 14 slots is the longest path of the decode in this mode. It
+starts at the hold select of ``jy_fec_rx`` and ends at the outcome and the
+logged information. The counts ahead of each slot are separate adder trees rather
 than one running sum, which would chain 14 adders.
 
 Checks and their causes
