@@ -43,6 +43,7 @@ module jy_pack
 
   // Class queue state
   logic [NumClasses-1:0][PtrWidth-1:0] wr_ptr_q;
+
   logic [NumClasses-1:0][PtrWidth-1:0] head_q;
   logic [NumClasses-1:0][CountWidth-1:0] avail_q;
   logic [NumClasses-1:0][CountWidth-1:0] used_q;
@@ -93,6 +94,19 @@ module jy_pack
     end
   end
 
+  // Copy the mode into the packer
+  // The mode changes only while the link layer is down, so the packer can take it a cycle late,
+  // and a local flop keeps the mode's fanout off the assignment loop.
+  logic flit256_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flit256_q <= 1'b0;
+    end else begin
+      flit256_q <= flit256_i;
+    end
+  end
+
   // Register head ages and data sizes
   // They load from the next state at the next heads, so the slot assignment reads registers
   // and not a pick by the head pointers.
@@ -135,8 +149,8 @@ module jy_pack
   ) u_assign (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .enable_i         (go_i && !ll_clear_i && !flit256_i),
-      .flit256_i        (flit256_i),
+      .enable_i         (go_i && !ll_clear_i && !flit256_q),
+      .flit256_i        (flit256_q),
       .mdh_disable_i    (mdh_disable_i),
       .credit_ge_i      (credit_ge_i),
       .llr_free_i       (llr_free_i),
@@ -210,7 +224,7 @@ module jy_pack
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (ll_clear_i),
-      .enable_i         (go_i && !ll_clear_i && flit256_i),
+      .enable_i         (go_i && !ll_clear_i && flit256_q),
       .beat_i           (go_beat_i),
       .mdh_disable_i    (mdh_disable_i),
       .credit_ge_i      (credit_ge_i),
@@ -503,7 +517,7 @@ module jy_pack
         if (!sent_hot[c][0]) begin
           pass_q[c]   <= '0;
           starve_q[c] <= 1'b0;
-        end else if ((flit256_i ? beat_eligible[c] : eligible[c]) && !starve_q[c]) begin
+        end else if ((flit256_q ? beat_eligible[c] : eligible[c]) && !starve_q[c]) begin
           pass_q[c]   <= pass_q[c] + 1'b1;
           starve_q[c] <= (pass_q[c] == PassWidth'(StarveBound - 1));
         end
@@ -615,7 +629,7 @@ module jy_pack
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (asg_valid_q),
-      .beat_i       (flit256_i),
+      .beat_i       (flit256_q),
       .all_data_i   (asg_all_data_q),
       .be_i         (asg_be_q),
       .sz_i         (asg_sz_q),
@@ -635,7 +649,7 @@ module jy_pack
 
   assign flit_valid_o = asg_valid_q;
   assign flit_all_data_o = asg_valid_q && asg_all_data_q;
-  assign beat_fmt_o = (flit256_i && asg_valid_q) ? asg_fmt_q : {SlotsPerBeat{SF_EMPTY}};
+  assign beat_fmt_o = (flit256_q && asg_valid_q) ? asg_fmt_q : {SlotsPerBeat{SF_EMPTY}};
   assign owed_zero_o = (owed_q == '0);
 
   // Bound the opcodes sent
@@ -708,10 +722,10 @@ module jy_pack
     `JY_ASSERT(push_room_a, push[c] |-> room[c])
   end
   `JY_ASSERT(build_go_a, build |-> go_i && !ll_clear_i)
-  `JY_ASSERT(beat_build_go_a, beat_build |-> go_i && !ll_clear_i && flit256_i)
+  `JY_ASSERT(beat_build_go_a, beat_build |-> go_i && !ll_clear_i && flit256_q)
   `JY_ASSERT(one_build_a, !(build && beat_build))
-  `JY_ASSERT(beat_payload_a, flit256_i && flit_valid_o |-> (beat_fmt_o != {SlotsPerBeat{SF_EMPTY}}))
-  `JY_ASSERT(beat_all_data_a, flit256_i |-> !flit_all_data_o)
+  `JY_ASSERT(beat_payload_a, flit256_q && flit_valid_o |-> (beat_fmt_o != {SlotsPerBeat{SF_EMPTY}}))
+  `JY_ASSERT(beat_all_data_a, flit256_q |-> !flit_all_data_o)
   `JY_ASSERT(owed_bound_a, owed_q <= OwedWidth'(10))
   `JY_ASSERT(all_data_reserve_a, build && all_data |-> llr_free_i >= SeqCountWidth'(3))
   `JY_ASSERT(items_match_owed_a, (owed_items_q == '0) == (owed_q == '0))
