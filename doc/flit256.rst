@@ -268,8 +268,9 @@ the others, and at most four messages of one class per beat. A message that
 finds the packer idle goes into the beat built in the next cycle, whatever the
 beat's position in the flit. A slot reached while chunks are owed carries the
 next chunk. The first data header of a flit sets its ``sz`` and ``be``, and a
-later data header of the same flit must match them. The starvation bound is
-counted in beats that pass a class over.
+later data header of the same flit must match them. With MDH Disable set, a
+flit carries at most one data header. The starvation bound is counted in beats
+that pass a class over.
 
 Interrupted flits
 ~~~~~~~~~~~~~~~~~
@@ -359,84 +360,12 @@ chooses again.
 Registers
 ---------
 
-.. list-table:: FLIT_MODE (0x094)
-   :header-rows: 1
-   :widths: 12 22 10 56
-
-   * - Bits
-     - Field
-     - Access
-     - Meaning
-   * - 0
-     - FLIT256_EN
-     - RW
-     - Enables the mode at the next link up with a fresh link layer. Resets
-       to 0.
-   * - 8
-     - FLIT256_CAP
-     - RO
-     - This build can use the mode.
-   * - 9
-     - FAR_CAP
-     - RO
-     - The capable bit of the far end's last HELLO or LOCK frame.
-   * - 10
-     - FAR_EN
-     - RO
-     - The enabled bit of the far end's last HELLO or LOCK frame.
-   * - 16
-     - FLIT256_ACTIVE
-     - RO
-     - The link session uses 256-byte flits.
-
-.. list-table:: FEC registers
-   :header-rows: 1
-   :widths: 12 22 66
-
-   * - Offset
-     - Name
-     - Meaning
-   * - 0x098
-     - CNT_FEC_CORR
-     - Flits corrected by the FEC. A counter like those at 0x070.
-   * - 0x09C
-     - CNT_FEC_UNCORR
-     - Flits that the FEC could not correct, or whose CRC failed after a
-       correction. They also count in CNT_CRC.
-   * - 0x0A0
-     - FEC_LOG
-     - The first corrected or uncorrectable flit since the log was cleared.
-
-.. list-table:: FEC_LOG (0x0A0)
-   :header-rows: 1
-   :widths: 12 22 10 56
-
-   * - Bits
-     - Field
-     - Access
-     - Meaning
-   * - 7:0
-     - BYTE
-     - RO
-     - Flit byte corrected in the lowest codeword that needed a correction.
-       Zero for an uncorrectable flit.
-   * - 11:8
-     - CW_ERR
-     - RO
-     - Codewords whose syndromes were not zero.
-   * - 30
-     - UNCORR
-     - RO
-     - The logged flit was uncorrectable.
-   * - 31
-     - VALID
-     - RW1C
-     - The log holds a flit. Writing 1 clears the whole log, and the next
-       event is logged.
-
-CORR_STATUS bit 9, FEC_CORRECTED (RW1C), is set when the FEC corrects a flit.
-An uncorrectable flit sets CRC_ERROR (bit 0). IRQ_STATUS bit 4, FEC (RO), is
-FEC_LOG.VALID, and bit 1 (CORR) also covers FEC_CORRECTED.
+FLIT_MODE (0x094) enables the mode and shows the mode in use and the far end's
+frame bits. CNT_FEC_CORR (0x098) and CNT_FEC_UNCORR (0x09C) count corrected
+and uncorrectable flits, and FEC_LOG (0x0A0) logs the first of them.
+CORR_STATUS bit 9 (FEC_CORRECTED) is set when the FEC corrects a flit, and an
+uncorrectable flit sets CRC_ERROR and counts in CNT_CRC as well. IRQ_STATUS bit
+4 (FEC) shows FEC_LOG.VALID. The fields are given in :ref:`register-map`.
 
 .. _flit256-lane-phy:
 
