@@ -12,7 +12,7 @@ from pathlib import Path
 
 UNIT_FOLDERS = ["rtl/phy", "rtl/link", "rtl/track", "rtl/csr"]
 # The replay buffer is exercised only by the link-layer scenarios that corrupt flits
-PREFERRED_TESTS = {"llr": "llctl_crc_on_ack"}
+PREFERRED_TESTS = {"llr": "llctl_crc_on_ack", "fec_tx": "fec_seal_s1", "fec_rx": "fec_single_s1"}
 # Files that only the 256-byte flit mode runs, checked by that mode's unit tests
 PREFERRED_FILE_TESTS = {
     "rtl/link/jy_pack_beat.sv": "pack256_s1",
@@ -561,8 +561,9 @@ def main():
     # Write the table, keeping every earlier row
     if not header:
         header = list(HEADER)
+    files = f" --files {' '.join(args.files)}" if args.files else ""
     header.append(f"# Drawn with: draw.py --seed {args.seed} --control {args.control} "
-                  f"--datapath {args.datapath}, rows {new_rows[0]['id']} to {new_rows[-1]['id']}")
+                  f"--datapath {args.datapath}{files}, rows {new_rows[0]['id']} to {new_rows[-1]['id']}")
     with open(args.table, "w") as table:
         table.write("\n".join(header) + "\n")
         table.write("\t".join(COLUMNS) + "\n")
