@@ -1860,7 +1860,10 @@ The test of a row is the first test listed for the unit's own testbench.
 Units without one use the unit testbench that instantiates them, so
 ``lphy_tx`` is checked by ``train_s1`` and ``credit`` by ``llctl_basic``.
 The replay buffer (``llr``) is checked by ``llctl_crc_on_ack``, because the
-basic scenario never replays.
+basic scenario never replays. The FEC units are checked by their own
+testbench (``fec_seal_s1`` for ``fec_tx``, ``fec_single_s1`` for ``fec_rx``),
+and the two files that only 256-byte flits run, ``jy_pack_beat.sv`` and
+``jy_llctl_rx256.sv``, by ``pack256_s1`` and ``llctl256_fields``.
 
 The table was drawn once with seed 2026 and committed before its first run.
 A later draw only adds rows, with a new seed that the table's header records:
@@ -1868,6 +1871,10 @@ A later draw only adds rows, with a new seed that the table's header records:
 .. code-block:: sh
 
    python3 dv/mutants/draw.py --seed 2027 --table dv/mutants/mutants.tsv
+
+``--files`` limits a draw to the listed unit files. The rows of the FEC units
+and of the two files above were drawn that way (seeds 2032 and 2033), before
+their first run.
 
 Running mutants
 ~~~~~~~~~~~~~~~
