@@ -22,16 +22,16 @@ Block diagram
 
 ::
 
-                   +---------------------------------------------------------------+
-                   | jy_c2c            +-------------- jy_c2c_link --------------+ |
-   AXI4 manager <->| jy_memtrk   <-->  | jy_pack   -> +----------+ -> jy_lphy_tx | |--> lanes out
-                   |                   | jy_credit    | jy_llctl |               | |
-   cache port   <->| jy_cachetrk <-->  | jy_unpack <- | jy_llr   | <- jy_lphy_rx | |<-- lanes in
-                   |                   |              +----------+    jy_train   | |<-> sideband
-                   |                   +-----------------------------------------+ |
-   APB4, irq_o  <->| jy_csr                                                        |
-   resets       -->| jy_rst_ctrl                                                   |
-                   +---------------------------------------------------------------+
+                   +----------------------------------------------------------------------------+
+                   | jy_c2c            +-------------------- jy_c2c_link ---------------------+ |
+   AXI4 manager <->| jy_memtrk   <-->  | jy_pack   -> +----------+ -> jy_fec_tx -> jy_lphy_tx | |--> lanes out
+                   |                   | jy_credit    | jy_llctl |                            | |
+   cache port   <->| jy_cachetrk <-->  | jy_unpack <- | jy_llr   | <- jy_fec_rx <- jy_lphy_rx | |<-- lanes in
+                   |                   |              +----------+                 jy_train   | |<-> sideband
+                   |                   +------------------------------------------------------+ |
+   APB4, irq_o  <->| jy_csr                                                                     |
+   resets       -->| jy_rst_ctrl                                                                |
+                   +----------------------------------------------------------------------------+
 
 Everything inside ``jy_c2c_link`` is symmetric. Its ``ROLE`` parameter only
 selects which direction's slot formats are encoded and decoded. The testbench
@@ -60,6 +60,13 @@ Units
      - Training over the lanes and the 2-wire sideband, lane repair, x8
        degrade and retrain
      - :ref:`lane-phy`
+   * - ``jy_fec_tx``
+     - CRC-64 and FEC check bytes of 256-byte flits, accumulated beat by beat
+     - :ref:`flit256`
+   * - ``jy_fec_rx``
+     - Beat hold, CRC-64 and FEC check, single-byte correction per codeword
+       and in-order release of 256-byte flits
+     - :ref:`flit256`
    * - ``jy_llctl``
      - Link initialization, CRC, flit kind decode, control flits,
        acknowledgments and LLCRD injection

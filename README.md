@@ -8,20 +8,21 @@ valid/ready cache port. The link layer follows the CXL.cache/CXL.mem link
 layer notes, with slot formats, opcodes and training of its own, and the design
 claims no CXL compatibility.
 
-This is version 1.0. Every feature listed below is built and tested, and every
-target in the results table is met on the release tree.
+Version 1.0 was released with every feature below except the 256-byte flit
+mode, which has been added since. Every feature listed below is built and
+tested, and the results table gives what was measured on the current tree.
 
 ```text
-                +---------------------------------------------------------------+
-                | jy_c2c            +-------------- jy_c2c_link --------------+ |
-AXI4 manager <->| jy_memtrk   <-->  | jy_pack   -> +----------+ -> jy_lphy_tx | |--> lanes out
-                |                   | jy_credit    | jy_llctl |               | |
-cache port   <->| jy_cachetrk <-->  | jy_unpack <- | jy_llr   | <- jy_lphy_rx | |<-- lanes in
-                |                   |              +----------+    jy_train   | |<-> sideband
-                |                   +-----------------------------------------+ |
-APB4, irq_o  <->| jy_csr                                                        |
-resets       -->| jy_rst_ctrl                                                   |
-                +---------------------------------------------------------------+
+                +----------------------------------------------------------------------------+
+                | jy_c2c            +-------------------- jy_c2c_link ---------------------+ |
+AXI4 manager <->| jy_memtrk   <-->  | jy_pack   -> +----------+ -> jy_fec_tx -> jy_lphy_tx | |--> lanes out
+                |                   | jy_credit    | jy_llctl |                            | |
+cache port   <->| jy_cachetrk <-->  | jy_unpack <- | jy_llr   | <- jy_fec_rx <- jy_lphy_rx | |<-- lanes in
+                |                   |              +----------+                 jy_train   | |<-> sideband
+                |                   +------------------------------------------------------+ |
+APB4, irq_o  <->| jy_csr                                                                     |
+resets       -->| jy_rst_ctrl                                                                |
+                +----------------------------------------------------------------------------+
 ```
 
 ## Features
@@ -29,6 +30,10 @@ resets       -->| jy_rst_ctrl                                                   
 - 16 lanes at 12.8 GT/s, about 25.6 GB/s each way, with lane reversal, two
   spare lanes for repair and degrade to x8
 - 528-bit flits of four 16-byte slots and a 16-bit CRC
+- a 256-byte flit mode, chosen at link up when both ends enable it: 14 slots,
+  a trailer with a 64-bit CRC, and forward error correction by four
+  interleaved Reed-Solomon codewords that corrects any burst of up to 25 bits
+  on one lane without a replay ([doc/flit256.rst](doc/flit256.rst))
 - 256-entry replay buffer with the Retry handshake and escalation to PHY
   reinitialization
 - five credited message classes, with credits returned in flit headers or in
