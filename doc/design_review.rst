@@ -308,3 +308,87 @@ the test or run that covers it.
        fault that rewrites the opcode with the CRC kept good
      - Passed in ``make test``: llctl_fields, llctl_fields_nocache,
        c2c_wire_be_mem_wr, c2c_wire_be_mem_wr_ptl
+
+256-byte flit mode
+------------------
+
+The plan of the 256-byte flit mode was reviewed in the same way before its RTL
+was written, by working cases through the new section with only the
+requirements and the plan at hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 20 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - FR1
+     - A lane loses lock after beat 1 of a flit whose messages and credits
+       were already taken. Resuming at beat 2 puts the two ends' flit
+       boundaries two beats apart, and restarting at beat 0 reuses the
+       flit's sequence number and rows, so its messages are lost.
+     - high
+     - A begun flit is always finished. The remaining beats are built as
+       usual (owed chunks included), the trailer is formed, the rows are
+       written and the flit is committed if it is retryable, while the lane
+       transmitter drops those beats. The Retry.Req after the retrain replays
+       the flit. The receiver drops only a partial flit that has not reached
+       the check.
+     - Retrain and degrade at each beat position of a flit in traffic; link
+       layer unit tests stopped after each beat at x16 and x8
+     - Passed in ``make test``: c2c256_retrain_beat0 to 3,
+       c2c256_degrade_beat0 to 3, c2c256_ll_reset_beat0 to 3,
+       llctl256_stop_beat, llctl256_stop_beat_x8
+   * - FR2
+     - With three codewords, a 16-bit burst that starts mid-byte covers three
+       lane bytes, and no byte order keeps consecutive lane bytes in
+       different codewords at both x16 and x8.
+     - high
+     - Four codewords, byte ``b`` in codeword ``b mod 4``, so each 32-bit lane
+       word holds one byte of each at both widths, and every burst of up to 25
+       bits on one lane is corrected.
+     - Burst sweeps over every bit offset of every lane at x16 and x8, at the
+       FEC units and at the top level; the proof that each codeword's decoder
+       corrects every single-byte error
+     - Passed in ``make test``: fec_burst_x16, fec_burst_x8,
+       c2c256_fec_bursts_x16, c2c256_fec_bursts_x8; passed in ``make formal``
+       (jy_fec_decode)
+   * - FR3
+     - A beat of four generic slots can carry eight memory reads, but the
+       header receive queue has one bank per header that a 528-bit flit can
+       carry, and the receive path cannot stall, so a read is lost with its
+       tag and credit.
+     - high
+     - A beat carries at most four messages of one class, as a 528-bit flit
+       does, and slot decode takes eight message positions per beat.
+     - Packer and unpacker unit tests with beats full of one class and of two
+       classes; top-level tests of both
+     - Passed in ``make test``: pack256_s1 to s3, unpack256_s1,
+       unpack256_s2, c2c256_pack_reads, c2c256_pack_two_classes
+   * - FR4
+     - The far end stops acknowledging. The device fills the replay buffer to
+       the reserve, and flits that carry only credit returns keep being
+       committed until the always-empty entry is used and a Retry.Req replays
+       nothing.
+     - medium
+     - A flit whose only content is an acknowledgment or credit return takes
+       an LLCRD entry of the reserve and is retryable only while one is free.
+       Otherwise it goes out as Retry.Idle, with both left pending.
+     - Link layer unit test and top-level test with the far end's
+       acknowledgments held back
+     - Passed in ``make test``: llctl256_fr4, c2c256_full_ack_hold
+   * - FR5
+     - Every Retry flit takes four cycles, so with F near 7 the replay after
+       one uncorrectable flit takes about 110 + 2s + 8F cycles, over the bound
+       of 156 + 2s.
+     - medium
+     - F is at most 5 in this mode. The design sends four Retry.Frames, as in
+       the 528-bit mode.
+     - Replay latency test in this mode at 6 cycles of skew, with the corrupted
+       beat and codeword swept
+     - Passed in ``make test``: c2c256_replay_skew (148 cycles, bound
+       168)
