@@ -112,6 +112,43 @@ netlist:
    * - Every other endpoint
      - 412 or more
 
+With 256-byte flits
+-------------------
+
+``make synth`` ran on the tree with the 256-byte flit mode in (commit
+``4d6c70d``, default seed and derate), where the mode is a register that
+training sets, so every path of both modes is timed. It meets 400 MHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Release tree (``33f1bd0``)
+     - With 256-byte flits (``4d6c70d``)
+   * - Worst slack
+     - +42.2 ps
+     - +67.4 ps (``u_pack.asg_pos_entry_q[6]`` from ``u_pack.starve_q``)
+   * - Total negative slack
+     - 0
+     - 0
+   * - Area (``area.rpt``)
+     - 51862.2
+     - 63117.9
+   * - Cells / registers
+     - 264034 / 42642
+     - 347799 / 47294
+
+All 20 worst paths end in the packer's beat assignment (``asg_pos_entry_q``,
+``asg_pos_class_q``, ``asg_fmt_q``, ``owed_q``), and only the two worst keep
+less than 100 ps (+67.4 and +88.9 ps). The packer takes the mode through a
+flop of its own. Before that change the same group started at training's mode
+register, whose fanout covers the whole link stack, and kept +24.5 ps. No path
+of the FEC units or of the receive decode is among the 20 worst. The area grows
+by 22 %, mostly in the receive FEC's hold of two flits, its CRC and remainder
+logic, the transmit FEC and the receive decode of 14 slots.
+
+
 Packer loop and the groups that moved
 -------------------------------------
 

@@ -1378,13 +1378,9 @@ many offsets it covered.
      - ``c2c_far_rtl_mix`` in the mode against the host-role RTL
      - None
 
-The receive latency targets of the mode are not met yet. In
-``c2c256_latency`` the messages of the first beat reach the ports 9 cycles
-after the flit's last lane word and those of the last beat 12 cycles after
-it, 3 cycles over the bounds in every beat, and ``c2c256_latency_skew`` and
-``c2c256_latency_corrected`` fail by the same 3 cycles. A corrected flit
-takes exactly 2 cycles more than an error-free one in each beat, which meets
-its own target. The other targets are met on the seeds of ``tests.txt``.
+Every ``c2c256_*`` test passes on the seeds of ``tests.txt``, and every target
+of the mode is met. The figures below are from one run of ``make test`` on the
+integrated tree, in which all 270 tests passed.
 
 .. list-table:: Targets of the 256-byte mode, one run
    :header-rows: 1
@@ -1394,34 +1390,28 @@ its own target. The other targets are met on the seeds of ``tests.txt``.
      - Test
      - Measured
    * - Idle message to the lanes (5)
-     - ``c2c256_latency``
-     - 4 cycles
+     - ``c2c256_latency``, ``c2c256_latency_skew``
+     - 4 cycles to the first lane word (8 to the last)
    * - First beat, last beat (6 and 9 plus the deskew)
-     - ``c2c256_latency``
-     - 9 and 12 cycles, missed
-   * - Corrected flit (2 more than error-free)
+     - ``c2c256_latency``, ``c2c256_latency_skew``
+     - 6 and 9 cycles without skew, 12 and 15 at 6 cycles of skew (bounds
+       12 and 15)
+   * - Corrected flit and the flits behind it (2 more than error-free)
      - ``c2c256_latency_corrected``
-     - 2 more in each beat
+     - 2 more in each beat (beat 0: 14 against 12)
    * - Replay after one uncorrectable flit (168 at 6 cycles of skew)
      - ``c2c256_replay_skew``
-     - 148 cycles
+     - 148 cycles over 32 corrupted flits
    * - 64-byte reads (17.5 GB/s)
      - ``c2c256_bw_read``
-     - 19.2 GB/s
+     - 0.750 lines per cycle (19.2 GB/s)
    * - One-lane bursts of up to 25 bits corrected, no retry
      - ``c2c256_fec_bursts_x16``, ``c2c256_fec_bursts_x8``
-     - All 128 and 256 offsets, no retry
+     - All 128 and 256 offsets, 584 and 1,091 corrected flits, no Retry.Req
    * - Uncorrectable patterns caught and retried
-     - ``c2c256_fec_double``, ``c2c256_replay_skew``
-     - Every one
-
-In the same run ``c2c256_retrain``, ``c2c256_reset_rst``,
-``c2c256_reset_por``, ``c2c256_mode_change`` and ``c2c256_ll_reset`` fail
-where the host end's lanes stop in the middle of a flit: the flit monitor
-finds wrong check bytes in the host end's flit after the stop.
-``c2c256_ll_reset`` also fails the assertions ``beat_whole_flit_a`` of
-``jy_lphy_tx`` and ``beat_order_a`` of ``jy_llctl_rx256``.
-``c2c256_nocache`` and ``c2c256_nocache_credits`` were not run.
+     - ``c2c256_fec_double``, ``c2c256_fec_trailer_double``,
+       ``c2c256_replay_skew``
+     - Every one (16, 16 and 32 flits)
 
 Results
 -------
