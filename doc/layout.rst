@@ -21,8 +21,8 @@ netlist is proved against the RTL of the whole block, with no budgets for the
 borders between units.
 
 The reduction is smaller than the parameters suggest. The full-size design
-synthesizes to about 260,000 cells (``make synth``), and the layout build
-still synthesizes to 213,821 logic cells and 105 RAM macros, measured by
+synthesizes to about 350,000 cells (``make synth``), and the layout build
+still synthesizes to 212,987 logic cells and 105 RAM macros, measured by
 ``make pnr``. The lane datapath, the receive queues and the packer do not
 depend on the three parameters. The layout build is therefore far above the
 40,000 cells of the requirements, and no unit-by-unit layout was run.
@@ -183,14 +183,16 @@ pins for recovery and removal like any other pin.
 Results
 -------
 
-The figures below come from one complete run of ``make pnr`` on the release
-tree (commit ``33f1bd0``), with layout on 4 threads on a machine shared with
-other jobs. Synthesis for this run took the late derate of 10 % on its own
-estimate that :ref:`timing-closure` describes. The previous release tree
-(commit ``92407c6``), synthesized without the derate, met the same targets
-with 303,150 nets, 206,895 synthesized logic cells and worst slacks of 88.9 ps
-for WC setup, 19.8 ps for WC hold, 261.2 ps for BC setup and 6.6 ps for BC
-hold.
+The figures below come from one complete run of ``make pnr`` on the tree
+with the 256-byte flit mode (commit ``be36d1a``, whose RTL is that of
+``4d6c70d``), with layout on 4 threads on a machine shared with other jobs.
+Synthesis for this run took the late derate of 10 % on its own estimate that
+:ref:`timing-closure` describes. The layout build's 64-entry replay buffer
+cannot hold the mode's least wrap value, so this build does not advertise the
+mode (``Flit256Cap`` is 0), and synthesis removes most of the mode's logic. The
+release tree of version 1.0 (commit ``33f1bd0``) met the same targets with
+315,117 nets, 213,821 synthesized logic cells and worst slacks of 110.6 ps for
+WC setup, 28.1 ps for WC hold, 274.4 ps for BC setup and 11.3 ps for BC hold.
 
 .. list-table::
    :header-rows: 1
@@ -201,31 +203,31 @@ hold.
      - Result
    * - Signal nets routed
      - every net
-     - 315,117 of 315,117
+     - 312,998 of 312,998
    * - Router DRC violations
      - none
      - 0
    * - Worst setup slack, slow corner (WC)
      - not negative
-     - 110.6 ps
+     - 119.1 ps
    * - Worst hold slack, slow corner (WC)
      - not negative
-     - 28.1 ps
+     - 20.5 ps
    * - Worst setup slack, fast corner (BC)
      - not negative
-     - 274.4 ps
+     - 276.1 ps
    * - Worst hold slack, fast corner (BC)
      - not negative
-     - 11.3 ps
+     - 4.9 ps
    * - Port delays
      - a minimum and a maximum on every data port
      - 3,753 of 3,753 port bits, all counted from ``u_rst_ctrl.por_sync_q``
    * - Cells, synthesized
      -
-     - 213,821 logic cells and 105 RAM macros
+     - 212,987 logic cells and 105 RAM macros
    * - Logic cells after layout (without fill and tap cells)
      -
-     - 307,929
+     - 305,793
    * - RAM macros placed
      - every macro
      - 105 of 105
@@ -234,10 +236,10 @@ hold.
      - 0
    * - Synthesized netlist against the RTL
      - proven
-     - proven from reset in 273 s on 2 threads, with the rule on pulses at clocks and clears off (see below)
+     - proven from reset in 205 s, with the rule on pulses at clocks and clears off (see below)
    * - Routed netlist against the synthesized netlist
      - proven
-     - proven, in 17 s
+     - proven, in 9 s
    * - ``gates_mem_basic``
      - passes
      - passes
@@ -245,9 +247,9 @@ hold.
      - passes
      - passes
 
-Each stage took, in seconds on a machine shared with other jobs: synthesis 56,
-reading the netlist 11, floorplan 45, placement 133, clock tree 91, routing
-110 and the final stage 105.
+Each stage took, in seconds on a machine shared with other jobs: synthesis 42,
+reading the netlist 5, floorplan 51, placement 88, clock tree 60, routing
+104 and the final stage 87.
 
 In the runs before the APB read data was registered, the worst setup path at
 the slow corner was that read (``paddr_i`` through the register read
