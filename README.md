@@ -84,7 +84,7 @@ against the RTL with the equivalence checker and runs the synthesized netlist
 in the simulator, and it fails on any miss. The full-size design is too large
 for one layout run, so the layout build uses these reduced sizes, and the whole
 block is placed with its own ports and constraints and proved against its RTL
-in one piece. At these sizes it still synthesizes to 213,821 logic cells and
+in one piece. At these sizes it still synthesizes to 212,987 logic cells and
 105 RAM macros, because the lane datapath, the receive queues and the packer do
 not shrink with them. The port budgets count from the clock at the flip-flops,
 as [doc/interface.rst](doc/interface.rst) specifies. Both targets need
@@ -96,39 +96,51 @@ pipeline. These three run outside CI.
 
 ## Measured results
 
-Each figure is printed by the make target named beside it, on the release tree
-(commit `33f1bd0`; later commits change only documents and the known-issues
-list). The latency and bandwidth figures come from the top-level tests, which
-run the device against the C host end of the testbench over a 40-cycle wire.
+Each figure is printed by the make target named beside it. The figures are
+from commit `be36d1a` (later commits change only documents), whose RTL is
+that of `4d6c70d`. The latency and bandwidth figures come from the top-level
+tests, which run the device against the C host end of the testbench over a
+40-cycle wire.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | every test passes | 173 of 173 pass, 107 of them top-level tests | `make test` |
+| Tests | every test passes | 270 of 270 pass, 159 of them top-level tests | `make test` |
 | Idle transmit latency | at most 5 cycles | 5 cycles, with and without 6 cycles of lane skew | `make test` (c2c_latency, c2c_latency_skew) |
 | Receive latency | at most 6 cycles plus the deskew | 5 cycles without skew, 11 with 6 cycles of skew (bound 12) | `make test` (c2c_latency, c2c_latency_skew) |
 | Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 101 cycles (bound 122), 115 with 6 cycles of skew and 119 over all gearbox phases at that skew (bound 134) | `make test` (c2c_replay, c2c_replay_skew, c2c_replay_sweep) |
 | Read bandwidth, 64-byte lines, 200 ns memory | at least 17.5 GB/s | 19.9 GB/s (0.776 lines per cycle) at the host's default credits and 6 cycles of skew | `make test` (c2c_bw_read) |
-| Line and branch coverage | at least 90 % | 99.0 % of lines, 98.6 % of branches, all 18 cover points reached | `make coverage` |
-| Formal proofs | every proof passes | all pass | `make formal` |
-| One-line RTL faults | every fault caught, at most two waived | 30 rows: 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass | `make model` |
-| Full-size design at 400 MHz | no negative slack | met in two runs: worst slack +42.2 ps, no negative slack, in both (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
-| Layout build, every net routed | every net routed | 315,117 of 315,117 signal nets | `make pnr` |
+| 256-byte flits: idle transmit latency | at most 5 cycles | 4 cycles, with and without 6 cycles of lane skew | `make test` (c2c256_latency, c2c256_latency_skew) |
+| 256-byte flits: last lane word to the messages of the first and the last beat | at most 6 and 9 cycles plus the deskew | 6 and 9 cycles without skew, 12 and 15 with 6 cycles of skew | `make test` (c2c256_latency, c2c256_latency_skew) |
+| 256-byte flits: a corrected flit and the flits behind it | at most 2 cycles more than an error-free flit | 2 cycles more in every beat | `make test` (c2c256_latency_corrected) |
+| 256-byte flits: replay after one uncorrectable flit, 6 cycles of skew | at most 2 × (40 + 5 + 9 + 6) + 48 = 168 cycles | 148 cycles over 32 corrupted flits, the corrupted beat and codeword swept | `make test` (c2c256_replay_skew) |
+| 256-byte flits: read bandwidth, 64-byte lines, 200 ns memory | at least 17.5 GB/s | 19.2 GB/s (0.750 lines per cycle) at the host's default credits | `make test` (c2c256_bw_read) |
+| 256-byte flits: one-lane bursts of up to 25 bits | every one corrected with no retry, at x16 and x8 | every bit offset of a lane at both widths, no Retry.Req | `make test` (c2c256_fec_bursts_x16, c2c256_fec_bursts_x8) |
+| 256-byte flits: patterns the FEC cannot correct | every one caught by the CRC and retried | every one, in both directions | `make test` (c2c256_fec_double, c2c256_fec_trailer_double, c2c256_replay_skew) |
+| Line and branch coverage | at least 90 % | COVLINES of lines, COVBRANCHES of branches, all COVPOINTS cover points reached | `make coverage` |
+| Formal proofs | every proof passes | all pass, among them the proof that each codeword's decoder corrects every single-byte error | `make formal` |
+| One-line RTL faults | every fault caught, at most two waived | MUTROWS | `make mutants` |
+| Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass (version 1.0 release tree, not rerun) | `make model` |
+| Full-size design at 400 MHz, both flit modes | no negative slack | worst slack +67.4 ps, no negative slack (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
+| Layout build, every net routed | every net routed | 312,998 of 312,998 signal nets | `make pnr` |
 | Layout build, router DRC violations | none | 0 | `make pnr` |
-| Layout build, setup slack at the slow corner (WC) | no negative slack | 110.6 ps (274.4 ps at BC) | `make pnr` |
-| Layout build, hold slack at the fast corner (BC) | no negative slack | 11.3 ps (28.1 ps at WC) | `make pnr` |
-| Layout build, cells and macros | (no target) | 213,821 logic cells synthesized, 307,929 after layout; 105 RAM macros placed, no logic cell in a 2 um halo | `make pnr` |
+| Layout build, setup slack at the slow corner (WC) | no negative slack | 119.1 ps (276.1 ps at BC) | `make pnr` |
+| Layout build, hold slack at the fast corner (BC) | no negative slack | 4.9 ps (20.5 ps at WC) | `make pnr` |
+| Layout build, cells and macros | (no target) | 212,987 logic cells synthesized, 305,793 after layout; 105 RAM macros placed, no logic cell in a 2 um halo | `make pnr` |
 | Routed netlist against the RTL | proven equal | proven: the routed netlist equals the synthesized one, and the synthesized one equals the RTL from reset, a proof run without the checker's rule on pulses at clocks and clears (see [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | Gate-level top-level test (`c2c_mem_basic` on the synthesized netlist) | passes | passes | `make pnr` |
 | Synthesized netlist started from X | every control output known after reset | every control output known in reset and for 200 cycles after | `make pnr` |
+
+The layout build's 64-entry replay buffer is too small for the 256-byte mode,
+so that build does not advertise it, and the mode is timed by `make synth` at
+full size only.
 
 ## Known issues
 
 [dv/tests/known_issues.txt](dv/tests/known_issues.txt) lists, one line and a
 reason each, every failing test, missed target and feature not yet built, of
-which the release tree has none, and every weakness that is known. The
-thinnest synthesis group (+42.2 ps, from the cache request port) is among the
-weaknesses.
+which the current tree has none, and every weakness that is known. The
+thinnest synthesis groups (+67.4 and +88.9 ps, in the packer's beat
+assignment) are among the weaknesses.
 
 ## Tool flow
 
