@@ -1416,9 +1416,11 @@ integrated tree, in which all 270 tests passed.
 Results
 -------
 
-The figures below are from the ``make test`` step of one run of ``.ci/run``,
-on the seeds of ``tests.txt``, with the C host end as the far end. All 173
-tests pass, 107 of them top-level tests.
+The figures below are from the ``make test`` step of one run of ``.ci/run``
+(commit ``be36d1a``, in a fresh clone with an empty home folder), on the seeds
+of ``tests.txt``, with the C host end as the far end. All 270 tests pass, 159
+of them top-level tests, 52 of those with 256-byte flits. The targets of the
+256-byte mode are in `256-byte flit tests`_.
 
 .. list-table::
    :header-rows: 1
