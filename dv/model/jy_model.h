@@ -195,6 +195,9 @@ void jy_lane_tap(int side, int64_t cycle, const svBitVecVal *words, int lanes);
 void jy_lane_error(int side, int64_t cycle, int lane, int bit);
 int jy_lane_phase_open(int side, int64_t cycle);
 void jy_lane_plan(const char *text);
+void jy_lane_bursts(const char *text);
+void jy_lane_sweeps(const char *text);
+int jy_lane_beat(int side);
 int jy_lane_action(int side, int *lane, int *age, int *bit);
 int jy_lane_select(int side, int lane);
 #ifdef __cplusplus

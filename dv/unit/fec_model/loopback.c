@@ -5,6 +5,16 @@
 #include "../../model/jy_hend.h"
 #include "../../model/jy_fec.h"
 
+/* Testbench entry points, with C linkage for C++ builds */
+#ifdef __cplusplus
+extern "C" {
+#endif
+int jy_hlink_loopback(int seed);
+int jy_hend_pair(int seed, int scenario);
+#ifdef __cplusplus
+}
+#endif
+
 #define WIRE_CYCLES 48
 #define LOOP_CYCLES 60000
 #define TRAFFIC_CYCLES 45000
