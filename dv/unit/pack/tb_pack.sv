@@ -1120,6 +1120,25 @@ module tb_pack
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
+    // Fill one queue right after reset, before any clear, when asked
+    if ($test$plusargs("fill_first")) begin
+      $display("fill Mem Req_Rsp with go low after reset");
+      phase = flit256 ? beat_phase_setting(0) : phase_setting(0);
+      for (int c = 0; c < NumClasses; c++) phase.valid_pct[c] = 0;
+      phase.clear = 1'b0;
+      phase.go_pct = 0;
+      fill_count = 0;
+      filling = 1'b1;
+      phase.valid_pct[CiMemReqRsp] = 100;
+      repeat (20) @(posedge clk);
+      phase.valid_pct[CiMemReqRsp] = 0;
+      repeat (10) @(posedge clk);
+      filling = 1'b0;
+      if (fill_count != 4) begin
+        fail($sformatf("Mem Req_Rsp queue took %0d messages after reset, expected 4", fill_count));
+      end
+    end
+
     // Run every phase
     if (!CacheEn) $display("cache classes left out of the build");
     if (flit256) $display("256-byte flits, one beat per build");
