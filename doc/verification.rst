@@ -1417,8 +1417,8 @@ Results
 -------
 
 The figures below are from the ``make test`` step of one run of ``.ci/run``
-(commit ``be36d1a``, in a fresh clone with an empty home folder), on the seeds
-of ``tests.txt``, with the C host end as the far end. All 270 tests pass, 159
+(commit ``2decb1d``, in a fresh clone with an empty home folder), on the seeds
+of ``tests.txt``, with the C host end as the far end. All 271 tests pass, 159
 of them top-level tests, 52 of those with 256-byte flits. The targets of the
 256-byte mode are in `256-byte flit tests`_.
 
@@ -2021,14 +2021,14 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below are from the ``make coverage`` step of one run of
-``.ci/run`` on the release tree (commit ``33f1bd0``, in a fresh clone with an
-empty home folder): 173 tests in 25 builds, all passing under Verilator, with
-four jobs in 12.5 minutes on a machine shared with other jobs. The C host end
-is the far end of every top-level test except those of ``tb_far_rtl.f``, which
-with the unit tests reach the host-role code of ``jy_c2c_link``. The sideband
-error sweep runs as eleven parts, ``sideband_errors`` and
-``sideband_errors_p1`` to ``sideband_errors_p10`` (:ref:`lane-phy`), each
-within the test limit of the coverage build.
+``.ci/run`` (commit ``2decb1d``, in a fresh clone with an empty home folder):
+271 tests in 34 builds, all passing under Verilator, with eight jobs in
+11 minutes on a machine shared with other jobs. The C host end is the far
+end of every top-level test except those of ``tb_far_rtl.f``, which with the
+unit tests reach the host-role code of ``jy_c2c_link``. The sideband error
+sweep runs as eleven parts, ``sideband_errors`` and ``sideband_errors_p1`` to
+``sideband_errors_p10`` (:ref:`lane-phy`), each within the test limit of the
+coverage build.
 
 .. list-table::
    :header-rows: 1
@@ -2050,32 +2050,53 @@ within the test limit of the coverage build.
      - 7 of 7 (100.0 %)
      - 2 of 2 (100.0 %)
    * - ``jy_csr.sv``
-     - 248 of 249 (99.6 %)
-     - 68 of 68 (100.0 %)
+     - 284 of 285 (99.6 %)
+     - 78 of 78 (100.0 %)
    * - ``jy_crc16.sv``
      - 3 of 3 (100.0 %)
      - 0 of 0 (100.0 %)
    * - ``jy_credit.sv``
      - 75 of 75 (100.0 %)
      - 18 of 20 (90.0 %)
+   * - ``jy_fec_crc64.sv``
+     - 5 of 5 (100.0 %)
+     - 0 of 0 (100.0 %)
+   * - ``jy_fec_locate.sv``
+     - 1 of 1 (100.0 %)
+     - 2 of 2 (100.0 %)
+   * - ``jy_fec_rem.sv``
+     - 6 of 6 (100.0 %)
+     - 0 of 0 (100.0 %)
+   * - ``jy_fec_rx.sv``
+     - 185 of 185 (100.0 %)
+     - 48 of 48 (100.0 %)
+   * - ``jy_fec_tx.sv``
+     - 22 of 22 (100.0 %)
+     - 8 of 8 (100.0 %)
    * - ``jy_llctl.sv``
-     - 154 of 158 (97.5 %)
-     - 55 of 56 (98.2 %)
+     - 266 of 270 (98.5 %)
+     - 114 of 116 (98.3 %)
    * - ``jy_llctl_rx.sv``
-     - 335 of 338 (99.1 %)
-     - 120 of 120 (100.0 %)
+     - 365 of 368 (99.2 %)
+     - 140 of 140 (100.0 %)
+   * - ``jy_llctl_rx256.sv``
+     - 204 of 204 (100.0 %)
+     - 50 of 50 (100.0 %)
    * - ``jy_llr.sv``
-     - 321 of 329 (97.6 %)
-     - 79 of 82 (96.3 %)
+     - 359 of 367 (97.8 %)
+     - 103 of 106 (97.2 %)
    * - ``jy_pack.sv``
-     - 230 of 230 (100.0 %)
-     - 44 of 44 (100.0 %)
+     - 258 of 258 (100.0 %)
+     - 56 of 56 (100.0 %)
    * - ``jy_pack_assign.sv``
-     - 219 of 219 (100.0 %)
-     - 55 of 56 (98.2 %)
+     - 224 of 224 (100.0 %)
+     - 61 of 62 (98.4 %)
+   * - ``jy_pack_beat.sv``
+     - 264 of 264 (100.0 %)
+     - 91 of 92 (98.9 %)
    * - ``jy_pack_build.sv``
-     - 40 of 40 (100.0 %)
-     - 14 of 14 (100.0 %)
+     - 45 of 46 (97.8 %)
+     - 16 of 16 (100.0 %)
    * - ``jy_pack_owed.sv``
      - 89 of 89 (100.0 %)
      - 24 of 24 (100.0 %)
@@ -2083,11 +2104,11 @@ within the test limit of the coverage build.
      - 152 of 152 (100.0 %)
      - 36 of 37 (97.3 %)
    * - ``jy_unpack.sv``
-     - 39 of 39 (100.0 %)
-     - 8 of 8 (100.0 %)
+     - 48 of 48 (100.0 %)
+     - 10 of 10 (100.0 %)
    * - ``jy_unpack_decode.sv``
-     - 197 of 197 (100.0 %)
-     - 37 of 38 (97.4 %)
+     - 267 of 267 (100.0 %)
+     - 59 of 60 (98.3 %)
    * - ``jy_lphy_align.sv``
      - 54 of 54 (100.0 %)
      - 14 of 14 (100.0 %)
@@ -2095,23 +2116,23 @@ within the test limit of the coverage build.
      - 80 of 81 (98.8 %)
      - 30 of 32 (93.8 %)
    * - ``jy_lphy_rx.sv``
-     - 49 of 49 (100.0 %)
-     - 18 of 18 (100.0 %)
+     - 67 of 67 (100.0 %)
+     - 28 of 28 (100.0 %)
    * - ``jy_lphy_tx.sv``
-     - 75 of 75 (100.0 %)
-     - 24 of 24 (100.0 %)
+     - 104 of 104 (100.0 %)
+     - 40 of 40 (100.0 %)
    * - ``jy_sideband.sv``
      - 81 of 81 (100.0 %)
      - 26 of 26 (100.0 %)
    * - ``jy_train.sv``
-     - 228 of 233 (97.9 %)
-     - 95 of 96 (99.0 %)
+     - 256 of 261 (98.1 %)
+     - 107 of 108 (99.1 %)
    * - ``jy_c2c.sv``
      - 3 of 3 (100.0 %)
      - 0 of 0 (100.0 %)
    * - ``jy_c2c_link.sv``
-     - 4 of 4 (100.0 %)
-     - 4 of 4 (100.0 %)
+     - 9 of 9 (100.0 %)
+     - 8 of 8 (100.0 %)
    * - ``jy_rst_ctrl.sv``
      - 14 of 14 (100.0 %)
      - 4 of 4 (100.0 %)
@@ -2137,11 +2158,11 @@ within the test limit of the coverage build.
      - 40 of 40 (100.0 %)
      - 14 of 14 (100.0 %)
    * - Total
-     - 3,309 of 3,342 (99.0 %)
-     - 963 of 977 (98.6 %)
+     - 4,409 of 4,443 (99.2 %)
+     - 1,361 of 1,377 (98.8 %)
 
-The same run reached all 18 cover points. The table gives the counts of the
-flit monitors and the first two cover points of ``jy_train``.
+The same run reached all 24 cover points. The table gives the counts of the
+cover properties in the RTL and of the flit monitors.
 
 .. list-table::
    :header-rows: 1
@@ -2150,12 +2171,39 @@ flit monitors and the first two cover points of ``jy_train``.
    * - Cover point
      - Test
      - Count
+   * - ``beat_x8_last_c`` in ``jy_lphy_rx``
+     - all
+     - 6,929
+   * - ``beat_cut_c`` in ``jy_lphy_rx``
+     - all
+     - 37
    * - ``filler_sent_c`` in ``jy_lphy_tx``
      - all
-     - 5,061
+     - 9,507
+   * - ``beat_filler_c`` in ``jy_lphy_tx``
+     - all
+     - 1,071
+   * - ``beat_x8_c`` in ``jy_lphy_tx``
+     - all
+     - 7,048
+   * - ``mode_chosen_c`` in ``jy_train``
+     - all
+     - 67
+   * - ``mode_mismatch_c`` in ``jy_train``
+     - all
+     - 10
    * - ``frame_error_c`` in ``jy_train``
      - all
-     - 130
+     - 137
+   * - ``hello_limit_c`` in ``jy_train``
+     - all
+     - 6
+   * - ``failed_limit_c`` in ``jy_train``
+     - all
+     - 9
+   * - ``sod_limit_c`` in ``jy_train``
+     - all
+     - 2
    * - Flits with four requests of one class
      - ``c2c_pack_reads``
      - 128
@@ -2168,7 +2216,8 @@ flit monitors and the first two cover points of ``jy_train``.
    * - All-data flits in the write stream
      - ``c2c_alldata``
      - 1,124
-   * - LLCRDs at the threshold across the far end's sequence wrap
+   * - LLCRDs at the Ack Force Threshold across the far end's sequence
+       wrap
      - ``c2c_wrap_ack``
      - 8
    * - Credit-only LLCRDs
@@ -2177,7 +2226,7 @@ flit monitors and the first two cover points of ``jy_train``.
    * - Tracker indices reused while a write-back was owed
      - ``c2c_layout_index_reuse``
      - 153
-   * - Gearbox phases with a timed replay, larger direction
+   * - Gearbox phases at which a replay was timed
      - ``c2c_replay_sweep``
      - 33
    * - Flits sent with both replay buffers nearly full

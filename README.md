@@ -96,15 +96,16 @@ pipeline. These three run outside CI.
 
 ## Measured results
 
-Each figure is printed by the make target named beside it. The figures are
-from commit `be36d1a` (later commits change only documents), whose RTL is
-that of `4d6c70d`. The latency and bandwidth figures come from the top-level
+Each figure is printed by the make target named beside it. The test,
+coverage and mutant figures are from `.ci/run` on commit `2decb1d` (later
+commits change only documents), whose RTL is that of `4d6c70d`, and `make
+synth` and `make pnr` ran on that RTL. The latency and bandwidth figures come from the top-level
 tests, which run the device against the C host end of the testbench over a
 40-cycle wire.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | every test passes | 270 of 270 pass, 159 of them top-level tests | `make test` |
+| Tests | every test passes | 271 of 271 pass, 159 of them top-level tests | `make test` |
 | Idle transmit latency | at most 5 cycles | 5 cycles, with and without 6 cycles of lane skew | `make test` (c2c_latency, c2c_latency_skew) |
 | Receive latency | at most 6 cycles plus the deskew | 5 cycles without skew, 11 with 6 cycles of skew (bound 12) | `make test` (c2c_latency, c2c_latency_skew) |
 | Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 101 cycles (bound 122), 115 with 6 cycles of skew and 119 over all gearbox phases at that skew (bound 134) | `make test` (c2c_replay, c2c_replay_skew, c2c_replay_sweep) |
@@ -116,9 +117,9 @@ tests, which run the device against the C host end of the testbench over a
 | 256-byte flits: read bandwidth, 64-byte lines, 200 ns memory | at least 17.5 GB/s | 19.2 GB/s (0.750 lines per cycle) at the host's default credits | `make test` (c2c256_bw_read) |
 | 256-byte flits: one-lane bursts of up to 25 bits | every one corrected with no retry, at x16 and x8 | every bit offset of a lane at both widths, no Retry.Req | `make test` (c2c256_fec_bursts_x16, c2c256_fec_bursts_x8) |
 | 256-byte flits: patterns the FEC cannot correct | every one caught by the CRC and retried | every one, in both directions | `make test` (c2c256_fec_double, c2c256_fec_trailer_double, c2c256_replay_skew) |
-| Line and branch coverage | at least 90 % | COVLINES of lines, COVBRANCHES of branches, all COVPOINTS cover points reached | `make coverage` |
+| Line and branch coverage | at least 90 % | 99.2 % of lines, 98.8 % of branches, all 24 cover points reached; every FEC file at 100 % | `make coverage` |
 | Formal proofs | every proof passes | all pass, among them the proof that each codeword's decoder corrects every single-byte error | `make formal` |
-| One-line RTL faults | every fault caught, at most two waived | MUTROWS | `make mutants` |
+| One-line RTL faults | every fault caught, at most two waived | 40 rows: 37 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass (version 1.0 release tree, not rerun) | `make model` |
 | Full-size design at 400 MHz, both flit modes | no negative slack | worst slack +67.4 ps, no negative slack (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
 | Layout build, every net routed | every net routed | 312,998 of 312,998 signal nets | `make pnr` |
