@@ -308,21 +308,21 @@ module tb_llctl256
     if (rst_n) begin
       if (end_a.u_llr.restart_d && !end_a.u_llr.restart_q) held_restarts++;
       if (end_b.u_llr.restart_d && !end_b.u_llr.restart_q) held_restarts++;
-      if (end_a.u_llctl.step_finish) finish_beats[end_a.u_llctl.next_beat_q]++;
-      if (end_b.u_llctl.step_finish) finish_beats[end_b.u_llctl.next_beat_q]++;
-      if (end_a.u_llctl.beat_load && end_a.u_llctl.beat_last &&
-          end_a.u_llctl.beat_source == SRC_PROTOCOL && !end_a.u_llctl.beat_retryable &&
-          end_a.u_llctl.returns_due) begin
+      if (end_a.u_llctl.u_build.step_finish) finish_beats[end_a.u_llctl.u_build.next_beat_q]++;
+      if (end_b.u_llctl.u_build.step_finish) finish_beats[end_b.u_llctl.u_build.next_beat_q]++;
+      if (end_a.u_llctl.u_build.beat_load && end_a.u_llctl.u_build.beat_last &&
+          end_a.u_llctl.u_build.beat_source == SRC_PROTOCOL &&
+          !end_a.u_llctl.u_build.beat_retryable && end_a.u_llctl.u_build.returns_due) begin
         idle_with_returns++;
         if (idle_with_returns == 1)
           $display("tb_llctl256: a sends Retry.Idle with %0d acknowledgments owed, %0d free, credits %0d",
                    end_a.u_llctl.ack_count_q, end_a.llr_free, end_a.ret_pending);
       end
-      if (end_a.u_llctl.trailer_send && !end_a.u_llctl.flit_content) begin
+      if (end_a.u_llctl.u_build.trailer_send && !end_a.u_llctl.u_build.flit_content) begin
         return_only++;
         if (end_a.llr_free < 4) reserve_returns++;
       end
-      if (end_b.u_llctl.trailer_send && !end_b.u_llctl.flit_content &&
+      if (end_b.u_llctl.u_build.trailer_send && !end_b.u_llctl.u_build.flit_content &&
           end_b.u_llctl.ack_count_q > SeqCountWidth'(end_b.u_llr.eseq_q)) begin
         wrap_acks++;
       end
@@ -332,8 +332,8 @@ module tb_llctl256
   // Stop the stream at a given beat position of end a, then retrain
   int unsigned retrains = 0;
   task automatic retrain_at(int unsigned position, tx_source_e source);
-    wait (end_a.u_llctl.flit_open_q && end_a.u_llctl.flit_source_q == source &&
-          (source != SRC_PROTOCOL || end_a.u_llctl.flit_content_q));
+    wait (end_a.u_llctl.u_build.flit_open_q && end_a.u_llctl.u_build.flit_source_q == source &&
+          (source != SRC_PROTOCOL || end_a.u_llctl.u_build.flit_content_q));
     @(posedge clk);
     #0.1;
     while (!(take[0][2] && take_beat[0] == BeatIndexWidth'(position))) begin
@@ -365,7 +365,7 @@ module tb_llctl256
     // Retrain in the middle of a replayed flit, early in the replay, so that the Retry.Req after
     // the retrain meets the rest of the replay
     if (scenario == "replay_retrain") begin
-      wait (end_a.u_llr.replaying_q && end_a.u_llctl.flit_source_q == SRC_REPLAY);
+      wait (end_a.u_llr.replaying_q && end_a.u_llctl.u_build.flit_source_q == SRC_REPLAY);
       repeat (8) @(posedge clk);
       retrain_at(1, SRC_REPLAY);
     end
