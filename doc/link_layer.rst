@@ -13,7 +13,12 @@ the work:
 * ``jy_llctl`` owns the link layer state, initialization, the CRC on both
   paths, the receive decode and its checks, acknowledgment counting, LLCRD and
   INIT.Param, and the final transmit source mux. Its receive decode is placed
-  in ``jy_llctl_rx`` and both CRC trees are ``jy_crc16``.
+  in ``jy_llctl_rx`` and both CRC trees are ``jy_crc16``. The transmit side of
+  both flit modes is placed in ``jy_llctl_build``. It holds the source mux,
+  the control slots (LLCRD, INIT.Param and Retry.Idle), the payload and beat
+  build with the trailer of 256-byte flits, the transmit CRC and the flit
+  register. The link layer state and the acknowledgment and flush counts stay
+  in ``jy_llctl`` and reach the build as inputs.
 * ``jy_llr`` owns the replay buffer, the sequence numbers of both directions
   and the two retry state machines.
 * ``jy_credit`` owns the transmit credit counters and the receive credit

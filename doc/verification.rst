@@ -2161,6 +2161,10 @@ coverage build.
      - 4,409 of 4,443 (99.2 %)
      - 1,361 of 1,377 (98.8 %)
 
+The transmit build of ``jy_llctl.sv`` has since moved to
+``jy_llctl_build.sv`` with no change to its logic. The row of ``jy_llctl.sv``
+above counts both, and ``make coverage`` has not been run on the split files.
+
 The same run reached all 24 cover points. The table gives the counts of the
 cover properties in the RTL and of the flit monitors.
 
