@@ -120,21 +120,14 @@ module jy_llctl_build
 
   assign ak_send = (source == SRC_PROTOCOL) && !prot_all_data_i && (ack_count_i >= AckPerAkCount);
 
-  // Build the payload of the chosen source
-  logic [PayloadWidth-1:0] tx_payload;
-  logic [    CrcWidth-1:0] tx_crc_plain;
-  logic [    CrcWidth-1:0] tx_crc;
-  logic [   FlitWidth-1:0] tx_flit;
-  always_comb begin
-    flit_hdr_t                      hdr;
-    llcrd_slot_t                    llcrd;
-    init_slot_t                     init;
-    retry_req_slot_t                idle;
-    logic            [AckWidth-1:0] full;
+  // Build the control slots of both modes
+  llcrd_slot_t     llcrd;
+  init_slot_t      init;
+  init_slot_t      init256;
+  retry_req_slot_t idle;
 
-    hdr = flit_hdr_t'(prot_payload_i[FlitHdrWidth-1:0]);
-    hdr.ak = ak_send;
-    hdr.crd = credit_ret_hdr_i;
+  always_comb begin
+    logic [AckWidth-1:0] full;
 
     full = ack_count_i[AckWidth-1:0];
     llcrd = '0;
@@ -153,12 +146,27 @@ module jy_llctl_build
     init.marker = CtlMarker;
     init.version = LinkVersion;
     init.wrap = OwnWrap;
+    init256 = init;
+    init256.wrap = OwnWrap256;
 
     idle = '0;
     idle.ftype = 1'b1;
     idle.ctype = CT_RETRY;
     idle.subtype = RT_IDLE;
     idle.marker = CtlMarker;
+  end
+
+  // Build the payload of the chosen source
+  logic [PayloadWidth-1:0] tx_payload;
+  logic [    CrcWidth-1:0] tx_crc_plain;
+  logic [    CrcWidth-1:0] tx_crc;
+  logic [   FlitWidth-1:0] tx_flit;
+  always_comb begin
+    flit_hdr_t hdr;
+
+    hdr = flit_hdr_t'(prot_payload_i[FlitHdrWidth-1:0]);
+    hdr.ak = ak_send;
+    hdr.crd = credit_ret_hdr_i;
 
     tx_payload = '0;
     unique case (source)
@@ -280,10 +288,8 @@ module jy_llctl_build
 
   // Build the beat of the chosen source
   always_comb begin
-    flit256_hdr_t                    hdr;
-    init_slot_t                      init;
-    retry_req_slot_t                 idle;
-    logic            [SlotWidth-1:0] trailer;
+    flit256_hdr_t                 hdr;
+    logic         [SlotWidth-1:0] trailer;
 
     hdr = '0;
     hdr.sz = prot_valid_i ? prot_sz_i : flit_sz_q;
@@ -295,27 +301,14 @@ module jy_llctl_build
     end
     hdr.crd = ll_clear_i ? '0 : credit_ret_llcrd_i;
 
-    init = '0;
-    init.ftype = 1'b1;
-    init.ctype = CT_INIT;
-    init.subtype = InitSubParam;
-    init.marker = CtlMarker;
-    init.version = LinkVersion;
-    init.wrap = OwnWrap256;
-
-    idle = '0;
-    idle.ftype = 1'b1;
-    idle.ctype = CT_RETRY;
-    idle.subtype = RT_IDLE;
-    idle.marker = CtlMarker;
-
     // Finish a flit that the link layer left for down or error with no acknowledgment, credit,
     // INIT.Param or Retry message, because those belong to the session that has ended
     unique case (beat_source)
       SRC_PROTOCOL: trailer = beat_retryable ? SlotWidth'(hdr) : SlotWidth'(idle);
-      SRC_CONTROL: trailer = ll_clear_i ? SlotWidth'(idle) : SlotWidth'(init);
-      default:
-      trailer = (retry_send_i && !beat_idle && !ll_clear_i) ? retry_slot_i : SlotWidth'(idle);
+      SRC_CONTROL:  trailer = ll_clear_i ? SlotWidth'(idle) : SlotWidth'(init256);
+      default: begin
+        trailer = (retry_send_i && !beat_idle && !ll_clear_i) ? retry_slot_i : SlotWidth'(idle);
+      end
     endcase
 
     beat_data   = '0;
