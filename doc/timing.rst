@@ -112,6 +112,10 @@ netlist:
    * - Every other endpoint
      - 412 or more
 
+The transmit flit register has since moved with the rest of the transmit build
+of ``jy_llctl`` into ``jy_llctl_build``, so later reports name it
+``u_llctl.u_build.tx_flit_q``. The runs above and below name it as it was then.
+
 With 256-byte flits
 -------------------
 
