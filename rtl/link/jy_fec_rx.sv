@@ -328,7 +328,7 @@ module jy_fec_rx
     end
   end
 
-  // Pick the flit being fixed by compare, since three places leave a fourth index unused
+  // Pick the flit being fixed from the two hold places by compare, as the release picks the head
   always_comb begin
     fix_held = hold_q[0];
     for (int h = 1; h < HoldFlits; h++) begin
