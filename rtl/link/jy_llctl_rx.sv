@@ -4,6 +4,7 @@
 
 module jy_llctl_rx
   import jy_pkg::*;
+  import jy_llctl_check_pkg::*;
 #(
   parameter role_e Role    = ROLE_DEVICE,
   parameter bit    CacheEn = 1'b1
@@ -55,7 +56,6 @@ module jy_llctl_rx
 
   localparam int unsigned ClassCountWidth = 3;
   localparam int unsigned MsgPosWidth = 3;
-  localparam logic [OwedWidth-1:0] ChunksPerAllData = OwedWidth'(SlotsPerFlit);
 
   logic [PayloadWidth-1:0] payload;
   logic [    CrcWidth-1:0] crc_rx;
@@ -89,23 +89,7 @@ module jy_llctl_rx
 
   // Check the fixed bits of a retry flit
   logic retry_fixed_ok;
-  always_comb begin
-    // Each view checks only the reserved bits of its own subtype
-    /* verilator lint_off UNUSEDSIGNAL */
-    retry_req_slot_t req;
-    retry_ack_slot_t ack;
-    /* verilator lint_on UNUSEDSIGNAL */
-    req = retry_req_slot_t'(slot0);
-    ack = retry_ack_slot_t'(slot0);
-    retry_fixed_ok = upper_zero && req.ftype && !req.ak && (req.rsvd_lo == '0) &&
-                     (req.ctype == CT_RETRY) && (req.rsvd_hi == '0) && (req.marker == CtlMarker);
-    unique case (req.subtype)
-      RT_IDLE, RT_FRAME: retry_fixed_ok = retry_fixed_ok && (slot0[111:16] == '0);
-      RT_REQ: retry_fixed_ok = retry_fixed_ok && (req.rsvd == '0);
-      RT_ACK: retry_fixed_ok = retry_fixed_ok && (ack.rsvd == '0);
-      default: retry_fixed_ok = 1'b0;
-    endcase
-  end
+  assign retry_fixed_ok = retry_slot_ok(slot0, upper_zero);
 
   // Decode a retryable flit
   logic                                          is_all_data;
@@ -123,7 +107,7 @@ module jy_llctl_rx
   logic        [NumClasses-1:0][CreditWidth-1:0] credits;
   flit_hdr_t                                     hdr;
   llcrd_slot_t                                   llcrd;
-  // The common control fields are checked through the LLCRD view
+  // Only the wrap and version of INIT.Param are read here
   /* verilator lint_off UNUSEDSIGNAL */
   init_slot_t                                    init;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -135,28 +119,15 @@ module jy_llctl_rx
   assign is_control = !is_all_data && hdr.ftype;
 
   // Check control flit fields
+  control_check_t control;
+  assign control  = check_control(slot0, upper_zero, 1'b0);
+  assign is_init  = control.is_init;
+  assign is_llcrd = control.is_llcrd;
+
   always_comb begin
-    logic common_ok;
-    common_ok = upper_zero && (llcrd.rsvd_lo == '0) && (llcrd.rsvd_hi == '0) &&
-                (llcrd.marker == CtlMarker);
-    is_init = 1'b0;
-    is_llcrd = 1'b0;
-    ctl_unknown = 1'b0;
-    unique case (llcrd.ctype)
-      CT_LLCRD: begin
-        is_llcrd = 1'b1;
-        ctl_unknown = (llcrd.subtype != LlcrdSubAck);
-        common_ok = common_ok && (llcrd.rsvd == '0) && !llcrd.ack[3];
-      end
-      CT_INIT: begin
-        is_init = 1'b1;
-        ctl_unknown = (init.subtype != InitSubParam);
-        common_ok = common_ok && (init.rsvd == '0) && !init.ak;
-      end
-      default: ctl_unknown = 1'b1;
-    endcase
-    ctl_malformed = !common_ok || (owed_q != '0) || (llcrd.ctype == CT_RETRY);
+    ctl_malformed = !control.fields_ok || (owed_q != '0) || (llcrd.ctype == CT_RETRY);
     malformed = ctl_malformed;
+    ctl_unknown = control.unknown;
     if (!is_control) malformed = proto_malformed;
     if (!is_control) ctl_unknown = 1'b0;
     if (is_all_data) malformed = 1'b0;
@@ -187,12 +158,6 @@ module jy_llctl_rx
     end
   end
 
-  // Chunks of a number of data headers
-  function automatic logic [OwedWidth-1:0] owed_chunks(logic [OwedWidth-1:0] count, logic sz,
-                                                       logic be);
-    return (sz ? (count << 2) : (count << 1)) + (be ? count : '0);
-  endfunction
-
   // Check every slot against the chunks owed ahead of it
   // The chunks owed ahead of a slot are counted from the format codes and the data headers of the
   // slots before it, so the slots are checked side by side instead of in a chain. Where a code
@@ -205,13 +170,11 @@ module jy_llctl_rx
     logic      [OwedWidth-1:0] left;
     logic      [OwedWidth-1:0] new_chunk;
     logic      [SlotWidth-1:0] slot;
-    logic                      any_half;
     msg_t                      msg;
     slot_fmt_e                 expect_fmt;
 
     proto_malformed = (hdr.rsvd != '0) || class_over;
     absent_seen = 1'b0;
-    any_half = 1'b0;
     msg_chunks = OwedWidth'(hdr.sz ? 4 : 2) + OwedWidth'(hdr.be);
     data_msgs = '0;
     data_slots = '0;
@@ -223,7 +186,7 @@ module jy_llctl_rx
     end else if (hdr.fmt[0] == SF_MSG) begin
       if (msg.cls == MC_NONE || int'(msg.cls) > NumClasses) proto_malformed = 1'b1;
       if (class_has_data(msg.cls)) data_msgs = data_msgs + 1'b1;
-      if (!CacheEn && msg.cls != MC_NONE && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
+      if (msg_absent(msg, CacheEn)) absent_seen = 1'b1;
     end else begin
       proto_malformed = 1'b1;
     end
@@ -238,25 +201,7 @@ module jy_llctl_rx
       end else begin
         expect_fmt = (hdr.be && new_chunk == msg_chunks - 1'b1) ? SF_BE : SF_DATA;
       end
-      if (OwedWidth'(i) <= owed_q || left != '0) begin
-        if (hdr.fmt[i] != expect_fmt) proto_malformed = 1'b1;
-        if (expect_fmt == SF_BE && slot[SlotWidth-1:MsgWidth] != '0) proto_malformed = 1'b1;
-      end else if (hdr.fmt[i] == SF_EMPTY) begin
-        if (slot != '0) proto_malformed = 1'b1;
-      end else if (hdr.fmt[i] == SF_MSG) begin
-        any_half = 1'b0;
-        for (int h = 0; h < MsgsPerSlot; h++) begin
-          msg = msg_t'(slot[h*MsgWidth+:MsgWidth]);
-          if (msg.cls == MC_NONE) begin
-            if (msg != '0) proto_malformed = 1'b1;
-          end else if (int'(msg.cls) > NumClasses) begin
-            proto_malformed = 1'b1;
-          end else begin
-            any_half = 1'b1;
-          end
-        end
-        if (!any_half) proto_malformed = 1'b1;
-      end else begin
+      if (check_slot(slot, hdr.fmt[i], OwedWidth'(i) <= owed_q || left != '0, expect_fmt)) begin
         proto_malformed = 1'b1;
       end
 
@@ -266,7 +211,7 @@ module jy_llctl_rx
         for (int h = 0; h < MsgsPerSlot; h++) begin
           msg = msg_t'(slot[h*MsgWidth+:MsgWidth]);
           if (class_has_data(msg.cls)) data_msgs = data_msgs + 1'b1;
-          if (!CacheEn && msg.cls != MC_NONE && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
+          if (msg_absent(msg, CacheEn)) absent_seen = 1'b1;
         end
       end
     end
@@ -293,14 +238,12 @@ module jy_llctl_rx
     logic      [MsgPosWidth-1:0]                      msg_last;
     logic      [  OwedWidth-1:0]                      msg_chunks;
     logic      [  SlotWidth-1:0]                      slot;
-    logic                                             any_half;
     msg_t                                             msg;
     slot_fmt_e                                        expect_fmt;
 
     walk_malformed = (hdr.rsvd != '0);
     walk_absent = 1'b0;
     expect_fmt = SF_DATA;
-    any_half = 1'b0;
     slot = '0;
     walk_count = '0;
     old_left = owed_q;
@@ -333,26 +276,19 @@ module jy_llctl_rx
       if (old_left != '0) begin
         expect_fmt = (owed_be_q && old_left == OwedWidth'(1)) ? SF_BE : SF_DATA;
         old_left   = old_left - 1'b1;
-        if (hdr.fmt[i] != expect_fmt) walk_malformed = 1'b1;
-        if (expect_fmt == SF_BE && slot[SlotWidth-1:MsgWidth] != '0) walk_malformed = 1'b1;
+        if (check_slot(slot, hdr.fmt[i], 1'b1, expect_fmt)) walk_malformed = 1'b1;
       end else if (new_left != '0) begin
         expect_fmt = (hdr.be && msg_pos == msg_last) ? SF_BE : SF_DATA;
         new_left = new_left - 1'b1;
         msg_pos = (msg_pos == msg_last) ? '0 : msg_pos + 1'b1;
-        if (hdr.fmt[i] != expect_fmt) walk_malformed = 1'b1;
-        if (expect_fmt == SF_BE && slot[SlotWidth-1:MsgWidth] != '0) walk_malformed = 1'b1;
-      end else if (hdr.fmt[i] == SF_EMPTY) begin
-        if (slot != '0) walk_malformed = 1'b1;
-      end else if (hdr.fmt[i] == SF_MSG) begin
-        any_half = 1'b0;
+        if (check_slot(slot, hdr.fmt[i], 1'b1, expect_fmt)) walk_malformed = 1'b1;
+      end else begin
+        if (check_slot(slot, hdr.fmt[i], 1'b0, SF_DATA)) walk_malformed = 1'b1;
+
+        // Count the messages of known classes
         for (int h = 0; h < MsgsPerSlot; h++) begin
           msg = msg_t'(slot[h*MsgWidth+:MsgWidth]);
-          if (msg.cls == MC_NONE) begin
-            if (msg != '0) walk_malformed = 1'b1;
-          end else if (int'(msg.cls) > NumClasses) begin
-            walk_malformed = 1'b1;
-          end else begin
-            any_half = 1'b1;
+          if (hdr.fmt[i] == SF_MSG && msg.cls != MC_NONE && int'(msg.cls) <= NumClasses) begin
             for (int c = 0; c < NumClasses; c++) begin
               if (msg.cls == msg_class_e'(c + 1)) walk_count[c] = walk_count[c] + 1'b1;
             end
@@ -360,9 +296,6 @@ module jy_llctl_rx
             if (!CacheEn && msg.cls <= MC_CACHE_DATA) walk_absent = 1'b1;
           end
         end
-        if (!any_half) walk_malformed = 1'b1;
-      end else begin
-        walk_malformed = 1'b1;
       end
     end
 
@@ -373,75 +306,13 @@ module jy_llctl_rx
     walk_owed = new_left;
   end
 
-  // Check one message against its class. Tags and the rest of the flit header are checked
-  // elsewhere.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic msg_allowed(msg_t msg, logic sz, logic be);
-    logic allowed;
-    allowed = 1'b1;
-    if (Role == ROLE_HOST) begin
-      unique case (msg.cls)
-        MC_CACHE_REQ: allowed = (msg.opcode <= OpcodeWidth'(OP_DIRTY_EVICT));
-        MC_CACHE_RSP: allowed = (msg.opcode <= OpcodeWidth'(OP_COMP_ACK));
-        MC_CACHE_DATA: allowed = (msg.opcode <= OpcodeWidth'(OP_D2H_WB_DATA));
-        MC_MEM_REQ_RSP: allowed = (msg.opcode <= OpcodeWidth'(OP_CMP_INV));
-        MC_MEM_DATA: allowed = (msg.opcode == OpcodeWidth'(OP_RD_DATA));
-        default: ;
-      endcase
-    end else begin
-      unique case (msg.cls)
-        MC_CACHE_REQ: begin
-          allowed = (msg.opcode <= OpcodeWidth'(OP_SNP_INV)) && (msg.id == '0) && !msg.poison &&
-                    !msg.flag;
-        end
-        MC_CACHE_RSP: begin
-          allowed = (msg.opcode <= OpcodeWidth'(OP_GO_ERR)) && !msg.poison && !msg.flag &&
-                    (msg.addr == '0);
-        end
-        MC_CACHE_DATA: begin
-          allowed = (msg.opcode == OpcodeWidth'(OP_H2D_DATA)) && (msg.id == '0) && !msg.flag &&
-                    (msg.addr == '0) && sz;
-        end
-        MC_MEM_REQ_RSP: allowed = (msg.id == '0) && !msg.poison && !msg.flag;
-        MC_MEM_DATA: begin
-          allowed = (msg.id == '0) && !(sz && msg.flag) &&
-                    !(be && (msg.opcode == OpcodeWidth'(OP_MEM_WR))) &&
-                    !(!be && (msg.opcode == OpcodeWidth'(OP_MEM_WR_PTL)));
-        end
-        default: ;
-      endcase
-    end
-    // An absent class is dropped whatever it holds
-    if (!CacheEn && msg.cls inside {MC_CACHE_REQ, MC_CACHE_RSP, MC_CACHE_DATA}) allowed = 1'b1;
-    return allowed;
-  endfunction
-
-  // Check every message position of a protocol flit
-  function automatic logic [MaxMsgsPerFlit-1:0] msgs_refused(logic [PayloadWidth-1:0] flit);
-    flit_hdr_t                      header;
-    msg_t                           msg;
-    logic      [MaxMsgsPerFlit-1:0] refused;
-    header = flit_hdr_t'(flit[FlitHdrWidth-1:0]);
-    msg = msg_t'(flit[SlotWidth-1:FlitHdrWidth]);
-    refused = '0;
-    refused[0] = (header.fmt[0] == SF_MSG) && !msg_allowed(msg, header.sz, header.be);
-    for (int i = 1; i < SlotsPerFlit; i++) begin
-      for (int h = 0; h < MsgsPerSlot; h++) begin
-        msg = msg_t'(flit[i*SlotWidth+h*MsgWidth+:MsgWidth]);
-        refused[2*i-1+h] = (header.fmt[i] == SF_MSG) && !msg_allowed(msg, header.sz, header.be);
-      end
-    end
-    return refused;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Log the first refused message. A malformed flit is logged with an earlier cause, so the
   // format codes alone mark the positions.
   logic [MaxMsgsPerFlit-1:0] msg_refused;
   logic                      msg_field_bad;
   logic [              31:0] msg_field_info;
 
-  assign msg_refused   = msgs_refused(payload);
+  assign msg_refused   = msgs_refused(payload, Role, CacheEn);
   assign msg_field_bad = !is_control && !is_all_data && (msg_refused != '0);
 
   always_comb begin
@@ -666,8 +537,8 @@ module jy_llctl_rx
     /* verilator lint_on UNUSEDSIGNAL */
     trailer = flit256_hdr_t'(beat_trailer_i);
     for (int p = 0; p < Flit256Slots * MsgsPerSlot; p++) begin
-      flit_msg_allowed[p] =
-        msg_allowed(msg_t'(beat_slots_i[p*MsgWidth+:MsgWidth]), trailer.sz, trailer.be);
+      flit_msg_allowed[p] = msg_allowed(msg_t'(beat_slots_i[p*MsgWidth+:MsgWidth]), trailer.sz,
+                                        trailer.be, Role, CacheEn);
     end
   end
 
@@ -833,8 +704,8 @@ module jy_llctl_rx
   `JY_ASSERT(
     refused_passes_nothing_a,
     (flit_accept && uncorr_d.valid) |=> !(flit_up_valid || flit_ack_valid || flit_credit_valid))
-  `JY_ASSERT(no_refused_msg_up_a, (flit_up_valid && !up_all_data_q) |-> (msgs_refused(up_payload_q
-                                  ) == '0))
+  `JY_ASSERT(no_refused_msg_up_a, (flit_up_valid && !up_all_data_q) |-> (msgs_refused(
+                                  up_payload_q, Role, CacheEn) == '0))
   // The masked valid bits and the fields loaded on every flit match the form that loaded them only
   // for a flit that was taken
   logic taken;

@@ -4,6 +4,7 @@
 
 module jy_llctl_rx256
   import jy_pkg::*;
+  import jy_llctl_check_pkg::*;
 #(
   parameter bit CacheEn = 1'b1
 ) (
@@ -92,12 +93,6 @@ module jy_llctl_rx256
     if (beat_last_i) beat_payload[BeatWidth-1:SlotsLastBeat*SlotWidth] = '0;
   end
 
-  // Chunks of a number of data headers
-  function automatic logic [OwedWidth-1:0] owed_chunks(logic [OwedWidth-1:0] count, logic sz,
-                                                       logic be);
-    return (sz ? (count << 2) : (count << 1)) + (be ? count : '0);
-  endfunction
-
   // A chunk of an earlier flit is its message's byte-enable chunk, counted from the last one
   function automatic logic be_from_end(logic [OwedWidth-1:0] left, logic sz, logic be);
     return be && (sz ? (left inside {6'd1, 6'd6}) : (left inside {6'd1, 6'd4, 6'd7, 6'd10}));
@@ -158,11 +153,8 @@ module jy_llctl_rx256
   always_comb begin
     logic      [SlotWidth-1:0] slot;
     logic                      expect_be;
-    logic                      any_half;
-    msg_t                      msg;
     slot_fmt_e                 expect_fmt;
 
-    msg = '0;
     slots_malformed = 1'b0;
     absent_seen = 1'b0;
     for (int k = 0; k < Flit256Slots; k++) begin
@@ -173,27 +165,13 @@ module jy_llctl_rx256
         expect_be = be_from_start(data_slots_before[k] - owed_q, hdr.sz, hdr.be);
       end
       expect_fmt = expect_be ? SF_BE : SF_DATA;
-      any_half   = 1'b0;
-      if (owed_before[k] != '0) begin
-        if (hdr.fmt[k] != expect_fmt) slots_malformed = 1'b1;
-        if (expect_be && slot[SlotWidth-1:MsgWidth] != '0) slots_malformed = 1'b1;
-      end else if (hdr.fmt[k] == SF_EMPTY) begin
-        if (slot != '0) slots_malformed = 1'b1;
-      end else if (hdr.fmt[k] == SF_MSG) begin
+      if (check_slot(slot, hdr.fmt[k], owed_before[k] != '0, expect_fmt)) slots_malformed = 1'b1;
+
+      // Mark a cache class in a message slot, which a build without the cache channels drops
+      if (owed_before[k] == '0 && hdr.fmt[k] == SF_MSG) begin
         for (int h = 0; h < MsgsPerSlot; h++) begin
-          msg = msg_t'(slot[h*MsgWidth+:MsgWidth]);
-          if (msg.cls == MC_NONE) begin
-            if (msg != '0) slots_malformed = 1'b1;
-          end else if (int'(msg.cls) > NumClasses) begin
-            slots_malformed = 1'b1;
-          end else begin
-            any_half = 1'b1;
-          end
-          if (!CacheEn && msg.cls != MC_NONE && msg.cls <= MC_CACHE_DATA) absent_seen = 1'b1;
+          if (msg_absent(msg_t'(slot[h*MsgWidth+:MsgWidth]), CacheEn)) absent_seen = 1'b1;
         end
-        if (!any_half) slots_malformed = 1'b1;
-      end else begin
-        slots_malformed = 1'b1;
       end
     end
   end
@@ -245,62 +223,27 @@ module jy_llctl_rx256
 
   // Check the fixed bits of a Retry flit in unit 14
   logic retry_fixed_ok;
-  always_comb begin
-    // Each view checks only the reserved bits of its own subtype
-    /* verilator lint_off UNUSEDSIGNAL */
-    retry_req_slot_t req;
-    retry_ack_slot_t ack;
-    /* verilator lint_on UNUSEDSIGNAL */
-    req = retry_req_slot_t'(beat_trailer_i);
-    ack = retry_ack_slot_t'(beat_trailer_i);
-    retry_fixed_ok = beat_slots_zero_i && req.ftype && !req.ak && (req.rsvd_lo == '0) &&
-                     (req.ctype == CT_RETRY) && (req.rsvd_hi == '0) && (req.marker == CtlMarker);
-    unique case (req.subtype)
-      RT_IDLE, RT_FRAME: retry_fixed_ok = retry_fixed_ok && (beat_trailer_i[111:16] == '0);
-      RT_REQ: retry_fixed_ok = retry_fixed_ok && (req.rsvd == '0);
-      RT_ACK: retry_fixed_ok = retry_fixed_ok && (ack.rsvd == '0);
-      default: retry_fixed_ok = 1'b0;
-    endcase
-  end
+  assign retry_fixed_ok = retry_slot_ok(beat_trailer_i, beat_slots_zero_i);
 
   // Check the fields of a control flit
-  llcrd_slot_t llcrd;
-  // The common control fields are checked through the LLCRD view
+  // A Retry slot with the plain CRC is malformed, whatever its subtype.
+  llcrd_slot_t    llcrd;
+  // Only the wrap and version of INIT.Param are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  init_slot_t  init;
+  init_slot_t     init;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        is_init;
-  logic        is_llcrd;
-  logic        ctl_unknown;
-  logic        ctl_malformed;
+  control_check_t control;
+  logic           is_init;
+  logic           is_llcrd;
+  logic           ctl_unknown;
+  logic           ctl_malformed;
   assign llcrd = llcrd_slot_t'(beat_trailer_i);
-  assign init  = init_slot_t'(beat_trailer_i);
-
-  always_comb begin
-    logic common_ok;
-    common_ok = beat_slots_zero_i && (llcrd.rsvd_lo == '0) && (llcrd.rsvd_hi == '0) &&
-                (llcrd.marker == CtlMarker);
-    is_init = 1'b0;
-    is_llcrd = 1'b0;
-    ctl_unknown = 1'b0;
-    unique case (llcrd.ctype)
-      CT_LLCRD: begin
-        is_llcrd = 1'b1;
-        ctl_unknown = (llcrd.subtype != LlcrdSubAck);
-        common_ok = common_ok && (llcrd.rsvd == '0) && !llcrd.ack[3];
-      end
-      CT_INIT: begin
-        is_init = 1'b1;
-        ctl_unknown = (init.subtype != InitSubParam);
-        common_ok = common_ok && (init.rsvd == '0) && !init.ak;
-      end
-      // A Retry slot with the plain CRC is malformed, whatever its subtype
-      CT_RETRY: ctl_unknown = 1'b0;
-      default:  ctl_unknown = 1'b1;
-    endcase
-    ctl_malformed = !common_ok || (owed_q != '0) || (llcrd.ctype == CT_RETRY);
-    if (!is_control) ctl_unknown = 1'b0;
-  end
+  assign init = init_slot_t'(beat_trailer_i);
+  assign control = check_control(beat_trailer_i, beat_slots_zero_i, 1'b1);
+  assign is_init = control.is_init;
+  assign is_llcrd = control.is_llcrd;
+  assign ctl_malformed = !control.fields_ok || (owed_q != '0) || (llcrd.ctype == CT_RETRY);
+  assign ctl_unknown = control.unknown && is_control;
 
   logic malformed;
   assign malformed = is_control ? ctl_malformed : proto_malformed;
@@ -483,8 +426,7 @@ module jy_llctl_rx256
   `JY_ASSERT(beat_order_a, beat_in |-> (beat_index_i == expect_q))
   `JY_ASSERT(beat_last_a,
              (flit256_i && beat_valid_i) |-> (beat_last_i == (beat_index_i == 2'(LastBeat))))
-  `JY_ASSERT(beat_next_a,
-             (flit256_i && beat_valid_i && !beat_last_i && !clear_i) |=> beat_valid_i)
+  `JY_ASSERT(beat_next_a, (flit256_i && beat_valid_i && !beat_last_i && !clear_i) |=> beat_valid_i)
   `JY_ASSERT(control_alone_a,
              (flit256_i && beat_valid_i && is_control) |-> (beat_last_i && expect_q == '0))
   `JY_ASSERT(bad_between_flits_a, (flit256_i && beat_bad_i) |-> (!beat_valid_i && expect_q == '0))
