@@ -27,6 +27,7 @@ ${JY_ROOT}/rtl/phy/jy_train.sv
 ${JY_ROOT}/rtl/link/jy_crc16.sv
 ${JY_ROOT}/rtl/link/jy_llctl_check_pkg.sv
 ${JY_ROOT}/rtl/link/jy_llctl_rx256.sv
+${JY_ROOT}/rtl/link/jy_llctl_rx_slots.sv
 ${JY_ROOT}/rtl/link/jy_llctl_rx.sv
 ${JY_ROOT}/rtl/link/jy_llctl.sv
 ${JY_ROOT}/rtl/link/jy_llr.sv

@@ -15,6 +15,7 @@ ${JY_ROOT}/rtl/link/jy_fec_tx.sv
 ${JY_ROOT}/rtl/link/jy_fec_rx.sv
 ${JY_ROOT}/rtl/link/jy_llctl_check_pkg.sv
 ${JY_ROOT}/rtl/link/jy_llctl_rx256.sv
+${JY_ROOT}/rtl/link/jy_llctl_rx_slots.sv
 ${JY_ROOT}/rtl/link/jy_llctl_rx.sv
 ${JY_ROOT}/rtl/link/jy_llctl.sv
 ${JY_ROOT}/rtl/link/jy_llr.sv
