@@ -970,7 +970,9 @@ slots 0 to 13 of the whole flit on ``beat_slots_i``, so the decode checks every
 slot and the trailer in that one cycle and accepts or refuses the flit whole.
 The chunks owed ahead of each slot are counted from the format codes and the
 data headers in front of it, side by side for all 14 slots, and the counts at
-the starts of beats 1 to 3 are registered with the outcome.
+the starts of beats 1 to 3 are registered with the outcome. This decode is
+placed in ``jy_llctl_rx256``, and it takes the control slot, slot format and
+message field checks from ``jy_llctl_check_pkg``, as the 528-bit mode does.
 
 A flit that passes goes to ``jy_unpack`` one beat per cycle, as ``jy_fec_rx``
 releases its beats, each with the formats of its four slots, the flit's ``sz``

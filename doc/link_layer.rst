@@ -13,7 +13,11 @@ the work:
 * ``jy_llctl`` owns the link layer state, initialization, the CRC on both
   paths, the receive decode and its checks, acknowledgment counting, LLCRD and
   INIT.Param, and the final transmit source mux. Its receive decode is placed
-  in ``jy_llctl_rx`` and both CRC trees are ``jy_crc16``.
+  in ``jy_llctl_rx``, which checks the slots of a protocol flit in
+  ``jy_llctl_rx_slots`` and decodes 256-byte flits in ``jy_llctl_rx256``.
+  The control slot, slot format and message field checks that both flit
+  modes apply are functions of the package ``jy_llctl_check_pkg``. Both CRC
+  trees are ``jy_crc16``.
 * ``jy_llr`` owns the replay buffer, the sequence numbers of both directions
   and the two retry state machines.
 * ``jy_credit`` owns the transmit credit counters and the receive credit

@@ -185,7 +185,7 @@ new registered or picked form with the direct form in every simulation.
    * - ``jy_llctl``
      - The owed acknowledgment count is formed with and without the receive
        accept, and the accept only picks.
-   * - ``jy_llctl_rx``
+   * - ``jy_llctl_rx``, ``jy_llctl_rx_slots``
      - INIT.Param is checked and taken on its control fields alone. The slots
        are checked side by side from the format codes and a closed-form count
        of the chunks owed ahead of each one, and headers are counted per
