@@ -54,7 +54,6 @@ module jy_llctl_rx
   output uncorr_event_t                                               uncorr_event_o
 );
 
-
   logic [PayloadWidth-1:0] payload;
   logic [    CrcWidth-1:0] crc_rx;
   logic [    CrcWidth-1:0] crc_calc;
@@ -133,8 +132,6 @@ module jy_llctl_rx
   end
 
   // Check the slots and messages of a protocol flit
-  // A malformed flit is logged with an earlier cause, so the format codes alone mark the refused
-  // messages.
   logic        msg_refused;
   logic        msg_field_bad;
   logic [31:0] msg_field_info;
