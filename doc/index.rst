@@ -182,6 +182,7 @@ Contents
    interface
    flit
    flit256
+   ide
    link_layer
    phy
    trackers
