@@ -600,3 +600,207 @@ transmitter during the second replay and free entries of its range, but only one
 the replay has already read. An acknowledgment sent after the second Retry.Req cannot
 overtake the replay's read pointer on a real wire, so the model's order, in which an
 entry is freed before it is replayed, is not reached in simulation.
+
+Link encryption model
+---------------------
+
+``model/ide.m`` checks the epoch, IDE.MAC and key-switch rules of
+:ref:`ide` over the retry handshake, before the RTL of ``jy_ide_tx`` and
+``jy_ide_rx`` is written. Encryption is the same in both directions and the
+directions are independent, so the model has one encrypted direction: a
+transmitter (replay buffer, remote retry state, packer with owed chunks, key
+slots, keystream index, epoch state, pending IDE.MAC, bound count and start
+sequence) and a receiver (local retry state machine, discard count, owed
+chunks, key slots, keystream index, open epoch, pending tag, bound count and
+IDE.Idle gap). The flit channel delivers in order and can corrupt any flit in
+flight or an idle gap. The way back carries Frame and Retry.Req, which a fault
+can lose, and acknowledgments. A retrain takes the PHY down, loses every flit
+in flight and the Retry.Reqs on the way back, and brings both receivers to the
+request state when the PHY comes up. The idle-close timer is a rule that may
+fire in any state that its conditions allow.
+
+Each protected flit carries its key, keystream index and epoch number as
+checker fields, and each IDE.MAC its epoch number and flit count in place of
+the tag. Software loads a new key into a receive and a transmit slot together,
+the slots in turn, and requests a start on a fresh slot at any time.
+
+.. list-table:: Link encryption model sizes
+   :header-rows: 1
+
+   * - Parameter
+     - Model
+     - Design
+   * - Wrap value W (entries W + 1)
+     - 4 (5)
+     - 255 (256)
+   * - Messages
+     - 2, each a header alone, a header that leaves a partial line owed (a
+       protocol flit finishes it) or one that leaves an all-data flit owed
+     - unbounded
+   * - EPOCH_LEN, IDE.MAC bound B, longest epoch
+     - 2, both 1 and 2 in each run, 3
+     - 32 (8 to 255), 8, EPOCH_LEN + 2
+   * - IDE.Idle flits after IDE.Start
+     - 1
+     - 32 (528-bit), 8 (256-byte)
+   * - Keys (starts)
+     - 2
+     - unbounded
+   * - Faults (CRC errors, lost Retry.Reqs and early timeouts)
+     - 1
+     - unbounded
+   * - Retrains
+     - 1
+     - unbounded
+   * - Flits in flight, items on the way back
+     - 3, 2
+     - wire and pipeline
+
+The model checks:
+
+* every message is delivered exactly once and in order, and an accepted flit
+  has the sequence number the receiver expects,
+* the receiver decrypts each protected flit with the key and index that the
+  transmitter used, and never before the IDE.Idle gap after IDE.Start has
+  passed,
+* each protected flit is hashed into the same epoch at both ends, and every
+  IDE.MAC matches the epoch it closes (number and flit count),
+* no keystream or tag-mask counter block is used twice under one key,
+* the receiver never meets an epoch-start bit or an IDE.Start while a tag is
+  pending, more than B flits ahead of an IDE.MAC, an epoch past the longest,
+  an IDE.MAC with no epoch to close, an IDE.Start for a stale slot, an
+  encrypted flit before IDE.Start, or an IDE flit where chunks are owed,
+* at most W flits are unacknowledged and no unacknowledged entry is
+  overwritten,
+* no reachable state is stuck before every message is delivered and every
+  epoch verified.
+
+The model leaves out the following:
+
+* the 256-byte mode as such. It follows the 528-bit mode, whose all-data flits
+  cannot carry the epoch-start bit. In the 256-byte mode every protected flit
+  has a header, a flit decides its kind at its last beat and a begun flit is
+  always finished, and none of these is modelled,
+* INIT.Param and the wrap value before it, credits, LLCRD and the replay
+  reserve for LLCRD (the receiver's acknowledgments come back as items that a
+  retrain does not lose, because the far end's own replay delivers them),
+* the values of the keystream and the hash, which the checker fields stand
+  for, and the time the receiver needs to load a key, which the IDE.Idle count
+  stands for,
+* required encryption (the run has REQUIRED false, so flits go in clear before
+  the first start, and a run with it true finds no error either),
+* two faults in one run, LL_Reset, the link-down path and the unverified-epoch
+  log,
+* a software fault other than a start request for a stale slot.
+
+The start state chooses the bound. With B = 1 the flit that closes an epoch
+can carry no header that leaves chunks owed, and two messages are enough to
+hang a packer that holds every protocol flit at the bound. With B = 2, equal
+to EPOCH_LEN, an IDE.MAC is pending while chunks are owed, and the next epoch
+can reach its length before the IDE.MAC has gone.
+
+.. list-table:: Link encryption model run
+   :header-rows: 1
+
+   * - Run
+     - Properties
+     - States
+     - Rules fired
+     - Time
+   * - ``ide`` (``ide.m``)
+     - invariants, assertions, deadlock
+     - 5,613,156
+     - 17,559,396
+     - 42 s, 91 s
+
+The two times were measured on the build machine (8 cores) with load averages
+of about 30 and 45. A run with B = 1 alone took 47 s at a load of about 65
+(2,560,601 states), and one with B = 2 alone 33 s (3,052,555 states).
+
+Each rule below was removed from a copy of ``ide.m`` in the build folder and
+the copy was run at the sizes above. The verifier runs on several threads, so
+the length (the start state and every rule fired) is that of the first error
+found, which need not be the shortest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Result
+     - Length
+     - Planned test
+   * - No chunks owed, in the idle-close timer's conditions (ER1)
+     - an all-data flit owed at the close is hashed into the next epoch at the
+       transmitter and into the closed one at the receiver
+     - 27
+     - ``c2c_ide_retrain_owed``, ``c2c_ide_replay_owed``
+   * - Every condition of the idle-close timer
+     - the same, without a retrain
+     - 12
+     - ``c2c_ide_idle_close``
+   * - PHY up, or no replay, in the timer's conditions
+     - no error (5,613,156 states each)
+     - no trace
+     - none
+   * - IDE.MAC only where no chunks are owed
+     - with B = 2, the IDE.MAC takes the entry that a finishing flit reserved
+     - 15
+     - ``c2c_ide_bound_owed``
+   * - Finishing flits go at the bound (ER2, the packer holds every protocol
+       flit at the bound)
+     - deadlock, a partial line owed and the IDE.MAC waiting for none to be
+       owed
+     - 33
+     - ``c2c_ide_bound_owed``
+   * - Owed term of the bound (ER2)
+     - the flit that finishes a line is a flit past the bound
+     - 13
+     - ``c2c_ide_bound_owed``
+   * - The flit that closes an epoch by length counts against the bound
+     - a data header in that flit puts a flit past the bound
+     - 27
+     - ``c2c_ide_bound_close``
+   * - No idle close while an IDE.MAC is pending
+     - tag mismatch, the transmitter closes a second epoch and its IDE.MAC
+       carries the later one
+     - 30
+     - ``c2c_ide_close_pending``
+   * - No close by length while an IDE.MAC is pending
+     - no error (5,613,156 states), because the bound leaves no flit to close
+       with while EPOCH_LEN is at least B
+     - no trace
+     - ``c2c_ide_close_pending``
+   * - IDE.Idle retryable (sent like a Retry.Idle)
+     - after a retrain the replay resends IDE.Start without the gap, and a
+       protected flit meets a receiver without its keystream
+     - 22
+     - ``c2c_ide_switch_corrupt``
+   * - IDE.Idle gap sent at all
+     - protected flit before the receiver has its keystream
+     - 7
+     - ``c2c_ide_err_gap``
+   * - Start request refused for a slot that is not fresh
+     - IDE.Start names a stale receive slot
+     - 5
+     - ``ide_key_stale_start``
+   * - IDE.Start waits for the open epoch to close
+     - IDE.Start with an epoch left without its IDE.MAC
+     - 13
+     - ``c2c_ide_switch_owed``
+   * - IDE.Start waits for the pending IDE.MAC
+     - the same
+     - 38
+     - ``c2c_ide_switch_owed``
+   * - IDE.Start waits until no chunks are owed
+     - IDE flit where chunks are owed
+     - 7
+     - ``c2c_ide_switch_owed``
+
+A run with REQUIRED true found no error (3,844,872 states, 51 s). The model
+reaches these cases with every rule in place, shown by a probe invariant that
+fails on them: a start requested while chunks are owed, and a switch while the
+old key is in use with chunks owed, a receive epoch of the longest length
+(3), B flits ahead of a pending IDE.MAC, an epoch-start bit on a flit that
+finishes a partial line, a replay of IDE.Start, of IDE.Idle and of an IDE.MAC
+while the receiver holds a tag, messages delivered under the second key, and
+a retrain with an all-data flit owed in an open epoch.

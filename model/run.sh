@@ -48,6 +48,7 @@ check retry_liveness "$build/retry_liveness.m"
 
 check snoop "$here/snoop.m"
 check snoop_pipe "$here/snoop_pipe.m"
+check ide "$here/ide.m"
 
 if [ $status -eq 0 ]; then
   echo "models: all pass"
