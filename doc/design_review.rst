@@ -392,3 +392,89 @@ requirements and the plan at hand.
        beat and codeword swept
      - Passed in ``make test``: c2c256_replay_skew (148 cycles, bound
        168)
+
+Link encryption and integrity
+-----------------------------
+
+The plan of link encryption and integrity was reviewed in the same way before
+its RTL was written. The feature is not built yet, so no test below has run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 20 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - ER1
+     - 528-bit mode: a protocol flit leaves four chunks owed, then a retrain
+       outlasts the idle-close time. The transmitter closes the epoch without
+       the owed chunks. If the IDE.MAC goes next, the receiver takes it for an
+       all-data flit and delivers the tag as line data. If the chunks go
+       first, the two ends hash different flits and the link goes down with a
+       tag mismatch. A replay that outlasts the idle-close time does the same.
+     - high
+     - The idle-close timer runs only while the link is up, no replay runs
+       and no chunks are owed, and an IDE.MAC goes only where no chunks are
+       owed.
+     - Link encryption model in rumur; ``c2c_ide_retrain_owed``,
+       ``c2c256_ide_retrain_owed``, ``c2c_ide_replay_owed``,
+       ``c2c256_ide_replay_owed``
+     - Passed in ``make model`` (ide model, which fails with the owed
+       condition removed). Tests planned, not run: the feature is not built
+   * - ER2
+     - 528-bit mode: the next epoch reaches the IDE.MAC bound with two chunks
+       owed. Protocol flits are held, but only a protocol flit can carry those
+       chunks, so nothing is ever owed-free and the IDE.MAC never goes. With
+       four or more owed, all-data flits overrun the bound.
+     - high
+     - The bound is kept like the replay reserve. No new message is placed
+       once the flits ahead of the IDE.MAC, the flit itself and the flits
+       that finish its owed chunks would pass it, flits that finish owed
+       chunks still go, and the IDE.MAC goes at the first point with nothing
+       owed. The flit that closes an epoch by length counts as the first flit
+       ahead.
+     - Link encryption model in rumur; ``c2c_ide_bound_owed``,
+       ``c2c256_ide_bound_owed``, ``c2c_ide_bound_close``
+     - Passed in ``make model`` (ide model, which deadlocks with the flits
+       held and breaks the bound without the owed term). Tests planned, not
+       run: the feature is not built
+   * - ER3
+     - After every burst the idle-close IDE.MAC is sent ahead of protocol
+       flits, and a message accepted while it is built waits a whole flit, up
+       to about 9 cycles in the 256-byte mode, and 6 in the 528-bit mode when
+       the gearbox hold falls there.
+     - medium (missed target)
+     - An IDE.MAC yields to protocol flits until its bound. In the 528-bit
+       mode it takes a flit slot that the packer leaves empty, and in the
+       256-byte mode it replaces a Retry.Idle at the last beat of a flit with
+       nothing to carry.
+     - ``c2c_ide_idle_latency``, ``c2c256_ide_idle_latency``
+     - Planned, not run: the feature is not built
+   * - ER4
+     - An attacker flips ciphertext bits in a write's data and fixes the CRC,
+       so the write reaches AXI4. Then it corrupts the next flit or every copy
+       of the IDE.MAC until the link goes down. The pending tag is cleared with
+       the link layer and only an ordinary link error is logged.
+     - high (security)
+     - IDE_LOG.UNVERIFIED (sticky) is set when the link layer is cleared
+       while an epoch with released messages is unverified, and software
+       treats it as a tag mismatch.
+     - ``c2c_ide_attack_down``, ``c2c256_ide_attack_down``
+     - Planned, not run: the feature is not built
+   * - ER5
+     - Firmware reloads the same key value after a forced LL_Reset, or
+       alternates two stored keys. The slot freshness check passes, the index
+       restarts at zero and every keystream block and tag mask repeats. The
+       counter block of direction 0, keystream kind and index 0 was also the
+       zero block, so the first slot was masked with the hash key itself.
+     - high (security)
+     - The specification requires a never-used key value for every IDE.Start
+       and no longer claims that the registers enforce it. The fresh bit only
+       catches a slot that was not written again. Every counter block carries
+       the constant ``0xA5`` in byte 0.
+     - ``ide_counter_nonzero``, ``ide_key_stale_start``
+     - Planned, not run: the feature is not built

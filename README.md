@@ -91,8 +91,8 @@ as [doc/interface.rst](doc/interface.rst) specifies. Both targets need
 `FLOW_HOME` set to an OpenROAD-flow-scripts folder with the ASAP7 platform, and
 [doc/layout.rst](doc/layout.rst) describes the layout run. The layout figures
 below come from one run on the RTL as committed. `make model` runs the rumur
-models of the retry handshake, the snoop conflict and the snoop compare
-pipeline. These three run outside CI.
+models of the retry handshake, the snoop conflict, the snoop compare
+pipeline and the link encryption rules. These run outside CI.
 
 ## Measured results
 
@@ -138,8 +138,10 @@ full size only.
 ## Known issues
 
 [dv/tests/known_issues.txt](dv/tests/known_issues.txt) lists, one line and a
-reason each, every failing test, missed target and feature not yet built, of
-which the current tree has none, and every weakness that is known. The
+reason each, every failing test, missed target and feature not yet built, and
+every weakness that is known. The one feature not yet built is link
+encryption and integrity, which has its specification
+([doc/ide.rst](doc/ide.rst)) and its rumur model but no RTL or tests. The
 thinnest synthesis groups (+67.4 and +88.9 ps, in the packer's beat
 assignment) are among the weaknesses.
 
