@@ -711,11 +711,12 @@ can reach its length before the IDE.MAC has gone.
      - invariants, assertions, deadlock
      - 5,613,156
      - 17,559,396
-     - 42 s, 91 s
+     - 73 s
 
-The two times were measured on the build machine (8 cores) with load averages
-of about 30 and 45. A run with B = 1 alone took 47 s at a load of about 65
-(2,560,601 states), and one with B = 2 alone 33 s (3,052,555 states).
+The time was measured by ``make model`` on the build machine (8 cores) at a
+load average of about 35. The same verifier run alone took 42 s and 91 s at
+loads of about 30 and 45. A run with B = 1 alone took 47 s at a load of about
+65 (2,560,601 states), and one with B = 2 alone 33 s (3,052,555 states).
 
 Each rule below was removed from a copy of ``ide.m`` in the build folder and
 the copy was run at the sizes above. The verifier runs on several threads, so
