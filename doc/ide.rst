@@ -271,7 +271,9 @@ Where the IDE.MAC goes
 ~~~~~~~~~~~~~~~~~~~~~~
 
 An IDE.MAC goes only at a point where no chunks are owed, once its tag is
-formed and the replay buffer has room for it. In the 528-bit mode it takes a
+formed and the replay buffer has room for it. The transmitter must form the
+tag in less time than ``B`` flits take at full rate (8 cycles in the 528-bit
+mode), so that the packer is never held at the bound waiting for it. In the 528-bit mode it takes a
 flit slot that the packer leaves empty, as an LLCRD does, so a message accepted
 at an idle port never waits behind it. In the 256-byte mode it takes the place
 of a Retry.Idle: a flit that the packer began and that carries no message and
@@ -711,9 +713,11 @@ credits for the blocks in flight. Four blocks a cycle cover 4 blocks per flit
 at 32 flits in 33 cycles, and 14 blocks per 4 cycles. On transmit the
 keystream is XORed into the payload in the cycle that builds it, and the CRC of
 the flit as sent is the plaintext's CRC XOR the CRC (from a zero initial value)
-of the masked keystream, formed a cycle ahead. On receive the keystream is
-XORed in after the CRC check in the 528-bit mode and in the release from the
-FEC hold in the 256-byte mode. GHASH takes the flit as sent beside the path,
+of the masked keystream, formed a cycle ahead. On receive the keystream at the
+head of the FIFO is XORed into the encrypted slots beside the CRC check in the
+528-bit mode, so that the slot checks see the plaintext, and in the release
+from the FEC hold in the 256-byte mode. The FIFO head is taken only when the
+flit is accepted as a protected flit. GHASH takes the flit as sent beside the path,
 never in series with it, one group of up to four blocks a cycle, so a 256-byte
 flit is one group per beat.
 
