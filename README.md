@@ -120,7 +120,7 @@ tests, which run the device against the C host end of the testbench over a
 | Line and branch coverage | at least 90 % | 99.2 % of lines, 98.8 % of branches, all 24 cover points reached; every FEC file at 100 % | `make coverage` |
 | Formal proofs | every proof passes | all pass, among them the proof that each codeword's decoder corrects every single-byte error | `make formal` |
 | One-line RTL faults | every fault caught, at most two waived | 40 rows: 37 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass (version 1.0 release tree, not rerun) | `make model` |
+| Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass (version 1.0 release tree, not rerun); the link encryption model passes (5,613,156 states, 73 s) | `make model` |
 | Full-size design at 400 MHz, both flit modes | no negative slack | worst slack +67.4 ps, no negative slack (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
 | Layout build, every net routed | every net routed | 312,998 of 312,998 signal nets | `make pnr` |
 | Layout build, router DRC violations | none | 0 | `make pnr` |
