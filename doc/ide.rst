@@ -346,7 +346,8 @@ To start or switch the transmit direction of chip A, whose far end is chip B:
 Load a slot for the next start only when no start is in progress at chip A and
 chip B shows in use the slot that chip A last started (or neither has
 started). A write into a slot of chip B that waits for an IDE.Start still in
-flight would give the receiver another key than the transmitter.
+flight gives the receiver another key than the transmitter, and the link later
+goes down with ``UE_IDE_STALE_KEY`` or a tag mismatch.
 
 Transmitter
 ~~~~~~~~~~~
@@ -814,6 +815,11 @@ independent of the RTL. None of the tests below exists yet, and none is in
        protected flit after the gap are corrupted in turn and replayed.
    * - ``c2c_ide_switch_owed``
      - A start requested while chunks are owed and an IDE.MAC is pending.
+   * - ``c2c_ide_load_early``
+     - Firmware of the C host end loads the key of a third start into the
+       device's receive slot before the device has taken the first start on
+       that slot. The device must raise ``UE_IDE_STALE_KEY`` at the third
+       start.
    * - ``ide_key_stale_start``
      - A second start on a slot not written again is refused with
        START_REFUSED, and a far end that sends IDE.Start for a stale receive

@@ -784,6 +784,12 @@ found, which need not be the shortest.
      - IDE.Start names a stale receive slot
      - 5
      - ``ide_key_stale_start``
+   * - Software loads a slot only after the receiver took the last start
+       (run with 3 keys)
+     - the third key overwrites a receive slot whose IDE.Start is in flight,
+       and the third IDE.Start names a stale slot
+     - 51
+     - ``c2c_ide_load_early``
    * - IDE.Start waits for the open epoch to close
      - IDE.Start with an epoch left without its IDE.MAC
      - 13
@@ -797,7 +803,8 @@ found, which need not be the shortest.
      - 7
      - ``c2c_ide_switch_owed``
 
-A run with REQUIRED true found no error (3,844,872 states, 51 s). The model
+A run with REQUIRED true found no error (3,844,872 states, 51 s), and so did
+one with 3 keys (10,717,466 states, 105 s). The model
 reaches these cases with every rule in place, shown by a probe invariant that
 fails on them: a start requested while chunks are owed, and a switch while the
 old key is in use with chunks owed, a receive epoch of the longest length
