@@ -777,6 +777,9 @@ retry handshake with a corrupting channel. Writing it fixed these rules:
 #. A start request is refused for a slot that is not fresh. Otherwise a
    second start with one key repeats its keystream and tag masks from index
    zero.
+#. Software loads a slot only once the receiver has taken the last start. A
+   run with three keys shows the early load of the software rules ending in
+   ``UE_IDE_STALE_KEY``.
 
 Verification
 ------------
