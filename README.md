@@ -91,8 +91,8 @@ as [doc/interface.rst](doc/interface.rst) specifies. Both targets need
 `FLOW_HOME` set to an OpenROAD-flow-scripts folder with the ASAP7 platform, and
 [doc/layout.rst](doc/layout.rst) describes the layout run. The layout figures
 below come from one run on the RTL as committed. `make model` runs the rumur
-models of the retry handshake, the snoop conflict and the snoop compare
-pipeline. These three run outside CI.
+models of the retry handshake, the snoop conflict, the snoop compare
+pipeline and the link encryption rules. These run outside CI.
 
 ## Measured results
 
@@ -120,7 +120,7 @@ tests, which run the device against the C host end of the testbench over a
 | Line and branch coverage | at least 90 % | 99.2 % of lines, 98.8 % of branches, all 24 cover points reached; every FEC file at 100 % | `make coverage` |
 | Formal proofs | every proof passes | all pass, among them the proof that each codeword's decoder corrects every single-byte error | `make formal` |
 | One-line RTL faults | every fault caught, at most two waived | 40 rows: 37 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass (version 1.0 release tree, not rerun) | `make model` |
+| Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass (version 1.0 release tree, not rerun); the link encryption model passes (5,613,156 states, 73 s) | `make model` |
 | Full-size design at 400 MHz, both flit modes | no negative slack | worst slack +67.4 ps, no negative slack (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
 | Layout build, every net routed | every net routed | 312,998 of 312,998 signal nets | `make pnr` |
 | Layout build, router DRC violations | none | 0 | `make pnr` |
@@ -138,8 +138,10 @@ full size only.
 ## Known issues
 
 [dv/tests/known_issues.txt](dv/tests/known_issues.txt) lists, one line and a
-reason each, every failing test, missed target and feature not yet built, of
-which the current tree has none, and every weakness that is known. The
+reason each, every failing test, missed target and feature not yet built, and
+every weakness that is known. The one feature not yet built is link
+encryption and integrity, which has its specification
+([doc/ide.rst](doc/ide.rst)) and its rumur model but no RTL or tests. The
 thinnest synthesis groups (+67.4 and +88.9 ps, in the packer's beat
 assignment) are among the weaknesses.
 
