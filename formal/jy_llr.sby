@@ -18,11 +18,11 @@ cover: smtbmc yices
 mode16_cover: smtbmc yices
 
 [script]
-depth8: read_slang -D SYNTHESIS -D FORMAL -I . -G LlrbDepth=8 -G CheckReplay=0 --blackboxed-module jy_macro_1p_model --top jy_llr_formal jy_pkg.sv jy_ram_pkg.sv jy_macro_1p_model.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram7_128x64.sv jy_ram_1p_macro.sv jy_ram_1p.sv jy_llr.sv jy_llr_props.sv jy_llr_formal.sv
-depth4: read_slang -D SYNTHESIS -D FORMAL -I . -G LlrbDepth=4 --blackboxed-module jy_macro_1p_model --top jy_llr_formal jy_pkg.sv jy_ram_pkg.sv jy_macro_1p_model.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram7_128x64.sv jy_ram_1p_macro.sv jy_ram_1p.sv jy_llr.sv jy_llr_props.sv jy_llr_formal.sv
-mode16: read_slang -D SYNTHESIS -D FORMAL -I . -G LlrbDepth=16 -G CheckReplay=0 -G Flit256=1 --blackboxed-module jy_macro_1p_model --top jy_llr_formal jy_pkg.sv jy_ram_pkg.sv jy_macro_1p_model.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram7_128x64.sv jy_ram_1p_macro.sv jy_ram_1p.sv jy_llr.sv jy_llr_props.sv jy_llr_formal.sv
-mode16_cover: read_slang -D SYNTHESIS -D FORMAL -I . -G LlrbDepth=16 -G CheckReplay=0 -G Flit256=1 --blackboxed-module jy_macro_1p_model --top jy_llr_formal jy_pkg.sv jy_ram_pkg.sv jy_macro_1p_model.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram7_128x64.sv jy_ram_1p_macro.sv jy_ram_1p.sv jy_llr.sv jy_llr_props.sv jy_llr_formal.sv
-cover: read_slang -D SYNTHESIS -D FORMAL -I . -G LlrbDepth=4 --blackboxed-module jy_macro_1p_model --top jy_llr_formal jy_pkg.sv jy_ram_pkg.sv jy_macro_1p_model.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram7_128x64.sv jy_ram_1p_macro.sv jy_ram_1p.sv jy_llr.sv jy_llr_props.sv jy_llr_formal.sv
+depth8: read_slang -D SYNTHESIS -D FORMAL -I . -G LlrbDepth=8 -G CheckReplay=0 --blackboxed-module jy_macro_1p_model --top jy_llr_formal jy_pkg.sv jy_ram_pkg.sv jy_macro_1p_model.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram7_128x64.sv jy_ram_1p_macro.sv jy_ram_1p.sv jy_llr_pkg.sv jy_llr_local.sv jy_llr_remote.sv jy_llr.sv jy_llr_props.sv jy_llr_formal.sv
+depth4: read_slang -D SYNTHESIS -D FORMAL -I . -G LlrbDepth=4 --blackboxed-module jy_macro_1p_model --top jy_llr_formal jy_pkg.sv jy_ram_pkg.sv jy_macro_1p_model.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram7_128x64.sv jy_ram_1p_macro.sv jy_ram_1p.sv jy_llr_pkg.sv jy_llr_local.sv jy_llr_remote.sv jy_llr.sv jy_llr_props.sv jy_llr_formal.sv
+mode16: read_slang -D SYNTHESIS -D FORMAL -I . -G LlrbDepth=16 -G CheckReplay=0 -G Flit256=1 --blackboxed-module jy_macro_1p_model --top jy_llr_formal jy_pkg.sv jy_ram_pkg.sv jy_macro_1p_model.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram7_128x64.sv jy_ram_1p_macro.sv jy_ram_1p.sv jy_llr_pkg.sv jy_llr_local.sv jy_llr_remote.sv jy_llr.sv jy_llr_props.sv jy_llr_formal.sv
+mode16_cover: read_slang -D SYNTHESIS -D FORMAL -I . -G LlrbDepth=16 -G CheckReplay=0 -G Flit256=1 --blackboxed-module jy_macro_1p_model --top jy_llr_formal jy_pkg.sv jy_ram_pkg.sv jy_macro_1p_model.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram7_128x64.sv jy_ram_1p_macro.sv jy_ram_1p.sv jy_llr_pkg.sv jy_llr_local.sv jy_llr_remote.sv jy_llr.sv jy_llr_props.sv jy_llr_formal.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -I . -G LlrbDepth=4 --blackboxed-module jy_macro_1p_model --top jy_llr_formal jy_pkg.sv jy_ram_pkg.sv jy_macro_1p_model.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram7_128x64.sv jy_ram_1p_macro.sv jy_ram_1p.sv jy_llr_pkg.sv jy_llr_local.sv jy_llr_remote.sv jy_llr.sv jy_llr_props.sv jy_llr_formal.sv
 prep -top jy_llr_formal
 cutpoint -blackbox
 
@@ -38,6 +38,9 @@ cutpoint -blackbox
 ../rtl/common/macros/fakeram7_128x64.sv
 ../rtl/common/jy_ram_1p_macro.sv
 ../rtl/common/jy_ram_1p.sv
+../rtl/link/jy_llr_pkg.sv
+../rtl/link/jy_llr_local.sv
+../rtl/link/jy_llr_remote.sv
 ../rtl/link/jy_llr.sv
 jy_llr_props.sv
 jy_llr_formal.sv

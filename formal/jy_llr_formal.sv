@@ -88,7 +88,8 @@ module jy_llr_formal
   always_comb if (replay_take_i) assume (replay_valid);
   always_comb if (retry_take_i) assume (retry_send);
   always_comb assume (!(retry_take_i && replay_take_i));
-  always_comb if (wr_valid_i) assume (!retry_take_i && !replay_take_i && !u_dut.replaying_q);
+  always_comb
+    if (wr_valid_i) assume (!retry_take_i && !replay_take_i && !u_dut.u_remote.replaying_q);
   always_comb assume (32'(rx_retryable_good_i) + 32'(rx_crc_error_i) + 32'(rx_retry_valid_i) <= 1);
 
   jy_llr #(
@@ -153,7 +154,7 @@ module jy_llr_formal
     .replay_flit_o   (replay_flit),
     .replay_take_i   (replay_take_i),
     .wr_ptr_q        (u_dut.wr_ptr_q),
-    .replaying_q     (u_dut.replaying_q),
+    .replaying_q     (u_dut.u_remote.replaying_q),
     .req_valid       (u_dut.req_valid),
     .req_in_range    (u_dut.req_in_range),
     .rx_req          (u_dut.rx_req)
@@ -167,13 +168,13 @@ module jy_llr_formal
   logic [SnapWidth-1:0] snapshot;
 
   assign snapshot = {
-    u_dut.discard_q,
-    u_dut.eseq_q,
-    u_dut.span_q,
+    u_dut.u_local.discard_q,
+    u_dut.u_local.eseq_q,
+    u_dut.u_local.span_q,
     echo_eseq_rcvd,
     num_free_buf_rcvd,
-    u_dut.num_retry_q,
-    u_dut.num_reinit_q
+    u_dut.u_local.num_retry_q,
+    u_dut.u_local.num_reinit_q
   };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -181,21 +182,23 @@ module jy_llr_formal
       refused_q  <= 1'b0;
       snapshot_q <= '0;
     end else begin
-      refused_q  <= u_dut.ack_valid && u_dut.ack_bad && !ll_clear_i;
+      refused_q  <= u_dut.u_local.ack_valid && u_dut.u_local.ack_bad && !ll_clear_i;
       snapshot_q <= snapshot;
     end
   end
 
 `ifdef FORMAL
   always @(posedge clk_i) if (rst_ni) assert (!refused_q || snapshot == snapshot_q);
-  always @(posedge clk_i) if (rst_ni) assert (SeqCountWidth'(u_dut.discard_q) <= u_dut.span_q);
-  always @(posedge clk_i)
-    if (rst_ni && u_dut.ack_taken)
-      assert (SeqCountWidth'(u_dut.ack_discard) >= u_dut.req_span_q &&
-              SeqCountWidth'(u_dut.ack_discard) <= u_dut.span_q);
   always @(posedge clk_i)
     if (rst_ni)
-      assert (u_dut.span_q <= SpanLimit && u_dut.req_span_q <= SpanLimit);
+      assert (SeqCountWidth'(u_dut.u_local.discard_q) <= u_dut.u_local.span_q);
+  always @(posedge clk_i)
+    if (rst_ni && u_dut.u_local.ack_taken)
+      assert (SeqCountWidth'(u_dut.u_local.ack_discard) >= u_dut.u_local.req_span_q &&
+              SeqCountWidth'(u_dut.u_local.ack_discard) <= u_dut.u_local.span_q);
+  always @(posedge clk_i)
+    if (rst_ni)
+      assert (u_dut.u_local.span_q <= SpanLimit && u_dut.u_local.req_span_q <= SpanLimit);
 `endif
 
 endmodule

@@ -183,5 +183,10 @@ module jy_llr_props
 endmodule
 
 `ifndef FORMAL
-bind jy_llr jy_llr_props #(.LlrbDepth(LlrbDepth)) u_props (.*);
+bind jy_llr jy_llr_props #(
+  .LlrbDepth(LlrbDepth)
+) u_props (
+  .*,
+  .replaying_q(replaying)
+);
 `endif

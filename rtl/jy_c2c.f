@@ -28,6 +28,9 @@ ${JY_ROOT}/rtl/link/jy_crc16.sv
 ${JY_ROOT}/rtl/link/jy_llctl_rx256.sv
 ${JY_ROOT}/rtl/link/jy_llctl_rx.sv
 ${JY_ROOT}/rtl/link/jy_llctl.sv
+${JY_ROOT}/rtl/link/jy_llr_pkg.sv
+${JY_ROOT}/rtl/link/jy_llr_local.sv
+${JY_ROOT}/rtl/link/jy_llr_remote.sv
 ${JY_ROOT}/rtl/link/jy_llr.sv
 ${JY_ROOT}/rtl/link/jy_credit.sv
 ${JY_ROOT}/rtl/link/jy_pack_owed.sv

@@ -686,7 +686,7 @@ module llctl_end
       if (llr_corr.retry_timeout) retry_timeouts++;
       if (llctl_corr.crc_error) crc_errors++;
       if (ret_llcrd_take) llcrd_sent++;
-      if (ret_llcrd_take && u_llctl.ack_count_q > SeqCountWidth'(u_llr.eseq_q)) wrap_acks++;
+      if (ret_llcrd_take && u_llctl.ack_count_q > SeqCountWidth'(u_llr.u_local.eseq_q)) wrap_acks++;
       if (llr_corr.phy_reinit) reinits++;
       if (grant) sessions++;
       if (!Flit256 && llr_wr_valid && u_llr.wr_ptr_q == SeqWidth'(LlrbDepth - 1)) wraps++;

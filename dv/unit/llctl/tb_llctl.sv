@@ -227,7 +227,7 @@ module tb_llctl
   always @(negedge clk) begin
     if (rst_n && phy_up && !retrained &&
         (end_a.phy_reinit_req || end_b.phy_reinit_req ||
-         (scenario == "retrain" && end_a.replay_take && end_a.u_llr.rd_ptr_q == end_a.u_llr.echo_q + 8'd4))) begin
+         (scenario == "retrain" && end_a.replay_take && end_a.u_llr.u_remote.rd_ptr_q == end_a.u_llr.u_remote.echo_q + 8'd4))) begin
       retrained = 1'b1;
       noisy = 1'b0;
       $display("tb_llctl: retrain at cycle %0d", cycle);
@@ -273,33 +273,33 @@ module tb_llctl
 
       // An acknowledgment during a replay that frees entries of the replay range, and one
       // that frees entries the replay has still to read
-      if (end_a.u_llr.ack_rcvd_valid_i && (end_a.u_llr.replaying_q || end_a.u_llr.ack_due_q)) begin
+      if (end_a.u_llr.ack_rcvd_valid_i && (end_a.u_llr.u_remote.replaying_q || end_a.u_llr.u_remote.ack_due_q)) begin
         int unsigned last_freed;
         last_freed = (int'(end_a.u_llr.oldest) + int'(end_a.u_llr.ack_rcvd_count_i) - 1) % LlrbDepth;
-        if ((last_freed + LlrbDepth - int'(end_a.u_llr.echo_q)) % LlrbDepth <
-            (int'(end_a.u_llr.wr_ptr_q) + LlrbDepth - int'(end_a.u_llr.echo_q)) % LlrbDepth) begin
+        if ((last_freed + LlrbDepth - int'(end_a.u_llr.u_remote.echo_q)) % LlrbDepth <
+            (int'(end_a.u_llr.wr_ptr_q) + LlrbDepth - int'(end_a.u_llr.u_remote.echo_q)) % LlrbDepth) begin
           freed_in_replay++;
         end
-        if ((int'(end_a.u_llr.rd_ptr_q) + LlrbDepth - int'(end_a.u_llr.oldest)) % LlrbDepth <
+        if ((int'(end_a.u_llr.u_remote.rd_ptr_q) + LlrbDepth - int'(end_a.u_llr.oldest)) % LlrbDepth <
             int'(end_a.u_llr.ack_rcvd_count_i)) begin
           freed_ahead++;
         end
       end
-      if (end_a.u_llr.wr_valid_i && end_a.u_llr.replaying_q) writes_in_replay++;
+      if (end_a.u_llr.wr_valid_i && end_a.u_llr.u_remote.replaying_q) writes_in_replay++;
       if (end_a.u_llr.req_valid) begin
         $display("tb_llctl: a takes Retry.Req (Eseq %0d) at cycle %0d with %0d unacknowledged",
                  end_a.u_llr.rx_req.eseq, cycle, end_a.u_llr.unacked_q);
       end
-      if (end_a.u_llr.replaying_q && end_a.u_llr.replay_take_i && !end_a.u_llr.replaying_d) begin
+      if (end_a.u_llr.u_remote.replaying_q && end_a.u_llr.replay_take_i && !end_a.u_llr.u_remote.replaying_d) begin
         $display("tb_llctl: a ends a replay at cycle %0d", cycle);
       end
-      if (end_a.u_llr.ack_rcvd_valid_i && end_a.u_llr.replaying_q) begin
+      if (end_a.u_llr.ack_rcvd_valid_i && end_a.u_llr.u_remote.replaying_q) begin
         $display("tb_llctl: a takes %0d acknowledgments during a replay at cycle %0d",
                  end_a.u_llr.ack_rcvd_count_i, cycle);
       end
 
       // A Retry.Ack taken in the normal state starts a discard
-      if (end_b.u_llr.ack_valid && end_b.u_llr.local_q == 2'd0 && end_b.u_llr.discard_d != '0) begin
+      if (end_b.u_llr.u_local.ack_valid && end_b.u_llr.u_local.local_q == 2'd0 && end_b.u_llr.u_local.discard_d != '0) begin
         late_discards++;
       end
 
@@ -468,7 +468,7 @@ module tb_llctl
       failures++;
       $error("tb_llctl: expected entries acknowledged during the second replay");
     end
-    if (scenario == "reinit" && end_b.u_llr.num_reinit_q != 0) begin
+    if (scenario == "reinit" && end_b.u_llr.u_local.num_reinit_q != 0) begin
       failures++;
       $error("tb_llctl: Num_Phy_Reinit not cleared by the Retry.Ack after the retrain");
     end
@@ -568,7 +568,7 @@ module tb_llctl
     logic [31:0]         info;
     int unsigned         uncorr_before;
     int unsigned         wait_cycles;
-    wr_ptr = end_b.u_llr.eseq_q;
+    wr_ptr = end_b.u_llr.u_local.eseq_q;
     unacked = SeqWidth'(end_b.u_llctl.ack_count_q);
     eseq = wr_ptr + SeqWidth'(LlrbDepth / 2);
     info = {8'd0, eseq, wr_ptr, unacked};
@@ -653,8 +653,8 @@ module tb_llctl
         ack.ctype = CT_RETRY;
         ack.subtype = RT_ACK;
         ack.marker = CtlMarker;
-        ack.echo_eseq = end_a.u_llr.eseq_q;
-        ack.wr_ptr = end_a.u_llr.eseq_q + 1'b1;
+        ack.echo_eseq = end_a.u_llr.u_local.eseq_q;
+        ack.wr_ptr = end_a.u_llr.u_local.eseq_q + 1'b1;
         ack.num_free_buf = SeqWidth'(LlrbDepth / 2);
         mask = 32'hFF00_0000;
         if (scenario == "retry_ack_echo") begin
@@ -662,12 +662,12 @@ module tb_llctl
           mask = 32'h00FF_0000;
         end else if (scenario == "retry_ack_stale") begin
           // Repeat the last Retry.Ack acted on, long after the last Retry.Req
-          ack.echo_eseq = end_a.u_llr.echo_rcvd_q;
-          ack.wr_ptr = end_a.u_llr.eseq_q;
+          ack.echo_eseq = end_a.u_llr.u_local.echo_rcvd_q;
+          ack.wr_ptr = end_a.u_llr.u_local.eseq_q;
           ack.num_free_buf = '0;
           mask = 32'hFFFF_FF00;
           $display("tb_llctl: Echo_Eseq %0d, span %0d, request span %0d", ack.echo_eseq,
-                   end_a.u_llr.span_q, end_a.u_llr.req_span_q);
+                   end_a.u_llr.u_local.span_q, end_a.u_llr.u_local.req_span_q);
         end else begin
           ack.num_free_buf = SeqWidth'(LlrbDepth - 1);
         end
@@ -694,7 +694,7 @@ module tb_llctl
                     end_a.u_llctl.u_rx.up_valid_o;
       end else if (end_a.llr_uncorr.valid) begin
         event_seen = end_a.llr_uncorr;
-        passed_on = (end_a.u_llr.discard_q != '0) ||
+        passed_on = (end_a.u_llr.u_local.discard_q != '0) ||
                     ({end_a.status.wr_ptr_rcvd, end_a.status.echo_eseq_rcvd,
                       end_a.status.num_free_buf_rcvd, end_a.status.num_retry_rcvd} !==
                      {status_before.wr_ptr_rcvd, status_before.echo_eseq_rcvd,
@@ -752,10 +752,10 @@ module tb_llctl
     end
     repeat (10) @(negedge clk);
     if (end_a.u_llctl.ll_active_o || end_a.status.wrap_rcvd != '0 ||
-        end_a.u_llr.rx_wrap_q != SeqWidth'(DefaultWrap)) begin
+        end_a.u_llr.u_local.rx_wrap_q != SeqWidth'(DefaultWrap)) begin
       failures++;
       $error("tb_llctl: end a active or took the wrap value (%0d, %0d)", end_a.status.wrap_rcvd,
-             end_a.u_llr.rx_wrap_q);
+             end_a.u_llr.u_local.rx_wrap_q);
     end
   endtask
 

@@ -306,8 +306,8 @@ module tb_llctl256
   int unsigned held_restarts = 0;
   always @(posedge clk) begin
     if (rst_n) begin
-      if (end_a.u_llr.restart_d && !end_a.u_llr.restart_q) held_restarts++;
-      if (end_b.u_llr.restart_d && !end_b.u_llr.restart_q) held_restarts++;
+      if (end_a.u_llr.u_remote.restart_d && !end_a.u_llr.u_remote.restart_q) held_restarts++;
+      if (end_b.u_llr.u_remote.restart_d && !end_b.u_llr.u_remote.restart_q) held_restarts++;
       if (end_a.u_llctl.step_finish) finish_beats[end_a.u_llctl.next_beat_q]++;
       if (end_b.u_llctl.step_finish) finish_beats[end_b.u_llctl.next_beat_q]++;
       if (end_a.u_llctl.beat_load && end_a.u_llctl.beat_last &&
@@ -323,7 +323,7 @@ module tb_llctl256
         if (end_a.llr_free < 4) reserve_returns++;
       end
       if (end_b.u_llctl.trailer_send && !end_b.u_llctl.flit_content &&
-          end_b.u_llctl.ack_count_q > SeqCountWidth'(end_b.u_llr.eseq_q)) begin
+          end_b.u_llctl.ack_count_q > SeqCountWidth'(end_b.u_llr.u_local.eseq_q)) begin
         wrap_acks++;
       end
     end
@@ -365,7 +365,7 @@ module tb_llctl256
     // Retrain in the middle of a replayed flit, early in the replay, so that the Retry.Req after
     // the retrain meets the rest of the replay
     if (scenario == "replay_retrain") begin
-      wait (end_a.u_llr.replaying_q && end_a.u_llctl.flit_source_q == SRC_REPLAY);
+      wait (end_a.u_llr.u_remote.replaying_q && end_a.u_llctl.flit_source_q == SRC_REPLAY);
       repeat (8) @(posedge clk);
       retrain_at(1, SRC_REPLAY);
     end
@@ -538,7 +538,7 @@ module tb_llctl256
       failures++;
       $error("tb_llctl256: expected a timeout and a second Retry.Req");
     end
-    if (scenario == "init_corrupt" && end_a.u_llr.echo_q != '0) begin
+    if (scenario == "init_corrupt" && end_a.u_llr.u_remote.echo_q != '0) begin
       failures++;
       $error("tb_llctl256: expected the replay from sequence number 0");
     end
