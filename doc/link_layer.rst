@@ -15,7 +15,12 @@ the work:
   INIT.Param, and the final transmit source mux. Its receive decode is placed
   in ``jy_llctl_rx`` and both CRC trees are ``jy_crc16``.
 * ``jy_llr`` owns the replay buffer, the sequence numbers of both directions
-  and the two retry state machines.
+  and the two retry state machines. It keeps the buffer, the write pointer,
+  the acknowledgment count, the check of a received Retry.Req and the
+  sequencer of Retry flits. The local state machine (Retry.Req, the Retry.Ack
+  check, timeout, Num_Retry, Num_Phy_Reinit and escalation) is placed in
+  ``jy_llr_local``, and the remote one (Retry.Ack, the replay pointer and the
+  replay read) in ``jy_llr_remote``.
 * ``jy_credit`` owns the transmit credit counters and the receive credit
   returns.
 
