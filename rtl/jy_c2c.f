@@ -36,6 +36,7 @@ ${JY_ROOT}/rtl/link/jy_credit.sv
 ${JY_ROOT}/rtl/link/jy_pack_owed.sv
 ${JY_ROOT}/rtl/link/jy_pack_assign.sv
 ${JY_ROOT}/rtl/link/jy_pack_build.sv
+${JY_ROOT}/rtl/link/jy_pack_queue.sv
 ${JY_ROOT}/rtl/link/jy_pack_beat.sv
 ${JY_ROOT}/rtl/link/jy_pack.sv
 ${JY_ROOT}/rtl/link/jy_rxq.sv

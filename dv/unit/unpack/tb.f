@@ -7,6 +7,7 @@ ${JY_ROOT}/rtl/common/jy_ram_1r1w.sv
 ${JY_ROOT}/rtl/link/jy_pack_owed.sv
 ${JY_ROOT}/rtl/link/jy_pack_assign.sv
 ${JY_ROOT}/rtl/link/jy_pack_build.sv
+${JY_ROOT}/rtl/link/jy_pack_queue.sv
 ${JY_ROOT}/rtl/link/jy_pack_beat.sv
 ${JY_ROOT}/rtl/link/jy_pack.sv
 ${JY_ROOT}/rtl/link/jy_rxq.sv
