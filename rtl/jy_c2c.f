@@ -33,6 +33,7 @@ ${JY_ROOT}/rtl/link/jy_llr_local.sv
 ${JY_ROOT}/rtl/link/jy_llr_remote.sv
 ${JY_ROOT}/rtl/link/jy_llr.sv
 ${JY_ROOT}/rtl/link/jy_credit.sv
+${JY_ROOT}/rtl/link/jy_pack_hold.sv
 ${JY_ROOT}/rtl/link/jy_pack_owed.sv
 ${JY_ROOT}/rtl/link/jy_pack_assign.sv
 ${JY_ROOT}/rtl/link/jy_pack_build.sv

@@ -92,11 +92,27 @@ module jy_pack
   logic [1:0][TxDepth-1:0] head_full;
   logic [1:0][TxDepth-1:0] head_be_en;
 
-  // Assign slots from registered state
-  logic [NumClasses-1:0][MaxHdrPerClass-1:0] ready;
+  // Apply the replay reserve
   logic finish_ok;
+  logic header_ok;
+  logic data_ok;
   logic header_open;
   logic data_open;
+
+  jy_pack_hold u_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flit256_i    (flit256_q),
+      .llr_free_i   (llr_free_i),
+      .finish_ok_o  (finish_ok),
+      .header_ok_o  (header_ok),
+      .data_ok_o    (data_ok),
+      .header_open_o(header_open),
+      .data_open_o  (data_open)
+  );
+
+  // Assign slots from registered state
+  logic [NumClasses-1:0][MaxHdrPerClass-1:0] ready;
   logic build;
   logic all_data;
   logic be;
@@ -131,7 +147,6 @@ module jy_pack
       .flit256_i        (flit256_q),
       .mdh_disable_i    (mdh_disable_i),
       .credit_ge_i      (credit_ge_i),
-      .llr_free_i       (llr_free_i),
       .avail_i          (avail),
       .ready_i          (ready),
       .head_i           (head),
@@ -146,9 +161,9 @@ module jy_pack
       .owed_full_i      (owed_full_q),
       .owed_be_en_i     (owed_be_en_q),
       .owed_sent_i      (owed_sent_q),
-      .finish_ok_o      (finish_ok),
-      .header_open_o    (header_open),
-      .data_open_o      (data_open),
+      .finish_ok_i      (finish_ok),
+      .header_ok_i      (header_ok),
+      .data_ok_i        (data_ok),
       .build_o          (build),
       .all_data_o       (all_data),
       .be_o             (be),

@@ -20,7 +20,6 @@ module jy_pack_assign
     input  logic                                              flit256_i,
     input  logic                                              mdh_disable_i,
     input  logic      [    NumClasses-1:0][              3:0] credit_ge_i,
-    input  logic      [ SeqCountWidth-1:0]                    llr_free_i,
     input  logic      [    NumClasses-1:0][   CountWidth-1:0] avail_i,
     input  logic      [    NumClasses-1:0][MaxHdrPerClass-1:0] ready_i,
     input  logic      [    NumClasses-1:0][     PtrWidth-1:0] head_i,
@@ -35,9 +34,9 @@ module jy_pack_assign
     input  logic      [     OwedItems-1:0]                    owed_full_i,
     input  logic      [     OwedItems-1:0]                    owed_be_en_i,
     input  logic      [ ChunkNumWidth-1:0]                    owed_sent_i,
-    output logic                                              finish_ok_o,
-    output logic                                              header_open_o,
-    output logic                                              data_open_o,
+    input  logic                                              finish_ok_i,
+    input  logic                                              header_ok_i,
+    input  logic                                              data_ok_i,
     output logic                                              build_o,
     output logic                                              all_data_o,
     output logic                                              be_o,
@@ -65,43 +64,10 @@ module jy_pack_assign
   localparam int unsigned PosWidth = 5;
   localparam int unsigned GenericSlots = SlotsPerFlit - 1;
   localparam int unsigned SlotCountWidth = 2;
-  localparam int unsigned FinishFree = 3;
-  localparam int unsigned HeaderFree = 5;
-  // Five plus ceil(10 / 4), for the most chunks a flit can leave owed
-  localparam int unsigned DataFree = 8;
-  // Beats count the flit in progress as free, and the next flit carries every chunk owed
-  localparam int unsigned BeatFinishFree = 2;
-  localparam int unsigned BeatHeaderFree = 4;
-  localparam int unsigned BeatDataFree = 5;
 
   if (TxDepth < MaxHdrPerClass) begin : g_depth_check
     $error("jy_pack_assign: TxDepth must hold the most messages a class places in one flit");
   end
-
-  // Compare replay space a cycle early, off the assignment path. At most one flit is written
-  // per cycle, so the last count less one is a safe bound.
-  logic finish_ok;
-  logic header_ok;
-  logic data_ok;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      finish_ok <= 1'b0;
-      header_ok <= 1'b0;
-      data_ok   <= 1'b0;
-    end else begin
-      finish_ok <= flit256_i ? (llr_free_i >= SeqCountWidth'(BeatFinishFree + 1)) :
-                               (llr_free_i >= SeqCountWidth'(FinishFree + 1));
-      header_ok <= header_open_o;
-      data_ok   <= data_open_o;
-    end
-  end
-
-  assign finish_ok_o = finish_ok;
-  assign header_open_o = flit256_i ? (llr_free_i >= SeqCountWidth'(BeatHeaderFree + 1)) :
-                                     (llr_free_i >= SeqCountWidth'(HeaderFree + 1));
-  assign data_open_o = flit256_i ? (llr_free_i >= SeqCountWidth'(BeatDataFree + 1)) :
-                                   (llr_free_i >= SeqCountWidth'(DataFree + 1));
 
   // Count the chunks of one data message
   function automatic logic [ChunkNumWidth-1:0] chunk_count(logic full, logic be_en);
@@ -331,7 +297,7 @@ module jy_pack_assign
 
   // Find the last open position
   assign open_end = PosWidth'({msg_slots, 1'b0});
-  assign data_placed = header_ok && !all_data && any_data && !data_pos_gt[2*msg_slots];
+  assign data_placed = header_ok_i && !all_data && any_data && !data_pos_gt[2*msg_slots];
 
   // Count messages placed per class for either lead, then let the lead pick
   logic [1:0][NumClasses-1:0][MaxHdrPerClass-1:0] take_gt_by_lead;
@@ -381,7 +347,7 @@ module jy_pack_assign
       seq_class[k] = '0;
       seq_entry[k] = '0;
       for (int c = 0; c < NumClasses; c++) begin
-        if (header_ok && limit[c] != '0 && PosWidth'(k) >= start[c] &&
+        if (header_ok_i && limit[c] != '0 && PosWidth'(k) >= start[c] &&
             PosWidth'(k) < start[c] + PosWidth'(limit[c])) begin
           seq_valid[k] = 1'b1;
           seq_class[k] = 3'(c);
@@ -555,7 +521,7 @@ module jy_pack_assign
   // Decide whether to build
   logic carry;
 
-  assign carry = all_data ? finish_ok : ((eligible != '0) || ((owed_i != '0) && finish_ok));
+  assign carry = all_data ? finish_ok_i : ((eligible != '0) || ((owed_i != '0) && finish_ok_i));
   assign build_o = enable_i && carry;
   assign all_data_o = all_data;
   assign be_o = data_placed && group_be;
@@ -567,12 +533,6 @@ module jy_pack_assign
   assign chunk_entry_o = chunk_entry;
   assign eligible_o = eligible;
 
-  `JY_ASSERT(finish_reserve_a, finish_ok |-> llr_free_i >=
-             SeqCountWidth'(flit256_i ? BeatFinishFree : FinishFree))
-  `JY_ASSERT(header_reserve_a, header_ok |-> llr_free_i >=
-             SeqCountWidth'(flit256_i ? BeatHeaderFree : HeaderFree))
-  `JY_ASSERT(data_reserve_a, data_ok |-> llr_free_i >=
-             SeqCountWidth'(flit256_i ? BeatDataFree : DataFree))
   `JY_ASSERT(flit_mode_a, build_o |-> !flit256_i)
   `JY_ASSERT(
       protocol_owed_paid_a,
@@ -594,8 +554,8 @@ module jy_pack_assign
     for (genvar v = 0; v < MaxMsgsPerFlit; v++) begin : g_start
       `JY_ASSERT(start_le_a, start_le[c][v] == (start[c] <= PosWidth'(v)))
     end
-    `JY_ASSERT(take_reserve_a, !header_ok |-> (taken_o[c] == '0))
-    `JY_ASSERT(take_run_a, header_ok && !all_data |-> (taken_o[c] == ((open_end >= start[c]) ?
+    `JY_ASSERT(take_reserve_a, !header_ok_i |-> (taken_o[c] == '0))
+    `JY_ASSERT(take_run_a, header_ok_i && !all_data |-> (taken_o[c] == ((open_end >= start[c]) ?
                ((PosWidth'(limit[c]) < open_end - start[c] + 1'b1) ? limit[c] :
                TakeWidth'(open_end - start[c] + 1'b1)) : '0)))
   end
@@ -608,7 +568,8 @@ module jy_pack_assign
   for (genvar c = 0; c < NumClasses; c++) begin : g_ready_checks
     localparam bit Open = CacheEn || !index_is_cache(c);
     for (genvar k = 0; k < MaxHdrPerClass; k++) begin : g_level
-      `JY_ASSERT(ready_a, ready_i[c][k] == (Open && header_ok && (!index_has_data(c) || data_ok) &&
+      `JY_ASSERT(ready_a, ready_i[c][k] == (Open && header_ok_i &&
+                                            (!index_has_data(c) || data_ok_i) &&
                                             (avail_i[c] > CountWidth'(k))))
     end
   end

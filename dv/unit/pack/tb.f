@@ -1,5 +1,6 @@
 +incdir+${JY_ROOT}/rtl/common
 ${JY_ROOT}/rtl/pkg/jy_pkg.sv
+${JY_ROOT}/rtl/link/jy_pack_hold.sv
 ${JY_ROOT}/rtl/link/jy_pack_owed.sv
 ${JY_ROOT}/rtl/link/jy_pack_assign.sv
 ${JY_ROOT}/rtl/link/jy_pack_build.sv

@@ -4,6 +4,7 @@ ${JY_ROOT}/rtl/common/jy_ram_pkg.sv
 -f ${JY_ROOT}/rtl/common/macros/macros.f
 ${JY_ROOT}/rtl/common/jy_ram_1r1w_macro.sv
 ${JY_ROOT}/rtl/common/jy_ram_1r1w.sv
+${JY_ROOT}/rtl/link/jy_pack_hold.sv
 ${JY_ROOT}/rtl/link/jy_pack_owed.sv
 ${JY_ROOT}/rtl/link/jy_pack_assign.sv
 ${JY_ROOT}/rtl/link/jy_pack_build.sv
