@@ -367,6 +367,16 @@ built in the next cycle.
      - in
      - Returns the packer to its reset state.
 
+The packer is split into units that synthesis flattens again. ``jy_pack_queue``
+holds the class queues, the ages of their heads and the ready flags.
+``jy_pack_hold`` turns ``llr_free_i`` into the thresholds below, and every
+rule that holds messages out of a flit belongs there, beside the replay
+reserve. ``jy_pack_assign`` assigns the slots of a 528-bit flit and
+``jy_pack_beat`` those of a beat, ``jy_pack_owed`` follows the chunks owed,
+and ``jy_pack_build`` builds the payload from the registered assignment.
+``jy_pack`` itself takes the credits, counts the starvation passes and holds
+the owed stream and the registered assignment.
+
 Eligible classes
 ~~~~~~~~~~~~~~~~
 

@@ -1993,7 +1993,7 @@ after a colon) and ``function`` (everything through ``endfunction``).
    * - ``shift_zero``, ``build_matrix`` and ``build_offset`` in
        ``jy_crc16``, ``credit_defaults`` in ``jy_csr``
      - Evaluated only at elaboration, for localparams
-   * - Body of ``max_opcode`` in ``jy_pack`` and ``jy_unpack``, case items of
+   * - Body of ``max_opcode`` in ``jy_pack_queue`` and ``jy_unpack``, case items of
        ``prerequisite`` in ``jy_train``
      - The function runs, but every arm ends in ``return``, and Verilator
        5.052 places the point of such an arm after the return, so it never
