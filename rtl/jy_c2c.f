@@ -31,11 +31,16 @@ ${JY_ROOT}/rtl/link/jy_llctl_rx_slots.sv
 ${JY_ROOT}/rtl/link/jy_llctl_rx.sv
 ${JY_ROOT}/rtl/link/jy_llctl_build.sv
 ${JY_ROOT}/rtl/link/jy_llctl.sv
+${JY_ROOT}/rtl/link/jy_llr_pkg.sv
+${JY_ROOT}/rtl/link/jy_llr_local.sv
+${JY_ROOT}/rtl/link/jy_llr_remote.sv
 ${JY_ROOT}/rtl/link/jy_llr.sv
 ${JY_ROOT}/rtl/link/jy_credit.sv
+${JY_ROOT}/rtl/link/jy_pack_hold.sv
 ${JY_ROOT}/rtl/link/jy_pack_owed.sv
 ${JY_ROOT}/rtl/link/jy_pack_assign.sv
 ${JY_ROOT}/rtl/link/jy_pack_build.sv
+${JY_ROOT}/rtl/link/jy_pack_queue.sv
 ${JY_ROOT}/rtl/link/jy_pack_beat.sv
 ${JY_ROOT}/rtl/link/jy_pack.sv
 ${JY_ROOT}/rtl/link/jy_rxq.sv

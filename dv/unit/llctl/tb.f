@@ -19,6 +19,9 @@ ${JY_ROOT}/rtl/link/jy_llctl_rx_slots.sv
 ${JY_ROOT}/rtl/link/jy_llctl_rx.sv
 ${JY_ROOT}/rtl/link/jy_llctl_build.sv
 ${JY_ROOT}/rtl/link/jy_llctl.sv
+${JY_ROOT}/rtl/link/jy_llr_pkg.sv
+${JY_ROOT}/rtl/link/jy_llr_local.sv
+${JY_ROOT}/rtl/link/jy_llr_remote.sv
 ${JY_ROOT}/rtl/link/jy_llr.sv
 ${JY_ROOT}/rtl/link/jy_credit.sv
 ${JY_ROOT}/dv/unit/llctl/llctl_end.sv
