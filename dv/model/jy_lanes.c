@@ -348,6 +348,8 @@ static void take_control(int side, const uint32_t *flit, int retry, unsigned *ki
   if (self->owed_chunks) model_error("lanes: side %d sent control type %u with data owed", side, type);
   if (type == CT_INIT) {
     if (self->init_sent) model_note("lanes: side %d sent a second INIT.Param; counts restart", side);
+    model_note("lanes: side %d sends INIT.Param in the flit ending at cycle %lld", side,
+               (long long)current_arrival[32]);
     memset(self->sent, 0, sizeof self->sent);
     memset(self->returned, 0, sizeof self->returned);
     self->acks = 0;
@@ -1355,6 +1357,51 @@ static struct {
   int64_t started;
 } ack_hold = {-1, 16, 0, 0, 0, 0};
 
+/* A flit that the end of data cut short, kept until the flit with its sequence number comes after a Retry.Ack */
+static struct {
+  int pending;
+  int words;
+  uint32_t sent[F256_WORDS];
+  unsigned seq;
+  int replayed;
+  int before_init;
+  int acked;
+  int init_committed;
+  int64_t cycle;
+} cut[2];
+
+/* Cut flits by kind, each with a mask of the beats at which they were cut */
+static struct {
+  int64_t replayed;
+  int64_t retry;
+  int64_t init;
+  int64_t owed;
+  int64_t recovered;
+  int64_t error;
+  unsigned recovered_beats;
+  unsigned replayed_beats;
+  unsigned retry_frames;
+  unsigned owed_beats;
+  int owed_most;
+} cuts[2];
+static int frames_in_row[2];
+static int window_frames;
+static int window_closed;
+static int cut_slot = -1;
+static int cut_owed;
+
+/* The last protocol flit of each transmitter, to check the flit in progress when its link layer went into error */
+static struct {
+  int64_t first;
+  int64_t last;
+  int64_t beat_cycle[4];
+  unsigned ack;
+  unsigned credits;
+  unsigned header_beats;
+  int new_flit;
+  int checked;
+} last_protocol[2];
+
 static void publish256(int side) {
   char name[40];
   snprintf(name, sizeof name, "lanes_fec_corr_%d", side);
@@ -1576,6 +1623,15 @@ int jy_lane_beat(int side) {
   phy_t *phy = &phys[side & 1];
   if (!phy->data_mode || tap_cycle[side & 1] < data_start[side & 1]) return -1;
   return (int)(((tap_cycle[side & 1] - data_start[side & 1]) * phy->width / 16) % 4);
+}
+
+/* Replayed flits still to come from a transmitter in bits 7:0, Retry.Frame flits just sent in a row in bits 11:8,
+   and chunks owed after its last flit in bits 19:12 */
+int jy_lane_flit_state(int side) {
+  side_t *self = &sides[side & 1];
+  unsigned replays = self->unsynced ? 0 : self->replay_left < 255 ? self->replay_left : 255;
+  unsigned owed = self->unsynced ? 0 : self->owed_chunks < 255 ? (unsigned)self->owed_chunks : 255;
+  return (int)(replays | (unsigned)(frames_in_row[side & 1] & 15) << 8 | owed << 12);
 }
 
 /* One burst of `length` bits from stream bit `offset` of a lane, counted from its word in `cycle`. A sweep
@@ -1820,6 +1876,13 @@ static void take_protocol256(int side, const uint32_t *flit, int new_flit, unsig
 
   memset(self->completed_in_flit, 0, sizeof self->completed_in_flit);
   for (int c = 0; c < NUM_CLASSES; c++) credits += flit_bits(header, 64 + 10 * c, 10);
+  last_protocol[side].first = current256.cycle[0];
+  last_protocol[side].last = last_cycle;
+  for (int m = 0; m < 4; m++) last_protocol[side].beat_cycle[m] = current256.cycle[16 * m];
+  last_protocol[side].ack = ack;
+  last_protocol[side].credits = credits;
+  last_protocol[side].header_beats = 0;
+  last_protocol[side].new_flit = new_flit;
 
   for (unsigned slot = 0; slot < 14; slot++) {
     unsigned format = flit_bits(header, 16 + 3 * slot, 3);
@@ -1831,6 +1894,7 @@ static void take_protocol256(int side, const uint32_t *flit, int new_flit, unsig
       current_beat = (int)(slot / 4);
     }
     first_cycle = current256.cycle[16 * current_beat];
+    if ((int)slot == cut_slot) cut_owed = self->owed_chunks;
     switch (format) {
       case SF_EMPTY:
         if (!slot_is_zero(flit, slot)) model_error("lanes: side %d empty slot %u is not zero", side, slot);
@@ -1847,6 +1911,7 @@ static void take_protocol256(int side, const uint32_t *flit, int new_flit, unsig
           take_header(side, hdr, 128 * slot + 64 * half, be, sz, first_cycle, last_cycle, new_flit);
           content = 1;
           headers++;
+          last_protocol[side].header_beats |= 1u << current_beat;
           if (msg_cls(hdr) <= NUM_CLASSES) per_class[msg_cls(hdr) - 1]++;
         }
         break;
@@ -1906,6 +1971,79 @@ static void take_protocol256(int side, const uint32_t *flit, int new_flit, unsig
                   ack ? "acknowledgments" : "credits", (long long)free_before);
     }
   }
+}
+
+/* At the device's next INIT.Param after its link layer went into error, with the error interrupt at cycle `at`: the
+   flit on the lanes then was finished with no new message in the later beats and no acknowledgment or credit, and
+   no protocol flit began after it */
+static void check_error_flit(int side, int64_t at) {
+  int in_progress = last_protocol[side].first <= at && last_protocol[side].last >= at;
+  if (last_protocol[side].checked) return;
+  last_protocol[side].checked = 1;
+  model_note("lanes: side %d went into error with the interrupt at cycle %lld, its last protocol flit on the lanes "
+             "from cycle %lld to %lld, acknowledging %u and returning %u credits, headers in beats %x", side,
+             (long long)at, (long long)last_protocol[side].first, (long long)last_protocol[side].last,
+             last_protocol[side].ack, last_protocol[side].credits, last_protocol[side].header_beats);
+  if (last_protocol[side].first > at) {
+    model_error("lanes: side %d began a protocol flit at cycle %lld, after its error interrupt at cycle %lld", side,
+                (long long)last_protocol[side].first, (long long)at);
+  }
+  if (!in_progress) {
+    if (model_setting("expect_error_flit", 0)) {
+      model_error("lanes: side %d had no protocol flit on its lanes when its error interrupt rose", side);
+    }
+    return;
+  }
+  cuts[side].error++;
+  if (last_protocol[side].new_flit && (last_protocol[side].ack || last_protocol[side].credits)) {
+    model_error("lanes: side %d finished the flit in progress at its error with %u acknowledgments and %u credits in "
+                "its trailer", side, last_protocol[side].ack, last_protocol[side].credits);
+  }
+  for (int m = 0; m < 4; m++) {
+    if (last_protocol[side].beat_cycle[m] > at && ((last_protocol[side].header_beats >> m) & 1)) {
+      model_error("lanes: side %d placed a new message in beat %d of the flit in progress at its error, sent at cycle "
+                  "%lld after the interrupt", side, m, (long long)last_protocol[side].beat_cycle[m]);
+    }
+  }
+}
+
+/* The flit with a cut flit's sequence number after a Retry.Ack: the cut flit replayed, or a new flit where the cut
+   flit was not retryable */
+static void resolve_cut(int side, int match, const uint32_t *control) {
+  int content = 0;
+  int beat = cut[side].words / 16;
+  int init = current256.kind_control && ctl_type(control) == CT_INIT;
+  for (int k = 0; k < cut[side].words; k++) content |= cut[side].sent[k] != 0;
+  cut[side].pending = 0;
+  model_note("lanes: side %d sequence number %u after the restart %s the %d words sent before the cut%s", side,
+             cut[side].seq, match ? "repeats" : "differs from", cut[side].words, content ? "" : ", which were zero");
+  if (!match) {
+    if (content) {
+      model_error("lanes: side %d sent sequence number %u after the restart, but not the flit cut with it at "
+                  "cycle %lld", side, cut[side].seq, (long long)cut[side].cycle);
+    }
+    return;
+  }
+  /* Zero words prove nothing, because the lane transmitter fills with Retry.Idle beats */
+  if (!content && !(init && cut[side].init_committed)) return;
+  cuts[side].recovered++;
+  cuts[side].recovered_beats |= 1u << beat;
+  if (init) cuts[side].init++;
+  model_note("lanes: side %d sends again the %s flit cut at beat %d at cycle %lld, sequence number %u", side,
+             init ? "INIT.Param" : cut[side].replayed ? "replayed" : "protocol", beat, (long long)cut[side].cycle,
+             cut[side].seq);
+}
+
+/* Chunks owed at the first beat that the cut dropped, from the flit sent again */
+static void cut_owed_check(int side) {
+  if (cut_slot < 0) return;
+  model_note("lanes: side %d owed %d chunks at beat %d of the cut flit", side, cut_owed, cut_slot / 4);
+  if (cut_owed > 0) {
+    cuts[side].owed++;
+    cuts[side].owed_beats |= 1u << (cut_slot / 4);
+    if (cut_owed > cuts[side].owed_most) cuts[side].owed_most = cut_owed;
+  }
+  cut_slot = -1;
 }
 
 /* Decode one 256-byte flit that a transmitter sent */
@@ -1973,6 +2111,20 @@ static void lanes_flit256(int side, const uint32_t *flit, int64_t index) {
     if (!current256.kind_control) model_error("lanes: side %d flit with the Retry CRC is no control flit", side);
     control_base = F256_TRAILER;
     take_control(side, control, 1, &kinds);
+    frames_in_row[side] = (kinds >> FK_FRAME) & 1 ? frames_in_row[side] + 1 : 0;
+    if ((kinds >> FK_REQ) & 1) {
+      jy_model_set(side ? "lanes_req_at_1" : "lanes_req_at_0", current256.cycle[F256_WORDS - 1]);
+    }
+
+    /* Retry.Frame flits of the device after the cycle a test watches from, until its link layer restarts */
+    if (side == 0 && ((kinds >> FK_FRAME) & 1) && !window_closed && model_setting("window_at", 0) > 0
+        && current256.cycle[0] > model_setting("window_at", 0)) {
+      window_frames++;
+    }
+    if (((kinds >> FK_ACK) & 1) && cut[side].pending && !cut[side].acked) {
+      cut[side].acked = 1;
+      cut[side].init_committed = cut[side].before_init && !self->init_sent && flit_bits(control, 16, 8) == 1;
+    }
     if (((kinds >> FK_IDLE) & 1) && occupancy(side) >= (int64_t)self->wrap - 3) {
       fec[side].retry_idles_full++;
 
@@ -1989,6 +2141,7 @@ static void lanes_flit256(int side, const uint32_t *flit, int64_t index) {
                 (unsigned long long)crc);
     return;
   }
+  frames_in_row[side] = 0;
 
   /* After a retrain decoding waits for a Retry.Ack or the INIT.Param of a new session */
   if (self->unsynced) {
@@ -2001,6 +2154,22 @@ static void lanes_flit256(int side, const uint32_t *flit, int64_t index) {
       self->skipped++;
       return;
     }
+  }
+
+  /* End the device's watched window, check its flit in progress at an error and drop a cut flit at a new session */
+  if (current256.kind_control && ctl_type(control) == CT_INIT) {
+    if (side == 0 && model_setting("window_at", 0) > 0) window_closed = 1;
+    int64_t error_at = side == 0 ? model_setting("device_error_at", 0) : 0;
+    if (error_at > 0) check_error_flit(side, error_at);
+    if (!cut[side].acked) cut[side].pending = 0;
+  }
+
+  /* After a Retry.Ack the flit with a cut flit's sequence number must repeat it */
+  if (cut[side].pending && cut[side].acked
+      && (self->replay_left ? self->replay_seq : (unsigned)(self->retryable % (self->wrap + 1))) == cut[side].seq) {
+    int match = memcmp(flit, cut[side].sent, (size_t)cut[side].words * sizeof flit[0]) == 0;
+    resolve_cut(side, match, control);
+    if (match && !current256.kind_control) cut_slot = 4 * (cut[side].words / 16);
   }
 
   /* Keep the owed chunks at the start of every sequence number for a replay */
@@ -2039,6 +2208,7 @@ static void lanes_flit256(int side, const uint32_t *flit, int64_t index) {
     self->control_flits++;
   } else {
     take_protocol256(side, flit, new_flit, &kinds);
+    cut_owed_check(side);
     self->protocol_flits++;
     if (new_flit) kinds |= 1u << FK_PROTO;
     for (int i = 0; i < flit_messages.count; i++) {
@@ -2073,11 +2243,42 @@ static void start_data256(int side) {
 static void stop_data256(int side, int64_t cycle) {
   phy_t *phy = &phys[side];
   if (mode256[side] && phy->count256) {
+    side_t *self = &sides[side];
     int beats = phy->count256 / 16;
+    int content = 0;
     fec[side].cut_beats |= 1u << beats;
     model_note("lanes: side %d stops sending data after %d words of a flit (beat %d) at cycle %lld", side,
                phy->count256, beats, (long long)cycle);
+
+    /* Keep the words sent, unless an earlier cut still waits for its Retry.Ack */
+    for (int k = 0; k < phy->count256; k++) content |= phy->words256[k] != 0;
+    if (!self->unsynced) {
+      cut[side].pending = 1;
+      cut[side].words = phy->count256;
+      memcpy(cut[side].sent, phy->words256, sizeof cut[side].sent);
+      cut[side].replayed = self->replay_left != 0;
+      cut[side].seq = cut[side].replayed ? self->replay_seq : (unsigned)(self->retryable % (self->wrap + 1));
+      cut[side].before_init = !self->init_sent;
+      cut[side].acked = 0;
+      cut[side].init_committed = 0;
+      cut[side].cycle = cycle;
+      model_note("lanes: side %d cut flit has sequence number %u%s", side, cut[side].seq,
+                 cut[side].replayed ? ", in a replay" : "");
+      if (cut[side].replayed) {
+        cuts[side].replayed++;
+        cuts[side].replayed_beats |= 1u << beats;
+      }
+    }
+
+    /* Retry.Frame flits come four in a row and then a Retry.Req or Retry.Ack, so a flit after one is a Retry flit */
+    if (frames_in_row[side] && !content) {
+      cuts[side].retry++;
+      cuts[side].retry_frames |= 1u << frames_in_row[side];
+      model_note("lanes: side %d cuts a Retry flit after %d Retry.Frame flits", side, frames_in_row[side]);
+    }
   }
+  frames_in_row[side] = 0;
+  if (side == 0 && model_setting("window_at", 0) > 0) window_closed = 1;
   phy->count256 = 0;
   pending_count[side] = 0;
 }
@@ -2117,6 +2318,59 @@ static void take_words256(int side, int64_t cycle, const svBitVecVal *words) {
   }
 }
 
+/* Cut flits: each one that held messages was sent again, and the kinds of cut that a test asks for happened */
+static int check_cuts(void) {
+  static const char *const names[] = {"a flit in a replay", "a Retry flit", "INIT.Param", "a flit with chunks owed",
+                                      "a flit sent again after the restart"};
+  int64_t want = model_setting("expect_cut", 0);
+  int64_t beat = model_setting("expect_cut_beat", -1);
+  int64_t frames = model_setting("expect_cut_frames", -1);
+  int failed = 0;
+  for (int side = 0; side < 2; side++) {
+    int content = 0;
+    model_note("lanes: side %d cover: cut flits sent again %lld (beats %x), cuts in a replay %lld (beats %x), Retry "
+               "flits cut %lld (after Retry.Frame runs %x), INIT.Param cut %lld, flits cut with chunks owed %lld (beats "
+               "%x, at most %d), flits in progress at an error %lld", side, (long long)cuts[side].recovered,
+               cuts[side].recovered_beats, (long long)cuts[side].replayed, cuts[side].replayed_beats,
+               (long long)cuts[side].retry, cuts[side].retry_frames, (long long)cuts[side].init,
+               (long long)cuts[side].owed, cuts[side].owed_beats, cuts[side].owed_most, (long long)cuts[side].error);
+    for (int k = 0; cut[side].pending && k < cut[side].words; k++) content |= cut[side].sent[k] != 0;
+    if (content) {
+      model_error("lanes: side %d never sent again the flit cut at cycle %lld", side, (long long)cut[side].cycle);
+      failed = 1;
+    }
+  }
+
+  if (model_setting("expect_window", 0)) {
+    model_note("lanes: cover: %d Retry.Frame flits from the device after cycle %lld until its link layer restarted",
+               window_frames, (long long)model_setting("window_at", 0));
+  }
+  if (model_setting("expect_window", 0) && (model_setting("window_at", 0) == 0 || !window_closed || window_frames)) {
+    model_error("lanes: the device sent %d Retry.Frame flits after cycle %lld before its link layer restarted%s",
+                window_frames, (long long)model_setting("window_at", 0), window_closed ? "" : ", which it never did");
+    failed = 1;
+  }
+  if (model_setting("expect_error_flit", 0) && cuts[0].error == 0) {
+    model_error("lanes: no flit of the device was in progress on its lanes at its error");
+    failed = 1;
+  }
+
+  /* The device's flits must show each kind of cut asked for, at the beat asked for */
+  for (int kind = 0; kind < 5; kind++) {
+    int64_t counts[] = {cuts[0].replayed, cuts[0].retry, cuts[0].init, cuts[0].owed, cuts[0].recovered};
+    unsigned beats[] = {cuts[0].replayed_beats, cuts[0].retry_frames, ~0u, cuts[0].owed_beats,
+                        cuts[0].recovered_beats};
+    int64_t place = kind == 1 ? frames : beat;
+    if (!((want >> kind) & 1)) continue;
+    if (counts[kind] == 0 || (place >= 0 && !((beats[kind] >> place) & 1))) {
+      model_error("lanes: the device's lanes show no cut of %s%s", names[kind],
+                  place >= 0 && beats[kind] != ~0u ? " at the place asked for" : "");
+      failed = 1;
+    }
+  }
+  return failed;
+}
+
 /* Checks and cover points of the 256-byte mode at the end of the test */
 int lanes_check256(void) {
   int failed = 0;
@@ -2132,6 +2386,7 @@ int lanes_check256(void) {
                (long long)fec[side].retry_idles_full, (long long)fec[side].empty_with_owed, fec[side].cut_beats,
                fec[side].rx_phases);
   }
+  failed |= check_cuts();
   for (int i = 0; i < burst_count; i++) {
     if (!bursts[i].done) {
       model_error("lanes: planned burst %d on side %d never placed", i, bursts[i].side);

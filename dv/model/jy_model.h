@@ -198,6 +198,7 @@ void jy_lane_plan(const char *text);
 void jy_lane_bursts(const char *text);
 void jy_lane_sweeps(const char *text);
 int jy_lane_beat(int side);
+int jy_lane_flit_state(int side);
 int jy_lane_action(int side, int *lane, int *age, int *bit);
 int jy_lane_select(int side, int lane);
 #ifdef __cplusplus

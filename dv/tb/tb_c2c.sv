@@ -139,7 +139,8 @@ module tb;
                                "expect_credit_llcrd", "expect_cache_credits", "expect_reuse", "expect_phases",
                                "even_mix", "expect_host_reinit", "expect_no_retry", "expect_retried",
                                "expect_fec", "expect_beat_full", "ack_hold_at", "ack_hold_idles",
-                               "expect_late_reads", "expect_beats"};
+                               "expect_late_reads", "expect_beats", "expect_cut", "expect_cut_beat",
+                               "expect_cut_frames", "expect_error_flit", "expect_window"};
   string  test_name;
   string  case_name;
   int     value;
@@ -197,6 +198,15 @@ module tb;
   int     mode_after = 0;
   int     event_beat = -1;
   int     event_beat_side = 0;
+  int     event_replay = 0;
+  int     event_frames = 0;
+  int     event_owed = 0;
+  int     event_req = -1;
+  int     event_req_delay = 0;
+  bit     irq_watch = 1'b0;
+  longint irq_rise = -1;
+  int     event_init = -1;
+  int     expect_error_beat = -1;
   string  burst_plan;
   string  sweep_plan;
 
@@ -987,6 +997,52 @@ module tb;
     $display("tb: event placed at beat %0d of side %0d's flit, cycle %0d", beat, side, cycle);
   endtask
 
+  // Wait until a transmitter sends a replayed flit with more to follow, a Retry flit after some Retry.Frame flits or
+  // a flit that starts with chunks owed, as the flit monitor knows them, and then the given beat
+  task automatic wait_flit_state(input int side, input int beat);
+    int state;
+    bit found;
+    found = 1'b0;
+    for (int waited = 0; waited < 20000 && !found; waited++) begin
+      state = jy_lane_flit_state(side);
+      found = (event_replay == 0 || state[7:0] >= event_replay) && (event_frames == 0 || state[11:8] == event_frames)
+          && (event_owed == 0 || state[19:12] >= event_owed) && (beat < 0 || jy_lane_beat(side) == beat);
+      if (!found) @(posedge clk);
+    end
+    if (!found) begin
+      $error("tb: side %0d sent no flit with %0d replays to come, %0d Retry.Frame flits and %0d chunks owed before it",
+             side, event_replay, event_frames, event_owed);
+    end
+    $display("tb: event at beat %0d of side %0d's flit, cycle %0d: %0d replays to come, %0d frames, %0d chunks owed",
+             beat, side, cycle, state[7:0], state[11:8], state[19:12]);
+  endtask
+
+  // Wait for a Retry.Req of one side on the lanes, clear the correctable status and let it raise the interrupt, then
+  // wait the given number of cycles from the Retry.Req's last word, from which the device may send no Retry.Frame
+  task automatic wait_retry_req(input int side);
+    string  name;
+    longint sent;
+    name = $sformatf("lanes_req_at_%0d", side);
+    for (int waited = 0; waited < 20000 && jy_model_get(name) <= link_up_cycle; waited++) @(posedge clk);
+    sent = jy_model_get(name);
+    if (sent <= link_up_cycle) $error("tb: side %0d sent no Retry.Req in 20000 cycles", side);
+    apb_write(RegCorrStatus, '1);
+    apb_write(RegIrqEnable, 32'h2);
+    irq_watch = 1'b1;
+    while (cycle < sent + event_req_delay) @(posedge clk);
+    jy_model_set("window_at", cycle);
+    $display("tb: event %0d cycles after the Retry.Req of side %0d, which left the lanes at cycle %0d", cycle - sent, side,
+             sent);
+  endtask
+
+  // First interrupt after the correctable status was cleared
+  always @(posedge clk) begin
+    if (irq_watch && irq === 1'b1 && irq_rise < 0) begin
+      irq_rise = cycle;
+      $display("tb: interrupt at cycle %0d", cycle);
+    end
+  end
+
   // Wait for the host end's link to go down after a reset, then to come back
   task automatic wait_link_up();
     longint start;
@@ -1040,7 +1096,18 @@ module tb;
       if (cycle - start > 20000) $fatal(1, "tb: no uncorrectable error %0d cycles after %s", 20000, error_plan);
     end
     $display("tb: uncorrectable error interrupt at cycle %0d", cycle);
+    jy_model_set("device_error_at", cycle);
     jy_model_event("device_down");
+
+    // Read the beat of the device's flit after the lane tap of this cycle
+    if (flit256) begin
+      @(negedge clk);
+      $display("tb: the interrupt came at beat %0d of the device's flit", jy_lane_beat(0));
+      if (expect_error_beat >= 0 && jy_lane_beat(0) != expect_error_beat) begin
+        $error("tb: the error interrupt came at beat %0d of the device's flit, the test needs beat %0d", jy_lane_beat(0),
+               expect_error_beat);
+      end
+    end
 
     // Take the cause and ERR_INFO from the model's prediction for a rewritten message
     if (expect_from_model) begin
@@ -1322,6 +1389,13 @@ module tb;
     if ($value$plusargs("sweeps=%s", sweep_plan)) jy_lane_sweeps(sweep_plan);
     void'($value$plusargs("event_beat=%d", event_beat));
     void'($value$plusargs("event_beat_side=%d", event_beat_side));
+    void'($value$plusargs("event_replay=%d", event_replay));
+    void'($value$plusargs("event_frames=%d", event_frames));
+    void'($value$plusargs("event_owed=%d", event_owed));
+    void'($value$plusargs("event_req=%d", event_req));
+    void'($value$plusargs("event_req_delay=%d", event_req_delay));
+    void'($value$plusargs("event_init=%d", event_init));
+    void'($value$plusargs("expect_error_beat=%d", expect_error_beat));
   endtask
 
   // Test sequence
@@ -1362,6 +1436,18 @@ module tb;
       apb_write(RegAckTimerLo, ack_timer);
     end
 
+    // Place the event a given time after the host end starts data, to reach the device's first flits
+    if (event_init >= 0) begin
+      while (jy_lane_beat(1) < 0) begin
+        @(posedge clk);
+        if (cycle > LinkUpBound) $fatal(1, "tb: the host end sent no data in %0d cycles", LinkUpBound);
+      end
+      $display("tb: host end data starts at cycle %0d", cycle);
+      repeat (event_init) @(posedge clk);
+      if (event_beat >= 0) wait_beat(event_beat_side, event_beat);
+      run_event();
+    end
+
     // Wait for the link
     while (far_link_down === 1'b1 || far_link_down === 1'bx) begin
       @(posedge clk);
@@ -1375,7 +1461,9 @@ module tb;
     if (check_lanes) check_lane_registers("at bring-up");
     while (jy_model_done() == 0) begin
       if (event_name != "" && !event_fired && cycle >= link_up_cycle + event_at) begin
-        if (event_beat >= 0) wait_beat(event_beat_side, event_beat);
+        if (event_req >= 0) wait_retry_req(event_req);
+        else if (event_replay > 0 || event_frames > 0 || event_owed > 0) wait_flit_state(event_beat_side, event_beat);
+        else if (event_beat >= 0) wait_beat(event_beat_side, event_beat);
         run_event();
       end
       if (!flip_exact && flips_done < flips && cycle >= link_up_cycle + flip_at + flips_done * flip_spacing) begin

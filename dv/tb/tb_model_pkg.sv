@@ -120,6 +120,7 @@ package tb_model_pkg;
   import "DPI-C" function void jy_lane_bursts(input string text);
   import "DPI-C" function void jy_lane_sweeps(input string text);
   import "DPI-C" function int jy_lane_beat(input int side);
+  import "DPI-C" function int jy_lane_flit_state(input int side);
 
   // Lane select of a transmitter, as its deskew markers showed it
   import "DPI-C" function int jy_lane_select(input int side, input int lane);
