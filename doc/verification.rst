@@ -400,6 +400,29 @@ Plusargs
        after the far end's reset ends
    * - ``+event_beat=P``, ``+event_beat_side=S``
      - Hold the event until transmitter S sends beat P of a flit
+   * - ``+event_replay=N``, ``+event_frames=N``, ``+event_owed=N``
+     - Hold the event further until transmitter S has at least N replayed
+       flits to send, has just sent N Retry.Frame flits in a row, or owes at
+       least N chunks after its last flit, as the flit monitor knows them
+   * - ``+event_init=C``
+     - Run the event C cycles after the far end starts data at bring-up, so
+       that it meets the device's first flits
+   * - ``+event_req=S``, ``+event_req_delay=C``
+     - Run the event C cycles after transmitter S sends a Retry.Req. The
+       correctable status is cleared when the Retry.Req is seen, and the
+       first interrupt after it is reported
+   * - ``+expect_cut=MASK``, ``+expect_cut_beat=P``, ``+expect_cut_frames=N``
+     - Cover points of cut flits on the device's lanes (bit 0 a stop in a
+       replay, 1 a Retry flit, 2 INIT.Param, 3 chunks owed in the beats
+       dropped, 4 a cut flit sent again), at beat P, and for a Retry flit
+       after N Retry.Frame flits
+   * - ``+expect_error_beat=P``, ``+expect_error_flit=1``
+     - With ``error_ll_reset``, the error interrupt must come at beat P of
+       the device's flit on the lanes, and a protocol flit must be in
+       progress then
+   * - ``+expect_window=1``
+     - With ``+event_req``, the device may send no Retry.Frame from the
+       event until its link layer restarts
    * - ``+mode_after=V``
      - With ``+event=mode_ll_reset`` both ends take enable V, and the device
        takes LL_Reset
@@ -1256,6 +1279,16 @@ messages of one class per beat. A flit that carries no message or chunk must
 carry acknowledgments or credits, and the monitor fails it when its replay
 buffer had fewer than 2 free entries (4 for credits alone) before it.
 
+A flit that the end of data cuts short is kept by the monitor with the words
+it sent. After the next Retry.Ack the flit with its sequence number must repeat
+those words, and a cut flit that held a message and is never sent again fails
+the test. Note that the lane transmitter fills with Retry.Idle beats where the
+link layer offers none, and the one beat sent before the stop in
+``c2c256_cut_replay_beat1`` was such a beat. The monitor therefore counts a cut
+flit as sent again, INIT.Param or owing chunks only where the flit sent again
+proves it. An INIT.Param cut is proved by a Retry.Ack with Wr_Ptr 1 before any
+INIT.Param on the lanes.
+
 In a latency test the receive latency of a read runs from the flit's last
 lane word at the receiver. A read in beat ``m`` of an error-free flit is
 checked against 6 + ``m`` cycles plus the largest lane skew, because the
@@ -1351,6 +1384,38 @@ many offsets it covered.
        in traffic (FR1). In the degrade tests two lanes are dead from the
        start and take both spares, and a third dies 1,000 cycles after link
        up, so the link must degrade
+     - None
+   * - ``c2c256_cut_replay_beat1`` to ``c2c256_cut_replay_beat3``,
+       ``c2c256_cut_init``, ``c2c256_cut_retry_frame``,
+       ``c2c256_cut_retry_req``, ``c2c256_cut_retry_ack``,
+       ``c2c256_cut_owed_beat2``, ``c2c256_cut_owed_beat3``
+     - A retrain that stops the device's lanes in a replay, in its
+       INIT.Param, in its last Retry.Frame, Retry.Req or Retry.Ack, and in a
+       flit that owes chunks in the beats it drops (FR1). The event waits
+       until the flit monitor sees the device replay, send Retry.Frame flits
+       or owe chunks, and then for a beat. Each test fails when the lanes do
+       not show its kind of cut at its beat, and the owed-chunk tests and
+       the replay tests at beats 2 and 3 also when the flit cut is not sent
+       again. The beat before the stop in ``c2c256_cut_replay_beat1`` was a
+       Retry.Idle beat, so that test checks the stop in a replay and the
+       recovery
+     - None
+   * - ``c2c256_cut_error_beat0`` to ``c2c256_cut_error_beat3``
+     - A malformed far-end flit takes the device's link layer into error
+       with the interrupt at each beat of the device's flit on the lanes,
+       placed by the lane skew, with reads in flight, then LL_Reset. The
+       flit in progress must carry no new message in the beats sent after
+       the interrupt and no acknowledgment or credit, and no protocol flit
+       may begin after the interrupt. At beat 0 the flit begun at the error
+       carried nothing and went as Retry.Idle, so only the last rule applies
+     - None
+   * - ``c2c256_cut_window_timeout``, ``c2c256_cut_window_req``
+     - LL_Reset written a set number of cycles after the device's Retry.Req,
+       whose first copy is lost on the wire, or after the far end's
+       Retry.Req, so that the device's retry timeout, or the arrival of the
+       Retry.Req, falls as its link layer goes down. The test fails unless
+       CORR_STATUS shows the timeout, or the Retry.Req received, and the
+       device sends no Retry.Frame before its link layer restarts
      - None
    * - ``c2c256_pack_reads``, ``c2c256_pack_two_classes``
      - Far-end beats packed with four messages of one class, and of each of
