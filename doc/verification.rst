@@ -414,8 +414,9 @@ Plusargs
    * - ``+expect_cut=MASK``, ``+expect_cut_beat=P``, ``+expect_cut_frames=N``
      - Cover points of cut flits on the device's lanes (bit 0 a stop in a
        replay, 1 a Retry flit, 2 INIT.Param, 3 chunks owed in the beats
-       dropped, 4 a cut flit sent again), at beat P, and for a Retry flit
-       after N Retry.Frame flits
+       dropped, 4 a cut flit sent again, 5 a Retry.Frame run ended early in
+       a Retry.Idle, 6 a replayed flit in progress at an error), at beat P,
+       and for a Retry flit after N Retry.Frame flits
    * - ``+expect_error_beat=P``, ``+expect_error_flit=1``
      - With ``error_ll_reset``, the error interrupt must come at beat P of
        the device's flit on the lanes, and a protocol flit must be in
@@ -1408,6 +1409,13 @@ many offsets it covered.
        the interrupt and no acknowledgment or credit, and no protocol flit
        may begin after the interrupt. At beat 0 the flit begun at the error
        carried nothing and went as Retry.Idle, so only the last rule applies
+     - None
+   * - ``c2c256_cut_error_retry``, ``c2c256_cut_error_replay``
+     - As the tests above, with the malformed flit sent just after the far
+       end's Retry.Req, so that the error comes while the device sends
+       Retry.Frame flits, or 40 cycles later in its replay. The Retry.Frame
+       run must end early in a Retry.Idle, and the flit in progress must be
+       a replayed flit
      - None
    * - ``c2c256_cut_window_timeout``, ``c2c256_cut_window_req``
      - LL_Reset written a set number of cycles after the device's Retry.Req,

@@ -1378,6 +1378,8 @@ static struct {
   int64_t owed;
   int64_t recovered;
   int64_t error;
+  int64_t error_replayed;
+  int64_t frames_broken;
   unsigned recovered_beats;
   unsigned replayed_beats;
   unsigned retry_frames;
@@ -1995,12 +1997,14 @@ static void check_error_flit(int side, int64_t at) {
     return;
   }
   cuts[side].error++;
+  if (!last_protocol[side].new_flit) cuts[side].error_replayed++;
   if (last_protocol[side].new_flit && (last_protocol[side].ack || last_protocol[side].credits)) {
     model_error("lanes: side %d finished the flit in progress at its error with %u acknowledgments and %u credits in "
                 "its trailer", side, last_protocol[side].ack, last_protocol[side].credits);
   }
   for (int m = 0; m < 4; m++) {
-    if (last_protocol[side].beat_cycle[m] > at && ((last_protocol[side].header_beats >> m) & 1)) {
+    if (last_protocol[side].new_flit && last_protocol[side].beat_cycle[m] > at
+        && ((last_protocol[side].header_beats >> m) & 1)) {
       model_error("lanes: side %d placed a new message in beat %d of the flit in progress at its error, sent at cycle "
                   "%lld after the interrupt", side, m, (long long)last_protocol[side].beat_cycle[m]);
     }
@@ -2111,6 +2115,12 @@ static void lanes_flit256(int side, const uint32_t *flit, int64_t index) {
     if (!current256.kind_control) model_error("lanes: side %d flit with the Retry CRC is no control flit", side);
     control_base = F256_TRAILER;
     take_control(side, control, 1, &kinds);
+
+    /* A run of fewer than four Retry.Frame flits ends where a Retry flit in progress was finished as Retry.Idle */
+    if (frames_in_row[side] && frames_in_row[side] < 4 && ((kinds >> FK_IDLE) & 1)) {
+      cuts[side].frames_broken++;
+      model_note("lanes: side %d sends Retry.Idle after %d Retry.Frame flits", side, frames_in_row[side]);
+    }
     frames_in_row[side] = (kinds >> FK_FRAME) & 1 ? frames_in_row[side] + 1 : 0;
     if ((kinds >> FK_REQ) & 1) {
       jy_model_set(side ? "lanes_req_at_1" : "lanes_req_at_0", current256.cycle[F256_WORDS - 1]);
@@ -2321,7 +2331,8 @@ static void take_words256(int side, int64_t cycle, const svBitVecVal *words) {
 /* Cut flits: each one that held messages was sent again, and the kinds of cut that a test asks for happened */
 static int check_cuts(void) {
   static const char *const names[] = {"a flit in a replay", "a Retry flit", "INIT.Param", "a flit with chunks owed",
-                                      "a flit sent again after the restart"};
+                                      "a flit sent again after the restart", "a Retry.Frame run ended early",
+                                      "a replayed flit in progress at an error"};
   int64_t want = model_setting("expect_cut", 0);
   int64_t beat = model_setting("expect_cut_beat", -1);
   int64_t frames = model_setting("expect_cut_frames", -1);
@@ -2330,10 +2341,12 @@ static int check_cuts(void) {
     int content = 0;
     model_note("lanes: side %d cover: cut flits sent again %lld (beats %x), cuts in a replay %lld (beats %x), Retry "
                "flits cut %lld (after Retry.Frame runs %x), INIT.Param cut %lld, flits cut with chunks owed %lld (beats "
-               "%x, at most %d), flits in progress at an error %lld", side, (long long)cuts[side].recovered,
+               "%x, at most %d), flits in progress at an error %lld (%lld replayed), Retry.Frame runs ended early "
+               "%lld", side, (long long)cuts[side].recovered,
                cuts[side].recovered_beats, (long long)cuts[side].replayed, cuts[side].replayed_beats,
                (long long)cuts[side].retry, cuts[side].retry_frames, (long long)cuts[side].init,
-               (long long)cuts[side].owed, cuts[side].owed_beats, cuts[side].owed_most, (long long)cuts[side].error);
+               (long long)cuts[side].owed, cuts[side].owed_beats, cuts[side].owed_most, (long long)cuts[side].error,
+               (long long)cuts[side].error_replayed, (long long)cuts[side].frames_broken);
     for (int k = 0; cut[side].pending && k < cut[side].words; k++) content |= cut[side].sent[k] != 0;
     if (content) {
       model_error("lanes: side %d never sent again the flit cut at cycle %lld", side, (long long)cut[side].cycle);
@@ -2356,10 +2369,11 @@ static int check_cuts(void) {
   }
 
   /* The device's flits must show each kind of cut asked for, at the beat asked for */
-  for (int kind = 0; kind < 5; kind++) {
-    int64_t counts[] = {cuts[0].replayed, cuts[0].retry, cuts[0].init, cuts[0].owed, cuts[0].recovered};
+  for (int kind = 0; kind < 7; kind++) {
+    int64_t counts[] = {cuts[0].replayed,  cuts[0].retry,         cuts[0].init,          cuts[0].owed,
+                        cuts[0].recovered, cuts[0].frames_broken, cuts[0].error_replayed};
     unsigned beats[] = {cuts[0].replayed_beats, cuts[0].retry_frames, ~0u, cuts[0].owed_beats,
-                        cuts[0].recovered_beats};
+                        cuts[0].recovered_beats, ~0u, ~0u};
     int64_t place = kind == 1 ? frames : beat;
     if (!((want >> kind) & 1)) continue;
     if (counts[kind] == 0 || (place >= 0 && !((beats[kind] >> place) & 1))) {

@@ -1027,8 +1027,12 @@ module tb;
     sent = jy_model_get(name);
     if (sent <= link_up_cycle) $error("tb: side %0d sent no Retry.Req in 20000 cycles", side);
     apb_write(RegCorrStatus, '1);
-    apb_write(RegIrqEnable, 32'h2);
-    irq_watch = 1'b1;
+
+    // Leave the interrupt to the uncorrectable error where the event waits for one
+    if (event_name != "error_ll_reset" && event_name != "error_rst") begin
+      apb_write(RegIrqEnable, 32'h2);
+      irq_watch = 1'b1;
+    end
     while (cycle < sent + event_req_delay) @(posedge clk);
     jy_model_set("window_at", cycle);
     $display("tb: event %0d cycles after the Retry.Req of side %0d, which left the lanes at cycle %0d", cycle - sent, side,
