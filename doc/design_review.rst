@@ -341,6 +341,7 @@ requirements and the plan at hand.
      - Retrain and degrade at each beat position of a flit in traffic; link
        layer unit tests stopped after each beat at x16 and x8; a retrain
        that cuts a replayed flit, INIT.Param, a Retry flit and a flit that
+       owes chunks, and a degrade that cuts a replayed flit and a flit that
        owes chunks; an error at each beat, in Retry flits and in a replay;
        LL_Reset as a retry timeout or a Retry.Req falls
      - Passed in ``make test``: c2c256_retrain_beat0 to 3,
@@ -348,6 +349,7 @@ requirements and the plan at hand.
        llctl256_stop_beat, llctl256_stop_beat_x8, c2c256_cut_replay_beat1
        to 3, c2c256_cut_init, c2c256_cut_retry_frame, c2c256_cut_retry_req,
        c2c256_cut_retry_ack, c2c256_cut_owed_beat2 and 3,
+       c2c256_cut_replay_degrade, c2c256_cut_owed_degrade,
        c2c256_cut_error_beat0 to 3, c2c256_cut_error_retry,
        c2c256_cut_error_replay, c2c256_cut_window_timeout,
        c2c256_cut_window_req

@@ -1389,10 +1389,12 @@ many offsets it covered.
    * - ``c2c256_cut_replay_beat1`` to ``c2c256_cut_replay_beat3``,
        ``c2c256_cut_init``, ``c2c256_cut_retry_frame``,
        ``c2c256_cut_retry_req``, ``c2c256_cut_retry_ack``,
-       ``c2c256_cut_owed_beat2``, ``c2c256_cut_owed_beat3``
+       ``c2c256_cut_owed_beat2``, ``c2c256_cut_owed_beat3``,
+       ``c2c256_cut_replay_degrade``, ``c2c256_cut_owed_degrade``
      - A retrain that stops the device's lanes in a replay, in its
        INIT.Param, in its last Retry.Frame, Retry.Req or Retry.Ack, and in a
-       flit that owes chunks in the beats it drops (FR1). The event waits
+       flit that owes chunks in the beats it drops (FR1), and a lane dying
+       into x8 in a replay and in a flit that owes chunks. The event waits
        until the flit monitor sees the device replay, send Retry.Frame flits
        or owe chunks, and then for a beat. Each test fails when the lanes do
        not show its kind of cut at its beat, and the owed-chunk tests and
