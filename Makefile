@@ -22,8 +22,8 @@ TOP := jy_c2c
 # Shipped builds of the top level, as name:parameters
 BUILDS := default: nocache:CACHE_EN=0 nospare:SPARE_LANES=0
 
-# Further lint tops: the host-role link stack, the RAM wrappers at the sizes in use, and the FEC
-# units until the link stack takes them in
+# Further lint tops: the host-role link stack, the RAM wrappers at the sizes in use, the FEC
+# units until the link stack takes them in, and the AES and GHASH units until link encryption does
 EXTRA_TOPS := \
   host:jy_c2c_link:Role=jy_pkg::ROLE_HOST \
   ram_replay:jy_ram_1p:Depth=256,Width=528 \
@@ -31,7 +31,9 @@ EXTRA_TOPS := \
   ram_data_bank:jy_ram_1r1w:Depth=32,Width=640 \
   ram_header:jy_ram_1r1w:Depth=128,Width=64 \
   fec_tx:jy_fec_tx \
-  fec_rx:jy_fec_rx
+  fec_rx:jy_fec_rx \
+  aes:jy_aes \
+  ghash:jy_ghash
 
 # Layout build sizes
 LAYOUT_PARAMS := LLRB_DEPTH=64 MEM_TRACKERS=32 CACHE_TRACKERS=32
