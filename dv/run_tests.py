@@ -17,7 +17,7 @@ FIGURE_RE = re.compile(r"measure: (.*: (?:PASS|FAIL))$")
 
 
 class Test:
-    def __init__(self, name, filelist, top, seed, plusargs, c_files, line):
+    def __init__(self, name, filelist, top, seed, plusargs, c_files, line, libraries=()):
         self.name = name
         self.filelist = filelist
         self.top = top
@@ -25,6 +25,7 @@ class Test:
         self.plusargs = plusargs
         self.c_files = c_files
         self.line = line
+        self.libraries = list(libraries)
 
 
 def read_tests(path):
@@ -46,17 +47,20 @@ def read_tests(path):
         # Pass the seed to the testbench too, which seeds its own random streams from it
         plusargs = [f"+seed={seed}"]
         c_files = []
+        libraries = []
         for word in words[4:]:
             if word.startswith("+"):
                 plusargs.append(word)
             elif word.startswith("c:"):
                 c_files.append(word[2:])
+            elif word.startswith("l:"):
+                libraries.append(word[2:])
             else:
-                problems.append(f"{where}: '{word}' is neither +plusarg nor c:file")
+                problems.append(f"{where}: '{word}' is neither +plusarg, c:file nor l:library")
         if name in names:
             problems.append(f"{where}: test '{name}' is listed twice")
         names.add(name)
-        tests.append(Test(name, filelist, top, seed, plusargs, c_files, number))
+        tests.append(Test(name, filelist, top, seed, plusargs, c_files, number, libraries))
     return tests, problems
 
 
@@ -73,6 +77,17 @@ def read_known_issues(path):
     return known
 
 
+def shared_library(name):
+    """Path of a system shared library without its .so, as -sv_lib of IEEE 1800 Annex J takes it."""
+    compiler = os.environ.get("CC", "gcc")
+    try:
+        found = subprocess.run([compiler, f"-print-file-name=lib{name}.so"], capture_output=True,
+                               text=True, check=False).stdout.strip()
+    except OSError:
+        return None
+    return found[:-len(".so")] if os.path.isabs(found) and os.path.isfile(found) else None
+
+
 def run_test(test, args, root):
     work = args.build / test.name
     work.mkdir(parents=True, exist_ok=True)
@@ -87,13 +102,19 @@ def run_test(test, args, root):
     if missing:
         log_path.write_text("missing file: " + ", ".join(missing) + "\n")
         return "FAIL", "missing " + ", ".join(missing), 0.0
+    libraries = [shared_library(name) for name in test.libraries]
+    if None in libraries:
+        absent = [name for name, path in zip(test.libraries, libraries) if path is None]
+        log_path.write_text("missing library: " + ", ".join(absent) + "\n")
+        return "FAIL", "missing library " + ", ".join(absent), 0.0
 
     fields = {
         "filelist": shlex.quote(str(root / test.filelist)),
         "top": shlex.quote(test.top),
         "seed": test.seed,
         "plusargs": " ".join(shlex.quote(arg) for arg in test.plusargs),
-        "cfiles": " ".join(shlex.quote(str(root / path)) for path in test.c_files),
+        "cfiles": " ".join([shlex.quote(str(root / path)) for path in test.c_files]
+                           + [f"-sv_lib {shlex.quote(path)}" for path in libraries]),
         "work": shlex.quote(str(work)),
     }
     command = args.sim_cmd.format(**fields)

@@ -106,6 +106,9 @@ def compile_build(build, args, root):
         "-j", "1",
         "-MAKEFLAGS", f"OPT_FAST={level} OPT_GLOBAL={level} OPT_SLOW=-O0",
     ] + [str(root / path) for path in c_files]
+    libraries = sorted({name for test in build.tests for name in test.libraries})
+    if libraries:
+        command += ["-LDFLAGS", " ".join(f"-l{name}" for name in libraries)]
     env = dict(os.environ, JY_ROOT=str(root))
     status, elapsed = run_command(command, work, work / "build.log", args.build_timeout, env)
     if status is None:
