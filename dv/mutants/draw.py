@@ -10,7 +10,7 @@ import tempfile
 from dataclasses import dataclass
 from pathlib import Path
 
-UNIT_FOLDERS = ["rtl/phy", "rtl/link", "rtl/track", "rtl/csr"]
+UNIT_FOLDERS = ["rtl/phy", "rtl/link", "rtl/track", "rtl/csr", "rtl/ide"]
 # The replay buffer is exercised only by the link-layer scenarios that corrupt flits
 PREFERRED_TESTS = {"llr": "llctl_crc_on_ack", "fec_tx": "fec_seal_s1", "fec_rx": "fec_single_s1"}
 # Files that only the 256-byte flit mode runs, checked by that mode's unit tests
