@@ -104,7 +104,6 @@ package jy_crypto_pkg;
     logic [BlockWidth-1:0] a;
     logic [BlockWidth-1:0] b;
     logic [2*BlockWidth-2:0] product;
-    logic [BlockWidth-1:0] terms;
     logic [BlockWidth-2:0] high;
     logic [BlockWidth+5:0] folded;
     logic [5:0] over;
@@ -117,12 +116,10 @@ package jy_crypto_pkg;
       b[i] = y[BlockWidth-1-i];
     end
 
-    // Multiply without carries, one parity tree per product bit
-    for (int k = 0; k < 2 * BlockWidth - 1; k++) begin
-      for (int i = 0; i < BlockWidth; i++) begin
-        terms[i] = (k - i >= 0 && k - i < BlockWidth) ? (a[i] & b[k-i]) : 1'b0;
-      end
-      product[k] = ^terms;
+    // Multiply without carries
+    product = '0;
+    for (int i = 0; i < BlockWidth; i++) begin
+      if (a[i]) product = product ^ ((2 * BlockWidth - 1)'(b) << i);
     end
 
     // Fold the high half twice
