@@ -159,7 +159,8 @@ module tb_crypto;
       if (aes_expected.size() == 0) begin
         `TB_ERROR(("cycle %0d: AES output with nothing in flight", cycle))
       end else begin
-        aes_expect_t head = aes_expected.pop_front();
+        aes_expect_t head;
+        head = aes_expected.pop_front();
         if (cycle - head.cycle != AesLatency) begin
           `TB_ERROR(
             ("cycle %0d: AES latency %0d, expected %0d", cycle, cycle - head.cycle, AesLatency))
@@ -182,7 +183,8 @@ module tb_crypto;
       if (mac_expected.size() == 0) begin
         `TB_ERROR(("cycle %0d: MAC with no epoch closed", cycle))
       end else begin
-        mac_expect_t head = mac_expected.pop_front();
+        mac_expect_t head;
+        head = mac_expected.pop_front();
         if (cycle - head.cycle != GhashLatency) begin
           `TB_ERROR(
             ("cycle %0d: MAC latency %0d, expected %0d", cycle, cycle - head.cycle, GhashLatency))
