@@ -247,6 +247,8 @@ module tb_crypto;
     end
   end
 
+  // Tasks drive the inputs with blocking writes after the falling edge, because Verilator dropped
+  // some of their nonblocking writes here
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(negedge clk);
   endtask
@@ -255,6 +257,12 @@ module tb_crypto;
     block_t block;
     for (int w = 0; w < BlockWidth / 32; w++) block[32*w+:32] = $urandom();
     return block;
+  endfunction
+
+  function automatic block_t [Blocks-1:0] random_group();
+    block_t [Blocks-1:0] group;
+    for (int b = 0; b < Blocks; b++) group[b] = random_block();
+    return group;
   endfunction
 
   function automatic key_t random_key();
@@ -294,16 +302,18 @@ module tb_crypto;
     int unsigned groups = (blocks.size() + Blocks - 1) / Blocks;
     aes_results.delete();
     for (int g = 0; g < int'(groups); g++) begin
-      aes_valid <= 1'b1;
-      aes_tag   <= TagWidth'(g);
+      block_t [Blocks-1:0] group = random_group();
       for (int b = 0; b < Blocks; b++) begin
-        aes_in[b] <= (Blocks * g + b < blocks.size()) ? blocks[Blocks*g+b] : random_block();
+        if (Blocks * g + b < blocks.size()) group[b] = blocks[Blocks*g+b];
       end
+      aes_valid = 1'b1;
+      aes_tag   = TagWidth'(g);
+      aes_in    = group;
       @(negedge clk);
-      aes_valid <= 1'b0;
+      aes_valid = 1'b0;
       if ($urandom_range(0, 3) == 0) wait_cycles($urandom_range(1, 3));
     end
-    aes_valid <= 1'b0;
+    aes_valid = 1'b0;
     while (aes_expected.size() > 0) @(negedge clk);
     results.delete();
     for (int i = 0; i < blocks.size(); i++)
@@ -312,11 +322,10 @@ module tb_crypto;
 
   // Load H and its powers from the reference multiply
   task automatic ghash_load_h(block_t h);
-    block_t power = h;
-    for (int k = 0; k < Blocks; k++) begin
-      h_powers[k] <= power;
-      if (k + 1 < Blocks) jy_crypto_gf128_mul(power, h, power);
-    end
+    block_t [Blocks-1:0] powers;
+    powers[0] = h;
+    for (int k = 1; k < Blocks; k++) jy_crypto_gf128_mul(powers[k-1], h, powers[k]);
+    h_powers = powers;
   endtask
 
   // Hash blocks as one epoch in groups of random size, the last one closing it with the mask. A
@@ -325,34 +334,35 @@ module tb_crypto;
   task automatic ghash_epoch(input block_t blocks[$], input logic [MacWidth-1:0] mask,
                              input bit full_groups, input int clear_at = -1);
     int unsigned index = 0;
-    int group = 0;
+    int number = 0;
     while (index < blocks.size()) begin
+      block_t [Blocks-1:0] group = random_group();
       int unsigned left_over = blocks.size() - index;
       int unsigned count = full_groups ? Blocks : $urandom_range(1, Blocks);
       if (count > left_over) count = left_over;
-      ghash_valid <= 1'b1;
-      ghash_start <= (index == 0);
-      ghash_last  <= (index + count == blocks.size());
-      ghash_count <= CountWidth'(count);
-      ghash_mask  <= mask;
-      ghash_clear <= (group == clear_at);
-      for (int b = 0; b < Blocks; b++)
-      ghash_in[b] <= (b < count) ? blocks[index+b] : random_block();
+      ghash_valid = 1'b1;
+      ghash_start = (index == 0);
+      ghash_last  = (index + count == blocks.size());
+      ghash_count = CountWidth'(count);
+      ghash_mask  = mask;
+      ghash_clear = (number == clear_at);
+      for (int b = 0; b < int'(count); b++) group[b] = blocks[index+b];
+      ghash_in = group;
       index += count;
       @(negedge clk);
-      ghash_valid <= 1'b0;
-      ghash_start <= 1'($urandom());
-      ghash_last  <= 1'($urandom());
-      ghash_clear <= 1'b0;
-      if (group == clear_at) return;
-      group++;
+      ghash_valid = 1'b0;
+      ghash_start = 1'($urandom());
+      ghash_last  = 1'($urandom());
+      ghash_clear = 1'b0;
+      if (number == clear_at) return;
+      number++;
       if ($urandom_range(0, 3) == 0) wait_cycles($urandom_range(1, 2));
     end
-    if (group == clear_at) begin
+    if (number == clear_at) begin
       wait_cycles($urandom_range(0, GhashLatency));
-      ghash_clear <= 1'b1;
+      ghash_clear = 1'b1;
       @(negedge clk);
-      ghash_clear <= 1'b0;
+      ghash_clear = 1'b0;
     end
   endtask
 
@@ -392,7 +402,7 @@ module tb_crypto;
 
     // Pre-counter block, hashed when the IV is not 96 bits
     if (iv_bytes == 12) begin
-      pre_counter = {vector_block(iv, 0, 12) [BlockWidth-1:32], 32'd1};
+      pre_counter = vector_block(iv, 0, 12) | block_t'(1);
     end else begin
       blocks.delete();
       for (int i = 0; i < int'((iv_bytes + 15) / 16); i++)
@@ -450,7 +460,13 @@ module tb_crypto;
     logic [MacWidth-1:0] tag;
     gcm_run(key, iv, iv_bytes, aad, aad_bytes, plain, plain_bytes, h, cipher, ghash_value, tag);
     if (h != h_expected) `TB_ERROR(("GCM test case %0d: H %h, expected %h", number, h, h_expected))
-    if (cipher != cipher_expected) `TB_ERROR(("GCM test case %0d: ciphertext differs", number))
+    if (cipher != cipher_expected) begin
+      `TB_ERROR(("GCM test case %0d: ciphertext differs", number))
+      for (int i = 0; i < int'((plain_bytes + 15) / 16); i++) begin
+        $display("  block %0d: seen %h expected %h", i, vector_block(cipher, i, plain_bytes),
+                 vector_block(cipher_expected, i, plain_bytes));
+      end
+    end
     if (ghash_value != ghash_expected) begin
       `TB_ERROR(("GCM test case %0d: GHASH %h, expected %h", number, ghash_value, ghash_expected))
     end
@@ -550,22 +566,22 @@ module tb_crypto;
       int unsigned clear_at = ($urandom_range(0, 4) == 0) ? $urandom_range(0, groups) : groups + 1;
       aes_load_key(random_key());
       for (int g = 0; g < int'(groups); g++) begin
-        aes_valid <= 1'b1;
-        aes_tag   <= TagWidth'($urandom());
-        for (int b = 0; b < Blocks; b++) aes_in[b] <= random_block();
-        aes_clear <= (g == int'(clear_at));
+        aes_valid = 1'b1;
+        aes_tag = TagWidth'($urandom());
+        aes_in = random_group();
+        aes_clear = (g == int'(clear_at));
         clears += (g == int'(clear_at));
         @(negedge clk);
-        aes_valid <= 1'b0;
-        aes_clear <= 1'b0;
+        aes_valid = 1'b0;
+        aes_clear = 1'b0;
         if ($urandom_range(0, 99) < gap_percent) wait_cycles($urandom_range(1, 4));
       end
       if (clear_at == groups) begin
         wait_cycles($urandom_range(0, AesLatency));
-        aes_clear <= 1'b1;
+        aes_clear = 1'b1;
         clears++;
         @(negedge clk);
-        aes_clear <= 1'b0;
+        aes_clear = 1'b0;
       end
       while (aes_expected.size() > 0) @(negedge clk);
     end
@@ -603,24 +619,24 @@ module tb_crypto;
     fork
       begin
         for (int g = 0; g < 12; g++) begin
-          aes_valid <= 1'b1;
-          aes_tag   <= TagWidth'(g);
-          for (int b = 0; b < Blocks; b++) aes_in[b] <= random_block();
+          aes_valid = 1'b1;
+          aes_tag = TagWidth'(g);
+          aes_in = random_group();
           @(negedge clk);
         end
-        aes_valid <= 1'b0;
+        aes_valid = 1'b0;
       end
       ghash_epoch(blocks, '0, 1'b1);
       begin
         wait_cycles($urandom_range(3, 8));
-        rst_n <= 1'b0;
+        rst_n = 1'b0;
         resets++;
         wait_cycles($urandom_range(1, 3));
       end
     join
-    rst_n <= 1'b1;
-    aes_valid <= 1'b0;
-    ghash_valid <= 1'b0;
+    rst_n = 1'b1;
+    aes_valid = 1'b0;
+    ghash_valid = 1'b0;
     wait_cycles(AesLatency + 2);
     if (aes_expected.size() != 0 || mac_expected.size() != 0) begin
       `TB_ERROR(("reset left work in flight"))
@@ -628,17 +644,17 @@ module tb_crypto;
 
     // Traffic in the first cycle out of reset
     @(negedge clk);
-    rst_n <= 1'b0;
+    rst_n = 1'b0;
     @(negedge clk);
-    rst_n <= 1'b1;
-    aes_valid <= 1'b1;
-    aes_tag <= '1;
-    for (int b = 0; b < Blocks; b++) aes_in[b] <= random_block();
+    rst_n = 1'b1;
+    aes_valid = 1'b1;
+    aes_tag = '1;
+    aes_in = random_group();
     blocks = '{random_block(), random_block()};
     fork
       begin
         @(negedge clk);
-        aes_valid <= 1'b0;
+        aes_valid = 1'b0;
       end
       ghash_epoch(blocks, MacWidth'(random_block()), 1'b1);
     join
@@ -660,7 +676,7 @@ module tb_crypto;
     $display("reference: plain GHASH matches the library's AES-256-GCM tag in 40 random cases");
 
     wait_cycles(3);
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     wait_cycles(2);
 
     check_fips197();
