@@ -99,6 +99,14 @@ Units
    * - ``jy_rst_ctrl``
      - Sequencing of ``por_rst_ni`` and ``rst_ni``
      - :ref:`errors-and-resets`
+   * - ``jy_aes``
+     - AES-256 pipeline of one round per stage, four blocks a cycle, for link
+       encryption (not yet instantiated)
+     - :ref:`ide-crypto`
+   * - ``jy_ghash``
+     - GHASH of four blocks a cycle and the truncated tag, for link
+       encryption (not yet instantiated)
+     - :ref:`ide-crypto`
 
 Clocking
 --------
@@ -183,6 +191,7 @@ Contents
    flit
    flit256
    link_layer
+   ide_crypto
    phy
    trackers
    errors_resets
