@@ -22,13 +22,16 @@ once, across any number of replays and retrains.
 Status
 ------
 
-The RTL of this feature is not built yet, and its registers are not part of
+The feature is not built yet, and its registers are not part of
 :ref:`register-map` until it is. This chapter, the rumur model of its epoch,
 IDE.MAC and key-switch rules (``model/ide.m``, run by ``make model``) and the
-list of planned tests exist. The key unit, the transmit and receive control
-(``jy_ide_key``, ``jy_ide_tx`` and ``jy_ide_rx``), the changes to the link
-layer, packer and CSR units, and the C host end's encryption are not written,
-and none of the planned tests runs yet.
+list of planned tests exist. The AES-256 pipeline and the GHASH accumulator
+(``jy_aes`` and ``jy_ghash``, :ref:`ide-crypto`) are written and pass their
+unit tests, but ``jy_c2c`` does not instantiate them yet. The key unit, the
+transmit and receive control (``jy_ide_key``, ``jy_ide_tx`` and
+``jy_ide_rx``), the changes to the link layer, packer and CSR units, and the C
+host end's encryption are not written, and none of the planned top-level tests
+runs yet.
 
 Standards used
 --------------
