@@ -46,6 +46,28 @@ check retry_safety "$build/retry_safety.m"
 sed 's/^  GRANTS: 1;/  GRANTS: 0;/' "$here/retry.m" > "$build/retry_liveness.m"
 check retry_liveness "$build/retry_liveness.m"
 
+# Derive a configuration of the 256-byte flit model, failing when a substitution misses
+derive() {
+  local name=$1 lines=$2 expr=$3 changed
+  sed "$expr" "$here/retry256.m" > "$build/$name.m"
+  changed=$(diff "$here/retry256.m" "$build/$name.m" | grep -c '^>')
+  if [ "$changed" -ne "$lines" ]; then
+    echo "model $name: FAIL (configuration changed $changed lines, expected $lines)"
+    status=1
+    return 1
+  fi
+}
+
+# Run the 256-byte flit model with messages and a retrain, with two faults and no retrain, and
+# with credit returns alone, which fill the replay buffer, after a fault and after a retrain
+check retry256_retrain "$here/retry256.m"
+derive retry256_faults 2 's/^  FAULTS: 1;/  FAULTS: 2;/; s/^  RETRAINS: 1;/  RETRAINS: 0;/' &&
+  check retry256_faults "$build/retry256_faults.m"
+derive retry256_returns 3 's/^  NMSG: 1;/  NMSG: 0;/; s/^  GRANTS: 0;/  GRANTS: 3;/; s/^  RETRAINS: 1;/  RETRAINS: 0;/' &&
+  check retry256_returns "$build/retry256_returns.m"
+derive retry256_returns_retrain 3 's/^  NMSG: 1;/  NMSG: 0;/; s/^  GRANTS: 0;/  GRANTS: 3;/; s/^  FAULTS: 1;/  FAULTS: 0;/' &&
+  check retry256_returns_retrain "$build/retry256_returns_retrain.m"
+
 check snoop "$here/snoop.m"
 check snoop_pipe "$here/snoop_pipe.m"
 
