@@ -304,8 +304,10 @@ module tb_llctl256
   int unsigned return_only = 0;
   int unsigned wrap_acks = 0;
   int unsigned held_restarts = 0;
+  int unsigned owed_finishes = 0;
   always @(posedge clk) begin
     if (rst_n) begin
+      if (end_a.u_llctl.step_finish && !end_a.owed_zero) owed_finishes++;
       if (end_a.u_llr.restart_d && !end_a.u_llr.restart_q) held_restarts++;
       if (end_b.u_llr.restart_d && !end_b.u_llr.restart_q) held_restarts++;
       if (end_a.u_llctl.step_finish) finish_beats[end_a.u_llctl.next_beat_q]++;
@@ -331,12 +333,14 @@ module tb_llctl256
 
   // Stop the stream at a given beat position of end a, then retrain
   int unsigned retrains = 0;
-  task automatic retrain_at(int unsigned position, tx_source_e source);
+  int unsigned owed_stops = 0;
+  task automatic retrain_at(int unsigned position, tx_source_e source, bit owed = 1'b0);
     wait (end_a.u_llctl.flit_open_q && end_a.u_llctl.flit_source_q == source &&
           (source != SRC_PROTOCOL || end_a.u_llctl.flit_content_q));
     @(posedge clk);
     #0.1;
-    while (!(take[0][2] && take_beat[0] == BeatIndexWidth'(position))) begin
+    while (!(take[0][2] && take_beat[0] == BeatIndexWidth'(position) &&
+             (!owed || end_a.tx_owed.size() > SlotsPerBeat))) begin
       @(posedge clk);
       #0.1;
     end
@@ -362,6 +366,21 @@ module tb_llctl256
         wait (end_a.u_llctl.ll_active_o && end_a.u_llr.normal_o && end_b.u_llr.normal_o);
       end
     end
+    // Stop the stream with more chunks owed than the stopped beat holds, so that the finished
+    // beats must carry them, and retry until a finished beat did
+    if (scenario == "stop_owed") begin
+      for (int unsigned position = 0; position < Beats - 1; position++) begin
+        int unsigned finishes_before;
+        finishes_before = owed_finishes;
+        for (int tries = 0; tries < 20 && owed_finishes == finishes_before; tries++) begin
+          repeat (300 + 97 * position) @(posedge clk);
+          retrain_at(position, SRC_PROTOCOL, 1'b1);
+          wait (end_a.u_llctl.ll_active_o && end_a.u_llr.normal_o && end_b.u_llr.normal_o);
+        end
+        if (owed_finishes != finishes_before) owed_stops++;
+      end
+    end
+
     // Retrain in the middle of a replayed flit, early in the replay, so that the Retry.Req after
     // the retrain meets the rest of the replay
     if (scenario == "replay_retrain") begin
@@ -461,7 +480,8 @@ module tb_llctl256
 
     wait_cycles = 0;
     while (!(end_a.done() && end_b.done() && all_received() &&
-             (scenario != "stop_beat" || retrains == Beats)) && wait_cycles < WatchdogCycles) begin
+             (scenario != "stop_beat" || retrains == Beats) &&
+             (scenario != "stop_owed" || owed_stops == Beats - 1)) && wait_cycles < WatchdogCycles) begin
       @(negedge clk);
       wait_cycles++;
       if (wait_cycles % 5000 == 0) begin
@@ -508,6 +528,7 @@ module tb_llctl256
     $display("tb_llctl256: a sent %0d flits of returns only, %0d from the reserve, %0d Retry.Idle with returns owed",
              return_only, reserve_returns, idle_with_returns);
     $display("tb_llctl256: %0d Retry.Req held until the replayed flit was out", held_restarts);
+    $display("tb_llctl256: %0d stops, %0d finished beats with chunks owed", retrains, owed_finishes);
     failures += end_a.errors + end_b.errors + end_a.uncorr_seen + end_b.uncorr_seen + seal_errors;
     if (!end_a.u_llctl.ll_active_o || !end_b.u_llctl.ll_active_o) begin
       failures++;
@@ -518,7 +539,7 @@ module tb_llctl256
       $error("tb_llctl256: acknowledgments not flushed (%0d, %0d)", end_a.u_llr.unacked_q,
              end_b.u_llr.unacked_q);
     end
-    if (!(scenario inside {"stop_beat", "lost_req", "replay_retrain"}) &&
+    if (!(scenario inside {"stop_beat", "stop_owed", "lost_req", "replay_retrain"}) &&
         (end_a.retry_reqs_rcvd != end_b.retry_reqs || end_b.retry_reqs_rcvd != end_a.retry_reqs)) begin
       failures++;
       $error("tb_llctl256: Retry.Req received %0d and %0d, sent by the far end %0d and %0d",
@@ -557,6 +578,11 @@ module tb_llctl256
           $error("tb_llctl256: beat %0d never finished without a take", m);
         end
       end
+    end
+    if (scenario == "stop_owed" && owed_stops != Beats - 1) begin
+      failures++;
+      $error("tb_llctl256: %0d of %0d stop positions finished beats with chunks owed", owed_stops,
+             Beats - 1);
     end
     if (scenario == "replay_retrain" && held_restarts == 0) begin
       failures++;
