@@ -253,11 +253,14 @@ flit is sent in this mode, because every protocol flit's trailer carries what
 an LLCRD would.
 
 The packer places a message in a beat only under the replay buffer thresholds
-of the 528-bit mode, with free entries counted in flits and the flit in
-progress counted as written. A chunk that finishes an owed message needs 2 free
+of the 528-bit mode, with free entries counted in flits. The free count is
+W + 1 less the unacknowledged flits, so it leaves out the flit in progress,
+which is committed only at its last beat, and every threshold counts that flit
+as one of its entries. A chunk that finishes an owed message needs 2 free
 entries (the empty one and the flit in progress), a message without a data
 header 4, and a message with a data header 5, because a flit can leave at most
-10 chunks owed and the next flit carries them all.
+10 chunks owed and the next flit carries them all. The test for a flit of
+returns alone is made at its last beat against the same count.
 
 Packing
 ~~~~~~~
@@ -284,6 +287,14 @@ carry the next chunk, so a beat of empty slots would make the flit malformed.
 The Retry.Req after the retrain replays the flit. The receiver drops a partial
 flit that has not reached the check, and finishes releasing every flit that
 has.
+
+A replayed flit that the stream stops counts as replayed, and the Retry.Req
+after the retrain restarts the replay. A Retry flit that the stream stops
+counts as sent when its last beat is built before the PHY is seen down, and
+otherwise counts as a Retry.Frame of the sequence that starts again after the
+retrain. Either serves, because the retrain puts both receivers into the
+request state. A Retry.Req that was lost is sent again, and a replay that a
+lost Retry.Ack started is restarted by the far end's Retry.Req.
 
 A flit in which the link layer goes down or into error is finished on the
 lanes as well. Its remaining beats carry the chunks still owed and no new
@@ -931,6 +942,16 @@ A replay reads the rows in order, from row ``4·Echo_Eseq`` to the last row of
 the newest flit, one row for each take with one row read ahead. A Retry.Req
 that arrives from the cycle in which the first row of a replayed flit is taken
 is acted on once the flit's last row has been taken, so the flit is never cut.
+The far end can accept that flit. A second Retry.Req, sent on a timeout while
+the first Retry.Ack was still on its way, reaches this end during the replay
+that the first Retry.Ack started, and that Retry.Ack has already returned the
+far end to normal. The CRC and the check bytes are formed again on replay, so
+a flit made of the rows of two entries would pass the check.
+
+A Retry.Req accepted in the middle of a protocol flit does not stop the flit.
+The flit is finished and committed under the usual rules, the Retry flits
+begin at the next flit boundary, and the replay runs to the write pointer of
+that time, so it includes the flit.
 
 Stopped stream
 ~~~~~~~~~~~~~~

@@ -762,6 +762,11 @@ besides the checks of ``tb_llctl``.
      - The stream stops and retrains once after each beat position of a
        protocol flit that carries messages, and the flit is finished without
        takes.
+   * - ``llctl256_stop_owed``
+     - The stream stops after beats 0, 1 and 2 of a protocol flit with more
+       chunks owed than the stopped beat holds, so that the beats finished
+       without takes carry owed chunks. A stop is repeated until one of its
+       finished beats did.
    * - ``llctl256_replay_retrain``
      - The stream stops after beat 1 of a replayed flit early in a replay. The
        Retry.Req after the retrain meets the rest of the replay and must wait

@@ -99,6 +99,137 @@ the retrain it asks for are covered by the unit tests ``llctl_reinit`` and
 ``llctl_retrain`` only. ``llctl_reinit`` checks that Num_Phy_Reinit is 0 again once
 the Retry.Ack after the retrain has arrived.
 
+Retry model of 256-byte flits
+-----------------------------
+
+``model/retry256.m`` contains both ends of the link in the 256-byte flit mode.
+It keeps the receiver and the Retry handshake of the retry model and builds
+every retryable flit beat by beat, one row of the replay buffer per beat. A
+protocol flit is begun at a flit boundary when the link layer is active and no
+Retry flit or replay waits. In each beat the packer places the owed chunk, or
+else a header with 4 free entries, a data header with 5, or nothing. The flit
+decides its kind at its last beat. With a message or a chunk, or with returns
+due and room in the LLCRD reserve (2 free entries with acknowledgments, 4 for
+credits alone), it takes every acknowledgment owed and the pending credit into
+its trailer, is committed and is offered. Otherwise it is a Retry.Idle, its
+rows are not committed and nothing is offered. A data header owes one chunk,
+which the next beat carries, so a data header in the last beat owes its chunk
+to the next flit. A replay reads the rows of an entry in order, and a
+Retry.Req that arrives during a replayed flit takes effect after its last row.
+
+The link goes down in the middle of a flit with a retrain. Each transmitter
+finishes the flit it has begun with the packer's usual rules, commits it if it
+is retryable and does not offer it, every flit in flight is lost, and both
+receivers enter the request state. A retrain happens only while a flit is in
+progress at either end. Retry flits (a Retry.Frame with its Retry.Req or
+Retry.Ack) and INIT.Param are sent whole in one step, so a Retry flit that a
+retrain cuts is the same as one sent and lost, or one not yet begun. A fault
+turns a flit in flight into a CRC error, Retry flits included, or puts a
+corrupted Retry.Idle into an idle gap.
+
+.. list-table:: 256-byte flit retry model sizes
+   :header-rows: 1
+
+   * - Parameter
+     - Model
+     - Design
+   * - Wrap value W (entries W + 1)
+     - 4 (5)
+     - 63 (64)
+   * - Rows per flit
+     - 2
+     - 4
+   * - Messages or chunks per beat
+     - 1
+     - up to 8 messages, or 4 chunks (half in the last beat)
+   * - Retry.Frame flits F
+     - 1
+     - 4
+   * - Free entries for a chunk, a header, a data header, returns with
+       acknowledgments and credits alone
+     - 2, 4, 5, 2, 4
+     - 2, 4, 5, 2, 4
+   * - Returns due
+     - 2 acknowledgments or any credit
+     - Ack Force Threshold 0x10, or more than one acknowledgment or any credit
+       for the flush time 0x20
+   * - Messages per direction
+     - 1 or 0
+     - unbounded
+   * - Credit returns per end besides the message (initial grant)
+     - 0 or 3
+     - per class
+   * - Faults, retrains
+     - up to 2, up to 1
+     - unbounded
+   * - Flits in flight per direction
+     - 3
+     - wire and pipeline
+
+Four sizes are run, because larger ones did not finish on the loaded build
+machine: a run with the retrain and two faults stopped unfinished after 250 s,
+and one with a message, a credit grant of 2 and one fault after 200 s. The file
+holds the first size, and ``model/run.sh`` derives the others.
+
+.. list-table:: 256-byte flit retry model runs
+   :header-rows: 1
+
+   * - Run
+     - Messages
+     - Credit grant
+     - Faults
+     - Retrains
+   * - ``retry256_retrain``
+     - 1
+     - 0
+     - 1
+     - 1
+   * - ``retry256_faults``
+     - 1
+     - 0
+     - 2
+     - 0
+   * - ``retry256_returns``
+     - 0
+     - 3
+     - 1
+     - 0
+   * - ``retry256_returns_retrain``
+     - 0
+     - 3
+     - 0
+     - 1
+
+The two runs without messages fill the replay buffer with flits of returns
+alone. Each row carries the sequence number of its entry as a checker field.
+The model checks:
+
+* every message is delivered exactly once and in order, and every owed chunk
+  comes in the next beat (an owed chunk missing or a chunk with nothing owed is
+  an assertion),
+* every row of an accepted flit has the sequence number that the receiver
+  expects, so no accepted flit is made of the rows of two entries,
+* no row is written and no flit committed over an entry that holds an
+  unacknowledged flit, and at most W flits are unacknowledged,
+* no acknowledgment frees more entries than are in use,
+* nothing is accepted before INIT.Param, and a second INIT.Param is never seen,
+* a Retry.Req always lies in the unacknowledged range, and no replayed flit
+  that was acknowledged already is accepted,
+* no reachable state is stuck before every message is delivered and every
+  return that is due has been sent.
+
+The model leaves out the following:
+
+* Retry.Idle after initialization as a flit on the wire, except as a corrupted
+  flit, and protocol flits begun with nothing that they could carry, because
+  an idle link sends Retry.Idle,
+* slot packing and the beat limits (a data message owes exactly one chunk),
+* Num_Retry, Num_Phy_Reinit, the reinitialization limit and the Wr_Ptr and
+  Num_Free_Buf fields of the Retry.Ack,
+* the link layer going down or into error in the middle of a flit,
+* the liveness property, whose pass in rumur did not finish within five
+  minutes even for the smallest run on the loaded build machine.
+
 Snoop-conflict model
 --------------------
 
@@ -233,7 +364,8 @@ its limit on a busy machine.
 Results
 -------
 
-Measured by ``make model`` on the build machine (8 cores):
+Measured by ``make model`` on the build machine (8 cores) on the current tree,
+while other jobs kept the load average between 20 and 30:
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -247,29 +379,50 @@ Measured by ``make model`` on the build machine (8 cores):
      - invariants, assertions, deadlock
      - 20,552,741
      - 61,645,569
-     - 59 s
+     - 214 s
    * - ``retry_liveness`` (``retry.m`` with no credit grant)
      - as above plus liveness
      - 461,213
      - 1,257,426
      - 4 s
+   * - ``retry256_retrain`` (``retry256.m``)
+     - invariants, assertions, deadlock
+     - 1,353,209
+     - 6,724,378
+     - 15 s
+   * - ``retry256_faults``
+     - invariants, assertions, deadlock
+     - 481,108
+     - 2,381,837
+     - 3 s
+   * - ``retry256_returns``
+     - invariants, assertions, deadlock
+     - 169,574
+     - 1,020,260
+     - 5 s
+   * - ``retry256_returns_retrain``
+     - invariants, assertions, deadlock
+     - 458,898
+     - 2,686,450
+     - 3 s
    * - ``snoop`` (``snoop.m``)
      - invariants, assertions, deadlock
      - 1,021,921
      - 3,032,861
-     - 12 s
+     - 31 s
    * - ``snoop_pipe`` (``snoop_pipe.m``)
      - invariants, assertions, liveness
      - 598,061
      - 3,777,863
-     - 25 s
+     - 46 s
 
-The whole run took about 100 s before ``snoop_pipe`` was added. The ``snoop_pipe``
-time was measured in a run on a busy machine, in which ``retry_safety`` took 223 s,
-``retry_liveness`` 8 s and ``snoop`` 17 s, so ``retry_safety`` is the run that comes
-closest to the 300 s limit. The liveness property is checked on the smaller
-configuration because rumur's liveness pass does not finish within 300 s on the full
-one. The full configuration is still checked for deadlock.
+The whole run took about 11 minutes, of which the checks took 321 s and the
+rest went to generating and compiling the verifiers. On a quiet machine
+``retry_safety`` took 59 s, and in an earlier run on a busy one 223 s, so it is
+the run that comes closest to the 300 s limit. The liveness property is checked
+on the smaller configuration because rumur's liveness pass does not finish
+within 300 s on the full one. The full configuration is still checked for
+deadlock.
 
 Rules fixed by the models
 -------------------------
@@ -325,6 +478,21 @@ Link retry:
    so that reservation is still free when the flit is sent.
 #. A protocol flit carries Ak whenever at least 8 acknowledgments are pending, and the
    piggybacked credits clear the pending credit return.
+
+Link retry with 256-byte flits:
+
+#. The free count leaves out the flit in progress, which is committed only at its last
+   beat, and every threshold counts that flit as one of its entries. A flit of returns
+   alone is tested at its last beat.
+#. A Retry.Req accepted in the middle of a protocol flit does not stop it. The flit is
+   finished and committed, and the replay, which starts at the next flit boundary,
+   includes it.
+#. A Retry.Req that arrives during a replayed flit takes effect after the flit's last
+   row. The far end can be normal and accept that flit, when the Retry.Req is a second
+   one sent on a timeout and the first Retry.Ack has arrived since.
+#. A Retry flit that a retrain cuts may count as sent or not, and a replayed flit that a
+   retrain cuts counts as replayed. Both receivers enter the request state with the
+   retrain, so a lost Retry.Req is sent again and the replay is restarted.
 
 Snoop conflict:
 
@@ -476,6 +644,65 @@ Three removals were not caught at these sizes:
   the extra LLCRDs enlarge the state space. The case of outages in both directions
   while credit-only LLCRDs fill the buffer is therefore not yet shown by the model.
 
+Each rule below was removed in the same way from a copy of ``retry256.m``, at the
+size named. The verifier runs on several threads, so the length is that of the first
+error found, which need not be the shortest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed from ``retry256.m``
+     - Run
+     - Result
+     - Length
+     - Test
+   * - LLCRD reserve for a flit of returns alone (design review finding FR4)
+     - ``retry256_returns``, ``retry256_returns_retrain``
+     - more than W unacknowledged
+     - 56, 58
+     - ``llctl256_fr4``
+   * - Rows of a Retry.Idle never committed (committed, and still sent as
+       Retry.Idle)
+     - ``retry256_faults``
+     - more than W unacknowledged
+     - 18
+     - ``llctl256_fr4``, with ``commit_not_idle_a`` in every ``llctl256`` test
+   * - Owed chunks in the beats that finish a stopped flit (FR1, beats finished
+       empty)
+     - ``retry256_retrain``
+     - owed chunk missing in the replayed flit
+     - 30
+     - ``llctl256_stop_owed``
+   * - Commit of a stopped flit (FR1, the flit dropped and its sequence number
+       reused)
+     - ``retry256_retrain``
+     - deadlock, the message in the stopped flit lost
+     - 30
+     - ``llctl256_stop_beat``
+   * - Wait for the last row of a replayed flit before a Retry.Req takes effect
+     - ``retry256_faults``, ``retry256_retrain``
+     - sequence out of step, a flit of two entries' rows accepted
+     - 28, 27
+     - ``llctl256_replay_retrain`` (the far end waits there)
+
+In both runs that break the replayed flit, the far end times out early, sends a second
+Retry.Req, and then takes the first Retry.Ack, which returns it to normal before the
+second Retry.Req reaches the transmitter in the middle of a replayed flit. In
+``llctl256_replay_retrain`` the Retry.Req that meets the replayed flit comes from a
+far end that is still waiting, which discards the flit, so there the assertion
+``replay_rows_follow_a`` catches a cut flit and the data check does not.
+
+Three removals were not caught at these sizes:
+
+* Holding back a flit of returns alone while chunks are owed: the owed chunk always
+  takes the next beat, so such a flit always has content, and the state count is that
+  of the shipped model (481,108 in ``retry256_faults``).
+* Credits alone taking the reserve at 2 free entries: ``retry256_returns`` (1,030,392
+  states) and ``retry256_returns_retrain`` (3,024,027) found no error.
+* 4 free entries instead of 5 for a data header: ``retry256_faults`` found no error
+  (4,513,188 states). With one message per direction no flit of returns needs the
+  entry that the fifth one keeps, so the model cannot show what it is for.
+
 RTL conformance
 ---------------
 
@@ -532,6 +759,29 @@ rules above are the changed ones.
    * - 13
      - Follows. A header returns at most 15 credits of a class, and the rest waits for
        the next header or an LLCRD.
+
+.. list-table:: Link retry rules with 256-byte flits
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Rule
+     - RTL
+   * - 1
+     - Follows. ``jy_llr``'s free count is the entries less the committed
+       unacknowledged flits, the packer places under 2, 4 and 5, and ``jy_llctl``
+       tests a flit of returns alone against 2 and 4 at its last beat.
+   * - 2
+     - Follows. A pending Retry flit holds back only the first beat of the next flit,
+       the beats of a begun protocol flit keep ``pack_go_o``, and the replay runs
+       while the read pointer differs from the write pointer.
+   * - 3
+     - Follows. A Retry.Req that meets a replayed flit is held in ``restart_q`` until
+       the flit's last row has been taken.
+   * - 4
+     - Follows. A finished Retry flit counts as taken while ``retry_send_o`` is high.
+       When the PHY is seen down first, the retrain clears the owner and moves the
+       local machine to REQ, so the flit counts as a Retry.Frame of the new sequence.
+       The finished rows of a replayed flit count as taken.
 
 .. list-table:: Snoop conflict rules
    :header-rows: 1

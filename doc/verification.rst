@@ -1542,6 +1542,14 @@ The following are not run yet, and each counts as failed until it is:
 The read bandwidth at the host's default credits and full skew (SR4) is
 measured by ``c2c_bw_read``.
 
+Protocol models
+---------------
+
+``make model`` runs the rumur models of :ref:`protocol-models` outside CI: the
+retry model of the 528-bit mode (``model/retry.m``), the retry model of the
+256-byte flit mode (``model/retry256.m``) in four sizes, the snoop-conflict
+model and the snoop compare pipeline model.
+
 Formal proofs
 -------------
 
