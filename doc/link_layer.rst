@@ -771,6 +771,12 @@ besides the checks of ``tb_llctl``.
      - The stream stops after beat 1 of a replayed flit early in a replay. The
        Retry.Req after the retrain meets the rest of the replay and must wait
        for the end of a replayed flit.
+   * - ``llctl256_late_req_replay``
+     - One-way traffic from end a. One flit to end b is corrupted, and end b's
+       first Retry.Req is held on the wire for 480 cycles, so that end b times
+       out and asks again before the first Retry.Ack returns it to normal. The
+       second Retry.Req reaches end a in the middle of a replayed flit that end
+       b accepts, and must wait for the end of that flit.
    * - ``llctl256_fr4``
      - End a's direction is held until end a's replay buffer is full. End b
        then sends, so end a owes acknowledgments and credits. End a must

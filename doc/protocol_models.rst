@@ -683,14 +683,21 @@ error found, which need not be the shortest.
      - ``retry256_faults``, ``retry256_retrain``
      - sequence out of step, a flit of two entries' rows accepted
      - 28, 27
-     - ``llctl256_replay_retrain`` (the far end waits there)
+     - ``llctl256_late_req_replay``, ``llctl256_replay_retrain``
 
 In both runs that break the replayed flit, the far end times out early, sends a second
 Retry.Req, and then takes the first Retry.Ack, which returns it to normal before the
-second Retry.Req reaches the transmitter in the middle of a replayed flit. In
-``llctl256_replay_retrain`` the Retry.Req that meets the replayed flit comes from a
-far end that is still waiting, which discards the flit, so there the assertion
-``replay_rows_follow_a`` catches a cut flit and the data check does not.
+second Retry.Req reaches the transmitter in the middle of a replayed flit.
+``llctl256_late_req_replay`` builds this case by holding the first Retry.Req on the
+wire. In ``llctl256_replay_retrain`` the far end is still waiting when its Retry.Req
+meets the replayed flit, so it discards the flit.
+
+Two of these removals were also made in copies of the RTL. A copy of ``jy_llr.sv``
+that acts on a Retry.Req at once in the middle of a replayed flit fails
+``llctl256_late_req_replay`` and ``llctl256_replay_retrain`` on the row order
+assertions and the watchdog. A copy of ``jy_llctl.sv`` that gives the packer no
+``pack_go_o`` in the beats that finish a stopped flit fails ``llctl256_stop_owed`` and
+``llctl256_stop_beat`` on the receive beat order assertion after the first stop.
 
 Three removals were not caught at these sizes:
 

@@ -16,6 +16,7 @@ module tb_llctl256
   localparam int unsigned SettleCycles = 3000;
   localparam int unsigned RetrainCycles = 200;
   localparam int unsigned HoldCycles = 4000;
+  localparam int unsigned LateReqHold = 480;
   localparam int unsigned Beats = BeatsPerFlit256;
 
   logic                                  clk;
@@ -236,12 +237,20 @@ module tb_llctl256
         if (e == 0 && scenario == "init_corrupt" && inits_sent[e] == 1) bad = 1'b1;
       end
       if (error_every != 0 && $urandom_range(error_every - 1) == 0) bad = 1'b1;
-      if (e == 0 && scenario inside {"lost_req", "ack_crc", "replay_retrain"} && retryable[e] == 40)
+      if (e == 0 && scenario inside {"lost_req", "ack_crc", "replay_retrain", "late_req_replay"} &&
+          retryable[e] == 40)
         bad = 1'b1;
       if (e == 0 && scenario == "wrap_ack" && retryable[e] == 2 * (Flit256Wrap + 1) + 2) bad = 1'b1;
     end else if (slot.subtype == RT_REQ) begin
       reqs_sent[e]++;
       if (e == 1 && scenario == "lost_req" && reqs_sent[e] == 1) bad = 1'b1;
+
+      // Hold the first Retry.Req so long that its Retry.Ack comes after the timeout, and the
+      // second Retry.Req reaches end a during the replay that the first one started
+      if (e == 1 && scenario == "late_req_replay" && reqs_sent[e] == 1) begin
+        hold_until[1] = cycle + LateReqHold;
+        $display("tb_llctl256: direction b to a held until cycle %0d", hold_until[1]);
+      end
     end else if (slot.subtype == RT_ACK) begin
       acks_sent[e]++;
       if (e == 0 && scenario == "ack_crc" && acks_sent[e] == 1) bad = 1'b1;
@@ -305,8 +314,10 @@ module tb_llctl256
   int unsigned wrap_acks = 0;
   int unsigned held_restarts = 0;
   int unsigned owed_finishes = 0;
+  int unsigned normal_restarts = 0;
   always @(posedge clk) begin
     if (rst_n) begin
+      if (end_a.u_llr.restart_d && !end_a.u_llr.restart_q && end_b.u_llr.normal_o) normal_restarts++;
       if (end_a.u_llctl.step_finish && !end_a.owed_zero) owed_finishes++;
       if (end_a.u_llr.restart_d && !end_a.u_llr.restart_q) held_restarts++;
       if (end_b.u_llr.restart_d && !end_b.u_llr.restart_q) held_restarts++;
@@ -448,7 +459,8 @@ module tb_llctl256
       bit cache_off;
       cache_off = !CacheEnB && index_is_cache(c);
       end_a.send_limit[c] = (c == CiCacheRsp || cache_off) ? 0 : msgs;
-      end_b.send_limit[c] = (scenario inside {"wrap_ack", "fr4"}) ? 0 : end_a.send_limit[c];
+      end_b.send_limit[c] = (scenario inside {"wrap_ack", "fr4", "late_req_replay"}) ? 0 :
+                                                                               end_a.send_limit[c];
       end_a.sent[c] = 0;
       end_b.sent[c] = 0;
       end_a.received[c] = 0;
@@ -527,7 +539,8 @@ module tb_llctl256
              finish_beats[0], finish_beats[1], finish_beats[2], finish_beats[3]);
     $display("tb_llctl256: a sent %0d flits of returns only, %0d from the reserve, %0d Retry.Idle with returns owed",
              return_only, reserve_returns, idle_with_returns);
-    $display("tb_llctl256: %0d Retry.Req held until the replayed flit was out", held_restarts);
+    $display("tb_llctl256: %0d Retry.Req held until the replayed flit was out, %0d with b normal",
+             held_restarts, normal_restarts);
     $display("tb_llctl256: %0d stops, %0d finished beats with chunks owed", retrains, owed_finishes);
     failures += end_a.errors + end_b.errors + end_a.uncorr_seen + end_b.uncorr_seen + seal_errors;
     if (!end_a.u_llctl.ll_active_o || !end_b.u_llctl.ll_active_o) begin
@@ -545,7 +558,8 @@ module tb_llctl256
       $error("tb_llctl256: Retry.Req received %0d and %0d, sent by the far end %0d and %0d",
              end_a.retry_reqs_rcvd, end_b.retry_reqs_rcvd, end_b.retry_reqs, end_a.retry_reqs);
     end
-    if ((scenario inside {"crc", "init_corrupt", "lost_req", "ack_crc", "wrap_ack", "replay_retrain"}) &&
+    if ((scenario inside {"crc", "init_corrupt", "lost_req", "ack_crc", "wrap_ack", "replay_retrain",
+                          "late_req_replay"}) &&
         (end_b.retry_reqs == 0 || corrupted == 0)) begin
       failures++;
       $error("tb_llctl256: no retry seen");
@@ -578,6 +592,10 @@ module tb_llctl256
           $error("tb_llctl256: beat %0d never finished without a take", m);
         end
       end
+    end
+    if (scenario == "late_req_replay" && (end_b.retry_timeouts == 0 || normal_restarts == 0)) begin
+      failures++;
+      $error("tb_llctl256: expected a second Retry.Req in a replayed flit that b accepts");
     end
     if (scenario == "stop_owed" && owed_stops != Beats - 1) begin
       failures++;
