@@ -12,6 +12,9 @@ deadlock detection set to ``stuck`` and a limit of 300 seconds, and exits non-ze
 any violated assertion or invariant, deadlock, failed liveness property or run that
 does not finish. Set ``MODEL_BUILD`` to choose the build folder.
 
+The retry model of 256-byte flits was written after the RTL of that mode, and its
+rules were compared with the RTL as `RTL conformance`_ describes.
+
 The rules that the models forced are listed under `Rules fixed by the models`_. They
 are part of the specification.
 
@@ -216,7 +219,8 @@ The model checks:
 * a Retry.Req always lies in the unacknowledged range, and no replayed flit
   that was acknowledged already is accepted,
 * no reachable state is stuck before every message is delivered and every
-  return that is due has been sent.
+  return that is due has been sent, and (liveness, in the two runs with a
+  message) from every reachable state all messages can still be delivered.
 
 The model leaves out the following:
 
@@ -226,9 +230,7 @@ The model leaves out the following:
 * slot packing and the beat limits (a data message owes exactly one chunk),
 * Num_Retry, Num_Phy_Reinit, the reinitialization limit and the Wr_Ptr and
   Num_Free_Buf fields of the Retry.Ack,
-* the link layer going down or into error in the middle of a flit,
-* the liveness property, whose pass in rumur did not finish within five
-  minutes even for the smallest run on the loaded build machine.
+* the link layer going down or into error in the middle of a flit.
 
 Snoop-conflict model
 --------------------
@@ -365,7 +367,7 @@ Results
 -------
 
 Measured by ``make model`` on the build machine (8 cores) on the current tree,
-while other jobs kept the load average between 20 and 30:
+while other jobs kept the load average between 3 and 7:
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -379,27 +381,27 @@ while other jobs kept the load average between 20 and 30:
      - invariants, assertions, deadlock
      - 20,552,741
      - 61,645,569
-     - 214 s
+     - 95 s
    * - ``retry_liveness`` (``retry.m`` with no credit grant)
      - as above plus liveness
      - 461,213
      - 1,257,426
-     - 4 s
+     - 3 s
    * - ``retry256_retrain`` (``retry256.m``)
-     - invariants, assertions, deadlock
+     - invariants, assertions, deadlock, liveness
      - 1,353,209
      - 6,724,378
-     - 15 s
+     - 20 s
    * - ``retry256_faults``
-     - invariants, assertions, deadlock
+     - invariants, assertions, deadlock, liveness
      - 481,108
      - 2,381,837
-     - 3 s
+     - 8 s
    * - ``retry256_returns``
      - invariants, assertions, deadlock
      - 169,574
      - 1,020,260
-     - 5 s
+     - 2 s
    * - ``retry256_returns_retrain``
      - invariants, assertions, deadlock
      - 458,898
@@ -409,17 +411,20 @@ while other jobs kept the load average between 20 and 30:
      - invariants, assertions, deadlock
      - 1,021,921
      - 3,032,861
-     - 31 s
+     - 4 s
    * - ``snoop_pipe`` (``snoop_pipe.m``)
      - invariants, assertions, liveness
      - 598,061
      - 3,777,863
-     - 46 s
+     - 17 s
 
-The whole run took about 11 minutes, of which the checks took 321 s and the
-rest went to generating and compiling the verifiers. On a quiet machine
-``retry_safety`` took 59 s, and in an earlier run on a busy one 223 s, so it is
-the run that comes closest to the 300 s limit. The liveness property is checked
+The whole run took 6.6 minutes, of which the checks took 152 s and the rest went
+to generating and compiling the verifiers. In a run on the same tree without the
+liveness property of ``retry256.m`` and with a load average between 20 and 30,
+``retry_safety`` took 214 s, the four runs of ``retry256.m`` 15, 3, 5 and 3 s, and
+the whole run about 11 minutes. On a quiet machine ``retry_safety`` took 59 s, and
+in an earlier run on a busy one 223 s, so it is the run that comes closest to the
+300 s limit. The liveness property is checked
 on the smaller configuration because rumur's liveness pass does not finish
 within 300 s on the full one. The full configuration is still checked for
 deadlock.

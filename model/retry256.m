@@ -658,3 +658,6 @@ invariant "at most W unacknowledged"
 
 invariant "nothing delivered before INIT.Param"
   forall e: end_t do node[e].init_rcvd | node[e].delivered = 0 end;
+
+liveness "every message delivered"
+  forall e: end_t do node[e].delivered = NMSG end;

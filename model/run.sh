@@ -59,13 +59,14 @@ derive() {
 }
 
 # Run the 256-byte flit model with messages and a retrain, with two faults and no retrain, and
-# with credit returns alone, which fill the replay buffer, after a fault and after a retrain
+# with credit returns alone, which fill the replay buffer, after a fault and after a retrain.
+# The runs without messages leave out the liveness property, which holds there trivially.
 check retry256_retrain "$here/retry256.m"
 derive retry256_faults 2 's/^  FAULTS: 1;/  FAULTS: 2;/; s/^  RETRAINS: 1;/  RETRAINS: 0;/' &&
   check retry256_faults "$build/retry256_faults.m"
-derive retry256_returns 3 's/^  NMSG: 1;/  NMSG: 0;/; s/^  GRANTS: 0;/  GRANTS: 3;/; s/^  RETRAINS: 1;/  RETRAINS: 0;/' &&
+derive retry256_returns 3 's/^  NMSG: 1;/  NMSG: 0;/; s/^  GRANTS: 0;/  GRANTS: 3;/; s/^  RETRAINS: 1;/  RETRAINS: 0;/; /^liveness/,$d' &&
   check retry256_returns "$build/retry256_returns.m"
-derive retry256_returns_retrain 3 's/^  NMSG: 1;/  NMSG: 0;/; s/^  GRANTS: 0;/  GRANTS: 3;/; s/^  FAULTS: 1;/  FAULTS: 0;/' &&
+derive retry256_returns_retrain 3 's/^  NMSG: 1;/  NMSG: 0;/; s/^  GRANTS: 0;/  GRANTS: 3;/; s/^  FAULTS: 1;/  FAULTS: 0;/; /^liveness/,$d' &&
   check retry256_returns_retrain "$build/retry256_returns_retrain.m"
 
 check snoop "$here/snoop.m"
