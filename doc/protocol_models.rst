@@ -203,6 +203,13 @@ holds the first size, and ``model/run.sh`` derives the others.
      - 0
      - 1
 
+Runs with 4 rows per flit, as in the design, found no error either:
+``retry256_faults`` with 2,909,318 states in 35 s and ``retry256_retrain`` with
+7,769,232 states in 135 s, liveness included, at a load average below 4.
+``make model`` keeps 2 rows, the fewest that let a flit be stopped or met by a
+Retry.Req between its first and last beat, so that the runs stay well inside their
+limit on a busy machine.
+
 The two runs without messages fill the replay buffer with flits of returns
 alone. Each row carries the sequence number of its entry as a checker field.
 The model checks:
