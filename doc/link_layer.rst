@@ -776,10 +776,21 @@ besides the checks of ``tb_llctl``.
      - The stream stops and retrains once after each beat position of a
        protocol flit that carries messages, and the flit is finished without
        takes.
+   * - ``llctl256_stop_owed``
+     - The stream stops after beats 0, 1 and 2 of a protocol flit with more
+       chunks owed than the stopped beat holds, so that the beats finished
+       without takes carry owed chunks. A stop is repeated until one of its
+       finished beats did.
    * - ``llctl256_replay_retrain``
      - The stream stops after beat 1 of a replayed flit early in a replay. The
        Retry.Req after the retrain meets the rest of the replay and must wait
        for the end of a replayed flit.
+   * - ``llctl256_late_req_replay``
+     - One-way traffic from end a. One flit to end b is corrupted, and end b's
+       first Retry.Req is held on the wire for 480 cycles, so that end b times
+       out and asks again before the first Retry.Ack returns it to normal. The
+       second Retry.Req reaches end a in the middle of a replayed flit that end
+       b accepts, and must wait for the end of that flit.
    * - ``llctl256_fr4``
      - End a's direction is held until end a's replay buffer is full. End b
        then sends, so end a owes acknowledgments and credits. End a must

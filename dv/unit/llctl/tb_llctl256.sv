@@ -16,6 +16,7 @@ module tb_llctl256
   localparam int unsigned SettleCycles = 3000;
   localparam int unsigned RetrainCycles = 200;
   localparam int unsigned HoldCycles = 4000;
+  localparam int unsigned LateReqHold = 480;
   localparam int unsigned Beats = BeatsPerFlit256;
 
   logic                                  clk;
@@ -236,12 +237,20 @@ module tb_llctl256
         if (e == 0 && scenario == "init_corrupt" && inits_sent[e] == 1) bad = 1'b1;
       end
       if (error_every != 0 && $urandom_range(error_every - 1) == 0) bad = 1'b1;
-      if (e == 0 && scenario inside {"lost_req", "ack_crc", "replay_retrain"} && retryable[e] == 40)
+      if (e == 0 && scenario inside {"lost_req", "ack_crc", "replay_retrain", "late_req_replay"} &&
+          retryable[e] == 40)
         bad = 1'b1;
       if (e == 0 && scenario == "wrap_ack" && retryable[e] == 2 * (Flit256Wrap + 1) + 2) bad = 1'b1;
     end else if (slot.subtype == RT_REQ) begin
       reqs_sent[e]++;
       if (e == 1 && scenario == "lost_req" && reqs_sent[e] == 1) bad = 1'b1;
+
+      // Hold the first Retry.Req so long that its Retry.Ack comes after the timeout, and the
+      // second Retry.Req reaches end a during the replay that the first one started
+      if (e == 1 && scenario == "late_req_replay" && reqs_sent[e] == 1) begin
+        hold_until[1] = cycle + LateReqHold;
+        $display("tb_llctl256: direction b to a held until cycle %0d", hold_until[1]);
+      end
     end else if (slot.subtype == RT_ACK) begin
       acks_sent[e]++;
       if (e == 0 && scenario == "ack_crc" && acks_sent[e] == 1) bad = 1'b1;
@@ -304,8 +313,12 @@ module tb_llctl256
   int unsigned return_only = 0;
   int unsigned wrap_acks = 0;
   int unsigned held_restarts = 0;
+  int unsigned owed_finishes = 0;
+  int unsigned normal_restarts = 0;
   always @(posedge clk) begin
     if (rst_n) begin
+      if (end_a.u_llr.u_remote.restart_d && !end_a.u_llr.u_remote.restart_q && end_b.u_llr.normal_o) normal_restarts++;
+      if (end_a.u_llctl.u_build.step_finish && !end_a.owed_zero) owed_finishes++;
       if (end_a.u_llr.u_remote.restart_d && !end_a.u_llr.u_remote.restart_q) held_restarts++;
       if (end_b.u_llr.u_remote.restart_d && !end_b.u_llr.u_remote.restart_q) held_restarts++;
       if (end_a.u_llctl.u_build.step_finish) finish_beats[end_a.u_llctl.u_build.next_beat_q]++;
@@ -331,12 +344,14 @@ module tb_llctl256
 
   // Stop the stream at a given beat position of end a, then retrain
   int unsigned retrains = 0;
-  task automatic retrain_at(int unsigned position, tx_source_e source);
+  int unsigned owed_stops = 0;
+  task automatic retrain_at(int unsigned position, tx_source_e source, bit owed = 1'b0);
     wait (end_a.u_llctl.u_build.flit_open_q && end_a.u_llctl.u_build.flit_source_q == source &&
           (source != SRC_PROTOCOL || end_a.u_llctl.u_build.flit_content_q));
     @(posedge clk);
     #0.1;
-    while (!(take[0][2] && take_beat[0] == BeatIndexWidth'(position))) begin
+    while (!(take[0][2] && take_beat[0] == BeatIndexWidth'(position) &&
+             (!owed || end_a.tx_owed.size() > SlotsPerBeat))) begin
       @(posedge clk);
       #0.1;
     end
@@ -362,6 +377,21 @@ module tb_llctl256
         wait (end_a.u_llctl.ll_active_o && end_a.u_llr.normal_o && end_b.u_llr.normal_o);
       end
     end
+    // Stop the stream with more chunks owed than the stopped beat holds, so that the finished
+    // beats must carry them, and retry until a finished beat did
+    if (scenario == "stop_owed") begin
+      for (int unsigned position = 0; position < Beats - 1; position++) begin
+        int unsigned finishes_before;
+        finishes_before = owed_finishes;
+        for (int tries = 0; tries < 20 && owed_finishes == finishes_before; tries++) begin
+          repeat (300 + 97 * position) @(posedge clk);
+          retrain_at(position, SRC_PROTOCOL, 1'b1);
+          wait (end_a.u_llctl.ll_active_o && end_a.u_llr.normal_o && end_b.u_llr.normal_o);
+        end
+        if (owed_finishes != finishes_before) owed_stops++;
+      end
+    end
+
     // Retrain in the middle of a replayed flit, early in the replay, so that the Retry.Req after
     // the retrain meets the rest of the replay
     if (scenario == "replay_retrain") begin
@@ -429,7 +459,8 @@ module tb_llctl256
       bit cache_off;
       cache_off = !CacheEnB && index_is_cache(c);
       end_a.send_limit[c] = (c == CiCacheRsp || cache_off) ? 0 : msgs;
-      end_b.send_limit[c] = (scenario inside {"wrap_ack", "fr4"}) ? 0 : end_a.send_limit[c];
+      end_b.send_limit[c] = (scenario inside {"wrap_ack", "fr4", "late_req_replay"}) ? 0 :
+                                                                               end_a.send_limit[c];
       end_a.sent[c] = 0;
       end_b.sent[c] = 0;
       end_a.received[c] = 0;
@@ -461,7 +492,8 @@ module tb_llctl256
 
     wait_cycles = 0;
     while (!(end_a.done() && end_b.done() && all_received() &&
-             (scenario != "stop_beat" || retrains == Beats)) && wait_cycles < WatchdogCycles) begin
+             (scenario != "stop_beat" || retrains == Beats) &&
+             (scenario != "stop_owed" || owed_stops == Beats - 1)) && wait_cycles < WatchdogCycles) begin
       @(negedge clk);
       wait_cycles++;
       if (wait_cycles % 5000 == 0) begin
@@ -507,7 +539,9 @@ module tb_llctl256
              finish_beats[0], finish_beats[1], finish_beats[2], finish_beats[3]);
     $display("tb_llctl256: a sent %0d flits of returns only, %0d from the reserve, %0d Retry.Idle with returns owed",
              return_only, reserve_returns, idle_with_returns);
-    $display("tb_llctl256: %0d Retry.Req held until the replayed flit was out", held_restarts);
+    $display("tb_llctl256: %0d Retry.Req held until the replayed flit was out, %0d with b normal",
+             held_restarts, normal_restarts);
+    $display("tb_llctl256: %0d stops, %0d finished beats with chunks owed", retrains, owed_finishes);
     failures += end_a.errors + end_b.errors + end_a.uncorr_seen + end_b.uncorr_seen + seal_errors;
     if (!end_a.u_llctl.ll_active_o || !end_b.u_llctl.ll_active_o) begin
       failures++;
@@ -518,13 +552,14 @@ module tb_llctl256
       $error("tb_llctl256: acknowledgments not flushed (%0d, %0d)", end_a.u_llr.unacked_q,
              end_b.u_llr.unacked_q);
     end
-    if (!(scenario inside {"stop_beat", "lost_req", "replay_retrain"}) &&
+    if (!(scenario inside {"stop_beat", "stop_owed", "lost_req", "replay_retrain"}) &&
         (end_a.retry_reqs_rcvd != end_b.retry_reqs || end_b.retry_reqs_rcvd != end_a.retry_reqs)) begin
       failures++;
       $error("tb_llctl256: Retry.Req received %0d and %0d, sent by the far end %0d and %0d",
              end_a.retry_reqs_rcvd, end_b.retry_reqs_rcvd, end_b.retry_reqs, end_a.retry_reqs);
     end
-    if ((scenario inside {"crc", "init_corrupt", "lost_req", "ack_crc", "wrap_ack", "replay_retrain"}) &&
+    if ((scenario inside {"crc", "init_corrupt", "lost_req", "ack_crc", "wrap_ack", "replay_retrain",
+                          "late_req_replay"}) &&
         (end_b.retry_reqs == 0 || corrupted == 0)) begin
       failures++;
       $error("tb_llctl256: no retry seen");
@@ -557,6 +592,15 @@ module tb_llctl256
           $error("tb_llctl256: beat %0d never finished without a take", m);
         end
       end
+    end
+    if (scenario == "late_req_replay" && (end_b.retry_timeouts == 0 || normal_restarts == 0)) begin
+      failures++;
+      $error("tb_llctl256: expected a second Retry.Req in a replayed flit that b accepts");
+    end
+    if (scenario == "stop_owed" && owed_stops != Beats - 1) begin
+      failures++;
+      $error("tb_llctl256: %0d of %0d stop positions finished beats with chunks owed", owed_stops,
+             Beats - 1);
     end
     if (scenario == "replay_retrain" && held_restarts == 0) begin
       failures++;
