@@ -343,10 +343,14 @@ requirements and the plan at hand.
        that cuts a replayed flit, INIT.Param, a Retry flit and a flit that
        owes chunks, and a degrade that cuts a replayed flit and a flit that
        owes chunks; an error at each beat, in Retry flits and in a replay;
-       LL_Reset as a retry timeout or a Retry.Req falls
-     - Passed in ``make test``: c2c256_retrain_beat0 to 3,
+       LL_Reset as a retry timeout or a Retry.Req falls; the rumur model of
+       the mode's retry rules with a retrain in mid-flit
+     - Passed in ``make model`` (retry256_retrain,
+       retry256_returns_retrain); passed in ``make test``:
+       c2c256_retrain_beat0 to 3,
        c2c256_degrade_beat0 to 3, c2c256_ll_reset_beat0 to 3,
-       llctl256_stop_beat, llctl256_stop_beat_x8, c2c256_cut_replay_beat1
+       llctl256_stop_beat, llctl256_stop_beat_x8, llctl256_stop_owed,
+       llctl256_late_req_replay, c2c256_cut_replay_beat1
        to 3, c2c256_cut_init, c2c256_cut_retry_frame, c2c256_cut_retry_req,
        c2c256_cut_retry_ack, c2c256_cut_owed_beat2 and 3,
        c2c256_cut_replay_degrade, c2c256_cut_owed_degrade,
@@ -389,8 +393,11 @@ requirements and the plan at hand.
        an LLCRD entry of the reserve and is retryable only while one is free.
        Otherwise it goes out as Retry.Idle, with both left pending.
      - Link layer unit test and top-level test with the far end's
-       acknowledgments held back
-     - Passed in ``make test``: llctl256_fr4, c2c256_full_ack_hold
+       acknowledgments held back; the rumur model of the mode's retry rules
+       with acknowledgment-only and credit-only flits
+     - Passed in ``make model`` (retry256_returns,
+       retry256_returns_retrain); passed in ``make test``: llctl256_fr4,
+       c2c256_full_ack_hold
    * - FR5
      - Every Retry flit takes four cycles, so with F near 7 the replay after
        one uncorrectable flit takes about 110 + 2s + 8F cycles, over the bound

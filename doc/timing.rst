@@ -112,9 +112,13 @@ netlist:
    * - Every other endpoint
      - 412 or more
 
-The transmit flit register has since moved with the rest of the transmit build
-of ``jy_llctl`` into ``jy_llctl_build``, so later reports name it
-``u_llctl.u_build.tx_flit_q``. The runs above and below name it as it was then.
+The tables of earlier runs name every register where it was at the time. The
+link layer units have since been split, so later reports name the same
+registers one level down: the transmit build of ``jy_llctl`` under
+``u_llctl.u_build`` (``u_llctl.u_build.tx_flit_q``), the two retry state
+machines of ``jy_llr`` under ``u_llr.u_local`` (``span_q`` and ``eseq_q``) and
+``u_llr.u_remote``, and the class queues of ``jy_pack`` under
+``u_pack.u_queue``.
 
 With 256-byte flits
 -------------------
