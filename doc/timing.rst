@@ -157,6 +157,42 @@ by 22 %, mostly in the receive FEC's hold of two flits, its CRC and remainder
 logic, the transmit FEC and the receive decode of 14 slots.
 
 
+After the link layer split
+--------------------------
+
+``make synth`` ran again after ``jy_llctl``, ``jy_llctl_rx``, ``jy_llr`` and
+``jy_pack`` were split into smaller units (commit ``b4bd428``, default seed and
+derate). The split moves no register and changes no logic, which the
+equivalence checker showed for each of the four units against its RTL before
+the split. The register count is the same, and the design meets 400 MHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Before the split (``4d6c70d``)
+     - After the split (``b4bd428``)
+   * - Worst slack
+     - +67.4 ps (``u_pack.asg_pos_entry_q[6]`` from ``u_pack.starve_q``)
+     - +168.4 ps (``u_pack.asg_pos_entry_q[6]`` from ``u_llctl.state_q``)
+   * - Total negative slack
+     - 0
+     - 0
+   * - Area (``area.rpt``)
+     - 63117.9
+     - 63096.8
+   * - Cells / registers
+     - 347799 / 47294
+     - 347524 / 47294
+
+The packer's beat assignment still holds the worst groups (+168.4 and +170.0
+ps), followed by the receive queue write and the 256-byte receive decode, and
+every one of the 20 worst endpoints keeps 168 ps or more. The same logic gave
++67.4 ps before the split, so you should read a move of about 100 ps in these
+groups as the spread of synthesis, not as a change of the design.
+
+
 Packer loop and the groups that moved
 -------------------------------------
 
