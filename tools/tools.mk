@@ -8,6 +8,13 @@ TOOL_PROGRAMS := poppy gatesyn laypnr eqcheck
 # Simulator: one test, filled in by the test runner
 SIM_TEST_CMD := poppy sim --threads 1 -f {filelist} {cfiles} --top {top} --seed {seed} {plusargs}
 
+# C model of the tests, built once per set of C files and loaded by the simulator in place of
+# {cfiles}. The simulator writes svdpi.h only into its own work folder, so the build takes
+# Verilator's copy of the standard header.
+SIM_MODEL_BUILD_CMD = cc -O2 -shared -fPIC -I$(SIM_DPI_INCLUDE) -o {library}.so {sources}
+SIM_MODEL_LOAD := -sv_lib {library}
+SIM_DPI_INCLUDE = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+
 # Simulator messages that fail a test
 SIM_ERROR_PATTERN := ^(ERROR|FATAL):|^poppy: error|: error:|fatal error:
 
