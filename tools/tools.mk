@@ -5,8 +5,9 @@ TOOLS_DIR := $(JY_ROOT)/tools
 # Tools that the flow needs on PATH
 TOOL_PROGRAMS := poppy gatesyn laypnr eqcheck
 
-# Simulator: one test, filled in by the test runner
-SIM_TEST_CMD := poppy sim --threads 1 -f {filelist} {cfiles} --top {top} --seed {seed} {plusargs}
+# Simulator: one test, filled in by the test runner. With more than one build thread the
+# simulator spends about twice the CPU time on a test, for the same log.
+SIM_TEST_CMD := poppy sim --threads 1 --build-threads 1 -f {filelist} {cfiles} --top {top} --seed {seed} {plusargs}
 
 # C model of the tests, built once per set of C files and loaded by the simulator in place of
 # {cfiles}. The simulator writes svdpi.h only into its own work folder, so the build takes
