@@ -94,33 +94,57 @@ $(BUILD_DIR)/lint/port_only.vlt: $(JY_ROOT)/lint/port_only.txt
 	    done; \
 	  done; } > $@
 
+# Lint runs, as name:command
+lint_verilator = $(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS) $(BUILD_DIR)/lint/port_only.vlt \
+  -f $(RTL_LIST) --top-module $(1) $(call verilator_params,$(2))
+lint_slang = $(SLANG) -q $(SLANG_FLAGS) -f $(RTL_LIST) --top $(1) $(addprefix -G ,$(2))
+LINT_RUNS := \
+  $(foreach build,$(BUILDS), \
+    verilator_$(call build_name,$(build)) \
+    slang_$(call build_name,$(build))) \
+  $(foreach extra,$(EXTRA_TOPS), \
+    verilator_$(call extra_name,$(extra)) \
+    slang_$(call extra_name,$(extra)))
+$(foreach build,$(BUILDS), \
+  $(eval lint_cmd_verilator_$(call build_name,$(build)) = \
+    $(call lint_verilator,$(TOP),$(call build_params,$(build)))) \
+  $(eval lint_cmd_slang_$(call build_name,$(build)) = \
+    $(call lint_slang,$(TOP),$(call build_params,$(build)))))
+$(foreach extra,$(EXTRA_TOPS), \
+  $(eval lint_cmd_verilator_$(call extra_name,$(extra)) = \
+    $(call lint_verilator,$(call extra_top,$(extra)),$(call extra_params,$(extra)))) \
+  $(eval lint_cmd_slang_$(call extra_name,$(extra)) = \
+    $(call lint_slang,$(call extra_top,$(extra)),$(call extra_params,$(extra)))))
+
+# Parallel jobs of a sub-make: JOBS of its own, or the slots of a jobserver it already runs under
+sub_make_jobs = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(JOBS))
+
+# The runs are independent, so they go side by side; a run passes only with its .ok file
 lint: check-port-only $(BUILD_DIR)/lint/port_only.vlt
-	@mkdir -p $(BUILD_DIR)/lint
-	@status=0; \
-	run() { \
-	  local name=$$1; shift; \
-	  echo "lint: $$name"; \
-	  "$$@" > $(BUILD_DIR)/lint/$$name.log 2>&1 || { cat $(BUILD_DIR)/lint/$$name.log; echo "lint: $$name FAILED"; status=1; }; \
-	}; \
-	$(foreach build,$(BUILDS), \
-	  run verilator_$(call build_name,$(build)) $(VERILATOR) --lint-only -Wall \
-	    $(VERILATOR_WAIVERS) $(BUILD_DIR)/lint/port_only.vlt -f $(RTL_LIST) --top-module $(TOP) \
-	    $(call verilator_params,$(call build_params,$(build))); \
-	  run slang_$(call build_name,$(build)) $(SLANG) -q $(SLANG_FLAGS) -f $(RTL_LIST) --top $(TOP) \
-	    $(addprefix -G ,$(call build_params,$(build))); ) \
-	$(foreach extra,$(EXTRA_TOPS), \
-	  run verilator_$(call extra_name,$(extra)) $(VERILATOR) --lint-only -Wall \
-	    $(VERILATOR_WAIVERS) $(BUILD_DIR)/lint/port_only.vlt -f $(RTL_LIST) \
-	    --top-module $(call extra_top,$(extra)) $(call verilator_params,$(call extra_params,$(extra))); \
-	  run slang_$(call extra_name,$(extra)) $(SLANG) -q $(SLANG_FLAGS) -f $(RTL_LIST) \
-	    --top $(call extra_top,$(extra)) $(addprefix -G ,$(call extra_params,$(extra))); ) \
-	if [ $$status -eq 0 ]; then echo "lint: all clean"; fi; \
-	exit $$status
+	@rm -f $(BUILD_DIR)/lint/*.ok
+	@$(MAKE) --no-print-directory -k $(sub_make_jobs) --output-sync=target \
+	  $(addprefix lint-run-,$(LINT_RUNS)) || true
+	@failed=0; \
+	for name in $(LINT_RUNS); do \
+	  [ -f $(BUILD_DIR)/lint/$$name.ok ] || failed=$$((failed + 1)); \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "lint: $$failed of $(words $(LINT_RUNS)) runs FAILED"; exit 1; fi; \
+	echo "lint: all clean"
+
+lint-run-%:
+	@log=$(BUILD_DIR)/lint/$*.log; \
+	if $(lint_cmd_$*) > $$log 2>&1; then \
+	  touch $(BUILD_DIR)/lint/$*.ok; echo "lint: $* clean"; \
+	else \
+	  cat $$log; echo "lint: $* FAILED"; \
+	fi
 
 test:
 	@mkdir -p $(BUILD_DIR)/tests
 	@$(PYTHON) $(JY_ROOT)/dv/run_tests.py \
 	  --sim-cmd '$(SIM_TEST_CMD)' \
+	  --model-build-cmd '$(SIM_MODEL_BUILD_CMD)' \
+	  --model-load '$(SIM_MODEL_LOAD)' \
 	  --error-pattern '$(SIM_ERROR_PATTERN)' \
 	  --tests $(JY_ROOT)/dv/tests/tests.txt \
 	  --known $(JY_ROOT)/dv/tests/known_issues.txt \
@@ -182,31 +206,51 @@ elab: check-port-only
 	if [ $$status -eq 0 ]; then echo "elab: no findings"; fi; \
 	exit $$status
 
-# Formal proofs, one SymbiYosys job per unit in formal/, each task passing only on PASS
+# Formal proofs: every task of the SymbiYosys jobs in formal/, each as its own run, passing
+# only on PASS
 SBY ?= sby
-# The four-port receive queue proof alone takes about twelve minutes
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS := $(basename $(notdir $(wildcard $(JY_ROOT)/formal/*.sby)))
+# The longest proofs start first (the four-port receive queue takes about twelve minutes)
+FORMAL_FIRST := jy_rxq@ports4 jy_rxq@ports2
 
 formal:
 	@command -v $(SBY) > /dev/null || { echo "error: $(SBY) is not on PATH"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/formal
-	@status=0; \
+	@rm -f $(BUILD_DIR)/formal/*.ok
+	@tasks=; \
 	for job in $(FORMAL_JOBS); do \
-	  echo "formal: $$job"; \
-	  log=$(BUILD_DIR)/formal/$$job.log; \
-	  (cd $(JY_ROOT)/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f -j $(JOBS) \
-	    --prefix $(BUILD_DIR)/formal/$$job $$job.sby) > $$log 2>&1; \
-	  rc=$$?; \
-	  sed -n -e 's/^SBY .*\[.*\/\([^]/]*\)\] summary: Elapsed clock time .*(\([0-9]*\))$$/\1 \2/p' \
-	    -e 's/^SBY .*\[.*\/\([^]/]*\)\] DONE (\([A-Z]*\).*/\1 \2/p' $$log | \
-	    awk '{ if ($$2 ~ /^[0-9]+$$/) time[$$1] = $$2; else print "formal:   " $$1 " " $$2 " " time[$$1] " s" }'; \
-	  if [ $$rc -ne 0 ] || ! grep -q ' DONE (PASS' $$log || grep -q ' DONE (\(FAIL\|ERROR\|UNKNOWN\|TIMEOUT\)' $$log; then \
-	    echo "formal: $$job FAILED (exit code $$rc, see $$log)"; status=1; \
-	  fi; \
+	  names=$$(cd $(JY_ROOT)/formal && $(SBY) --dumptasks $$job.sby) || { echo "formal: $$job lists no tasks"; exit 1; }; \
+	  if [ -z "$$names" ]; then tasks="$$tasks $$job"; fi; \
+	  for name in $$names; do tasks="$$tasks $$job@$$name"; done; \
 	done; \
-	if [ $$status -eq 0 ]; then echo "formal: all proofs pass"; fi; \
-	exit $$status
+	tasks="$$(for task in $(FORMAL_FIRST); do case " $$tasks " in *" $$task "*) echo $$task;; esac; done) \
+	  $$(for task in $$tasks; do case " $(FORMAL_FIRST) " in *" $$task "*) ;; *) echo $$task;; esac; done)"; \
+	echo "formal: $$(echo $$tasks | wc -w) tasks"; \
+	$(MAKE) --no-print-directory -k $(sub_make_jobs) --output-sync=target \
+	  $$(for task in $$tasks; do echo formal-task-$$task; done) || true; \
+	failed=0; \
+	for task in $$tasks; do [ -f $(BUILD_DIR)/formal/$$task.ok ] || failed=$$((failed + 1)); done; \
+	if [ $$failed -ne 0 ]; then echo "formal: $$failed of $$(echo $$tasks | wc -w) tasks FAILED"; exit 1; fi; \
+	echo "formal: all proofs pass"
+
+formal_job = $(word 1,$(subst @, ,$(1)))
+formal_task = $(word 2,$(subst @, ,$(1)))
+
+formal-task-%:
+	@log=$(BUILD_DIR)/formal/$*.log; \
+	(cd $(JY_ROOT)/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 1 \
+	  --prefix $(BUILD_DIR)/formal/$(call formal_job,$*) $(call formal_job,$*).sby $(call formal_task,$*)) \
+	  > $$log 2>&1; \
+	rc=$$?; \
+	seconds=$$(sed -n 's/^SBY .* summary: Elapsed clock time .*(\([0-9]*\))$$/\1/p' $$log | tail -n 1); \
+	verdict=$$(sed -n 's/^SBY .* DONE (\([A-Z]*\).*/\1/p' $$log | tail -n 1); \
+	if [ $$rc -eq 0 ] && [ "$$verdict" = PASS ] && ! grep -q ' DONE (\(FAIL\|ERROR\|UNKNOWN\|TIMEOUT\)' $$log; then \
+	  touch $(BUILD_DIR)/formal/$*.ok; \
+	  echo "formal: $(subst @, ,$*) PASS $${seconds:-?} s"; \
+	else \
+	  echo "formal: $(subst @, ,$*) FAILED: $${verdict:-no verdict}, exit code $$rc (see $$log)"; \
+	fi
 
 model:
 	@if [ ! -f $(JY_ROOT)/model/run.sh ]; then echo "error: model/run.sh is missing"; exit 1; fi

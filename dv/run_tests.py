@@ -2,13 +2,14 @@
 """Regression runner."""
 
 import argparse
-import concurrent.futures
+import hashlib
 import os
 import re
 import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -73,6 +74,66 @@ def read_known_issues(path):
     return known
 
 
+def run_command(command, cwd, log_path, timeout):
+    """Run a shell command into a log; return its status (None on a time-out), wall and CPU seconds."""
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write(f"# {command}\n")
+        log.flush()
+        process = subprocess.Popen(
+            command,
+            shell=True,
+            cwd=cwd,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            start_new_session=True,
+        )
+        # Reap the shell with wait4, whose usage counts the simulator and compilers it waited for
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                break
+            if time.monotonic() - start > timeout:
+                # Kill the whole group, since the simulator may fork its compiler
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return None, time.monotonic() - start, 0.0
+            time.sleep(0.1)
+    return process.returncode, time.monotonic() - start, usage.ru_utime + usage.ru_stime
+
+
+class Model:
+    """The C files of some tests, built once into a shared library for the simulator to load."""
+
+    def __init__(self, c_files, folder):
+        self.c_files = c_files
+        self.folder = folder / hashlib.sha1(" ".join(c_files).encode()).hexdigest()[:12]
+        self.library = self.folder / "model"
+        self.done = False
+        self.problem = ""
+
+
+def build_model(model, args, root):
+    model.folder.mkdir(parents=True, exist_ok=True)
+    missing = [path for path in model.c_files if not (root / path).is_file()]
+    if missing:
+        model.problem = "missing " + ", ".join(missing)
+        return "FAIL", model.problem, 0.0, 0.0
+    command = args.model_build_cmd.format(
+        sources=" ".join(shlex.quote(str(root / path)) for path in model.c_files),
+        library=shlex.quote(str(model.library)),
+    )
+    log_path = model.folder / "build.log"
+    status, elapsed, cpu = run_command(command, model.folder, log_path, args.timeout)
+    if status is None:
+        model.problem = f"C model build timeout after {args.timeout} s"
+    elif status != 0:
+        model.problem = f"C model build exit status {status} (log {log_path})"
+    return ("FAIL" if model.problem else "PASS"), model.problem, elapsed, cpu
+
+
 def run_test(test, args, root):
     work = args.build / test.name
     work.mkdir(parents=True, exist_ok=True)
@@ -86,51 +147,42 @@ def run_test(test, args, root):
     ]
     if missing:
         log_path.write_text("missing file: " + ", ".join(missing) + "\n")
-        return "FAIL", "missing " + ", ".join(missing), 0.0
+        return "FAIL", "missing " + ", ".join(missing), 0.0, 0.0
+
+    # Load the prebuilt C model where the runner has one, else hand the simulator the sources
+    model = getattr(args, "models", {}).get(tuple(test.c_files))
+    if model is not None and model.problem:
+        log_path.write_text(f"C model not built: {model.problem}\n")
+        return "FAIL", f"C model not built: {model.problem}", 0.0, 0.0
+    if model is not None:
+        c_text = args.model_load.format(library=shlex.quote(str(model.library)))
+    else:
+        c_text = " ".join(shlex.quote(str(root / path)) for path in test.c_files)
 
     fields = {
         "filelist": shlex.quote(str(root / test.filelist)),
         "top": shlex.quote(test.top),
         "seed": test.seed,
         "plusargs": " ".join(shlex.quote(arg) for arg in test.plusargs),
-        "cfiles": " ".join(shlex.quote(str(root / path)) for path in test.c_files),
+        "cfiles": c_text,
         "work": shlex.quote(str(work)),
     }
     command = args.sim_cmd.format(**fields)
-
-    start = time.monotonic()
-    with open(log_path, "w") as log:
-        log.write(f"# {command}\n")
-        log.flush()
-        process = subprocess.Popen(
-            command,
-            shell=True,
-            cwd=work,
-            stdout=log,
-            stderr=subprocess.STDOUT,
-            stdin=subprocess.DEVNULL,
-            start_new_session=True,
-        )
-        try:
-            status = process.wait(timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            # Kill the whole group, since the simulator may fork its compiler
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "FAIL", f"timeout after {args.timeout} s", time.monotonic() - start
-    elapsed = time.monotonic() - start
+    status, elapsed, cpu = run_command(command, work, log_path, args.timeout)
+    if status is None:
+        return "FAIL", f"timeout after {args.timeout} s", elapsed, cpu
 
     text = log_path.read_text(errors="replace")
     error_line = next(
         (line for line in text.splitlines()[1:] if args.error_re.search(line)), None
     )
     if status != 0:
-        return "FAIL", f"exit status {status}", elapsed
+        return "FAIL", f"exit status {status}", elapsed, cpu
     if error_line is not None:
-        return "FAIL", "error: " + error_line.strip()[:120], elapsed
+        return "FAIL", "error: " + error_line.strip()[:120], elapsed, cpu
     if PASS_LINE not in text:
-        return "FAIL", f"no '{PASS_LINE}' line", elapsed
-    return "PASS", "", elapsed
+        return "FAIL", f"no '{PASS_LINE}' line", elapsed, cpu
+    return "PASS", "", elapsed, cpu
 
 
 def target_figures(log_path):
@@ -145,6 +197,101 @@ def target_figures(log_path):
     return figures
 
 
+def read_durations(path):
+    durations = {}
+    if path.is_file():
+        for text in path.read_text().splitlines():
+            words = text.split()
+            if len(words) == 2:
+                try:
+                    durations[words[0]] = float(words[1])
+                except ValueError:
+                    pass
+    return durations
+
+
+class Slots:
+    """Job slots shared with make's jobserver, so that targets run side by side stay within -j.
+
+    Without a jobserver every slot is free and --jobs alone sets the limit. Under one, the
+    first slot is the one make gave this process, and each further slot is a token of the
+    jobserver, taken before a job starts and given back when it ends.
+    """
+
+    def __init__(self):
+        self.read_fd = self.write_fd = None
+        self.own_free = True
+        self.lock = threading.Lock()
+        flags = os.environ.get("MAKEFLAGS", "")
+        fifo = re.search(r"--jobserver-auth=fifo:(\S+)", flags)
+        pipe = re.search(r"--jobserver-(?:auth|fds)=(\d+),(\d+)", flags)
+        try:
+            if fifo:
+                self.read_fd = self.write_fd = os.open(fifo.group(1), os.O_RDWR)
+            elif pipe:
+                read_fd, write_fd = int(pipe.group(1)), int(pipe.group(2))
+                os.fstat(read_fd)
+                os.fstat(write_fd)
+                self.read_fd, self.write_fd = read_fd, write_fd
+        except OSError:
+            # make leaves the pipe closed to a command it does not run as a sub-make
+            self.read_fd = self.write_fd = None
+
+    def take(self):
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return None
+        if self.read_fd is None:
+            return b""
+        while True:
+            try:
+                return os.read(self.read_fd, 1)
+            except InterruptedError:
+                continue
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        elif token:
+            os.write(self.write_fd, token)
+
+    def call(self, function, *arguments):
+        token = self.take()
+        try:
+            return function(*arguments)
+        finally:
+            self.give(token)
+
+
+class Queue:
+    """Tests in the order to start them, each once its C model is built."""
+
+    def __init__(self, models, tests):
+        self.models = list(models)
+        self.tests = list(tests)
+        self.ready = threading.Condition()
+
+    def take(self, args):
+        with self.ready:
+            while True:
+                if self.models:
+                    return "model", self.models.pop(0)
+                for index, test in enumerate(self.tests):
+                    model = args.models.get(tuple(test.c_files))
+                    if model is None or model.done:
+                        return "test", self.tests.pop(index)
+                if not self.tests:
+                    return None, None
+                self.ready.wait()
+
+    def model_done(self, model):
+        with self.ready:
+            model.done = True
+            self.ready.notify_all()
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the tests of tests.txt")
     parser.add_argument("--sim-cmd", required=True,
@@ -152,6 +299,12 @@ def main():
                              "{plusargs} {cfiles} {work}")
     parser.add_argument("--error-pattern", required=True,
                         help="regular expression of a simulator error line")
+    parser.add_argument("--model-build-cmd", default="",
+                        help="command that builds a test's C files {sources} into the shared "
+                             "library {library}, once for every test with the same files")
+    parser.add_argument("--model-load", default="",
+                        help="simulator options that load the library {library}, in place "
+                             "of the C files in {cfiles}")
     parser.add_argument("--tests", type=Path, default=Path("dv/tests/tests.txt"))
     parser.add_argument("--known", type=Path, default=Path("dv/tests/known_issues.txt"))
     parser.add_argument("--build", type=Path, default=Path("build/tests"))
@@ -163,6 +316,10 @@ def main():
     root = Path(os.environ.get("JY_ROOT", Path(__file__).resolve().parent.parent))
     args.error_re = re.compile(args.error_pattern)
     args.build = args.build.resolve()
+    if bool(args.model_build_cmd) != bool(args.model_load):
+        print("run_tests: --model-build-cmd and --model-load go together")
+        print("0 passed, 1 failed")
+        return 1
 
     # Read the lists
     if not args.tests.is_file():
@@ -180,29 +337,87 @@ def main():
         if not args.only and ":" not in name and not name.startswith("coverage"):
             print(f"run_tests: known issue '{name}' names no test")
 
-    print(f"run_tests: {len(tests)} tests, {args.jobs} jobs, "
+    # One C model build for each set of C files
+    args.models = {}
+    if args.model_build_cmd:
+        for test in tests:
+            if test.c_files and tuple(test.c_files) not in args.models:
+                args.models[tuple(test.c_files)] = Model(test.c_files, args.build / ".models")
+
+    # Start the longest tests first: by their time in the last run here, else those with the C
+    # model (the top-level tests) ahead of the unit tests
+    durations_path = args.build / ".durations"
+    durations = read_durations(durations_path)
+    order = sorted(tests, key=lambda test: (-durations.get(test.name, 1e6 if test.c_files else 1e5)))
+
+    print(f"run_tests: {len(tests)} tests, {len(args.models)} C model builds, {args.jobs} jobs, "
           f"{args.timeout} s limit, logs in {args.build}")
     sys.stdout.flush()
 
     # Run in parallel and report each result as it ends
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_test, test, args, root): test for test in tests}
-        for done, future in enumerate(concurrent.futures.as_completed(futures), start=1):
-            test = futures[future]
-            try:
-                verdict, detail, elapsed = future.result()
-            except Exception as error:  # noqa: BLE001
-                verdict, detail, elapsed = "FAIL", f"runner error: {error}", 0.0
-            results[test.name] = (verdict, detail)
-            label = verdict
-            if test.name in known:
-                label = "KNOWN" if verdict == "FAIL" else "FIXED"
-            note = f" ({detail})" if detail else ""
-            print(f"[{done}/{len(tests)}] {label:5} {test.name} {elapsed:.1f} s{note}")
-            for figure in target_figures(args.build / test.name / "run.log"):
-                print(f"    {test.name}: {figure}")
+    queue = Queue(args.models.values(), order)
+    print_lock = threading.Lock()
+    totals = {"wall": 0.0, "cpu": 0.0}
+
+    def report(kind, item, outcome):
+        verdict, detail, elapsed, cpu = outcome
+        note = f" ({detail})" if detail else ""
+        with print_lock:
+            totals["wall"] += elapsed
+            totals["cpu"] += cpu
+            if kind == "model":
+                print(f"model {verdict:5} {' '.join(Path(path).name for path in item.c_files)} "
+                      f"{elapsed:.1f} s, {cpu:.1f} s CPU{note}")
+            else:
+                results[item.name] = (verdict, detail)
+                durations[item.name] = elapsed
+                label = verdict
+                if item.name in known:
+                    label = "KNOWN" if verdict == "FAIL" else "FIXED"
+                print(f"[{len(results)}/{len(tests)}] {label:5} {item.name} {elapsed:.1f} s, "
+                      f"{cpu:.1f} s CPU{note}")
+                for figure in target_figures(args.build / item.name / "run.log"):
+                    print(f"    {item.name}: {figure}")
             sys.stdout.flush()
+
+    slots = Slots()
+
+    def worker():
+        while True:
+            kind, item = queue.take(args)
+            if kind is None:
+                return
+            token = slots.take()
+            try:
+                if kind == "model":
+                    outcome = build_model(item, args, root)
+                else:
+                    outcome = run_test(item, args, root)
+            except Exception as error:  # noqa: BLE001
+                outcome = "FAIL", f"runner error: {error}", 0.0, 0.0
+                if kind == "model":
+                    item.problem = outcome[1]
+            finally:
+                slots.give(token)
+            report(kind, item, outcome)
+            if kind == "model":
+                queue.model_done(item)
+
+    started = time.monotonic()
+    workers = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    durations_path.parent.mkdir(parents=True, exist_ok=True)
+    durations_path.write_text("".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(durations.items())))
+    print(f"run_tests: done in {time.monotonic() - started:.0f} s, {totals['wall']:.0f} s of runs "
+          f"and builds, {totals['cpu']:.0f} s CPU")
+
+    # A test that never reported is a failure
+    for test in tests:
+        results.setdefault(test.name, ("FAIL", "no result"))
 
     # Sort into passed, failed and known
     passed = [name for name, (verdict, _) in results.items() if verdict == "PASS"]

@@ -14,7 +14,7 @@ import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
-from run_tests import read_known_issues, read_tests  # noqa: E402
+from run_tests import Slots, read_known_issues, read_tests  # noqa: E402
 
 PASS_LINE = "TEST PASSED"
 ERROR_RE = re.compile(r"^(\[\d+\] )?%(Error|Fatal)")
@@ -440,8 +440,9 @@ def main():
     # Compile each build and run its tests as soon as it is ready, largest builds first
     results = {}
     order = sorted(builds.values(), key=lambda build: (build.top != "tb", -len(build.tests)))
+    slots = Slots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        pending = {pool.submit(compile_build, build, args, root): ("build", build, None)
+        pending = {pool.submit(slots.call, compile_build, build, args, root): ("build", build, None)
                    for build in order}
         while pending:
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -457,7 +458,8 @@ def main():
                     say(f"build {verdict:4} {build.name} {elapsed:.0f} s{note}")
                     if verdict == "PASS":
                         for each in build.tests:
-                            pending[pool.submit(run_test, each, build, args)] = ("test", build, each)
+                            future = pool.submit(slots.call, run_test, each, build, args)
+                            pending[future] = ("test", build, each)
                     else:
                         failures.append(f"build {build.name} failed: {detail} "
                                         f"(log {args.build / build.name / 'build.log'})")

@@ -111,7 +111,7 @@ def simulate(test, copy, args, timeout):
         build=copy / "sim",
         timeout=timeout,
     )
-    verdict, detail, elapsed = run_tests.run_test(test, options, copy)
+    verdict, detail, elapsed, _ = run_tests.run_test(test, options, copy)
     if verdict == "PASS":
         return "passed", "", elapsed
     log = copy / "sim" / test.name / "run.log"
@@ -228,13 +228,14 @@ def main():
     sys.stdout.flush()
 
     # Run each named test once on an unchanged copy
+    slots = run_tests.Slots()
     reference = args.build / "reference"
     make_copy(ROOT, reference)
     needed = sorted({row["test"] for row in selected})
     limits = {}
     broken = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(simulate, tests[name], reference, args, args.timeout): name
+        futures = {pool.submit(slots.call, simulate, tests[name], reference, args, args.timeout): name
                    for name in needed}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
@@ -257,7 +258,7 @@ def main():
             results[row["id"]] = "undecided"
             details[row["id"]] = f"{row['test']} fails on the unchanged tree"
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_mutant, row, tests[row["test"]], args, limits[row["test"]]): row
+        futures = {pool.submit(slots.call, run_mutant, row, tests[row["test"]], args, limits[row["test"]]): row
                    for row in runnable}
         for done, future in enumerate(concurrent.futures.as_completed(futures), start=1):
             row = futures[future]
