@@ -98,15 +98,21 @@ def compile_build(build, args, root):
 
     # Trade simulation speed for build time where few tests use the build
     level = "-O1" if len(build.tests) >= FAST_BUILD_TESTS else "-O0"
+    make_flags = f"OPT_FAST={level} OPT_GLOBAL={level} OPT_SLOW=-O0"
+    env = dict(os.environ, JY_ROOT=str(root))
+
+    # Share the objects that every build compiles alike (Verilator's runtime and the C model)
+    if args.ccache:
+        make_flags += f" OBJCACHE={args.ccache}"
+        env["CCACHE_DIR"] = str(args.build / ".ccache")
     command = [args.verilator] + VERILATOR_FLAGS + [
         "-f", str(root / build.filelist),
         "--top-module", build.top,
         "-Mdir", str(work / "obj"),
         "-o", "sim",
         "-j", "1",
-        "-MAKEFLAGS", f"OPT_FAST={level} OPT_GLOBAL={level} OPT_SLOW=-O0",
+        "-MAKEFLAGS", make_flags,
     ] + [str(root / path) for path in c_files]
-    env = dict(os.environ, JY_ROOT=str(root))
     status, elapsed = run_command(command, work, work / "build.log", args.build_timeout, env)
     if status is None:
         return "FAIL", f"build timeout after {args.build_timeout} s", elapsed
@@ -415,6 +421,9 @@ def main():
         if not path.is_file():
             say(f"coverage: {path} not found")
             return 1
+    args.ccache = shutil.which("ccache")
+    if args.ccache is None:
+        say("coverage: ccache is not on PATH, so every build compiles Verilator's runtime again")
     tests, problems = read_tests(args.tests)
     known = read_known_issues(args.known)
     # Take lines "coverage:<test>" as known failures of that test in this run only
