@@ -146,7 +146,17 @@ test runner, for example::
 The runner takes the simulator command from ``tools/tools.mk`` and keeps each
 log under ``build/tests``. Below each test's result it prints, with the test's
 name, every figure that the test checked against its target, each ending in
-PASS or FAIL.
+PASS or FAIL. Each result line also gives the test's wall-clock and CPU time,
+and the last lines give the totals.
+
+The C files of a test are compiled once per run for every test with the same
+set of files, at ``-O2`` into a shared library under ``build/tests/.models``,
+which the simulator then loads in place of compiling them itself. A library
+that does not build fails every test that needs it. Up to ``JOBS`` tests run
+at once (``nproc`` by default). The runner starts the tests that took longest
+in the last run in the same build folder first, and without such a record the
+top-level tests ahead of the unit tests, so that a long test does not start
+last.
 
 ``make test`` runs every line of ``dv/tests/tests.txt``. The same sources
 build with Verilator 5.052 (``--binary --timing --assert`` with the C files
@@ -1565,7 +1575,12 @@ sequence equals the admitted input sequence, with nothing lost, duplicated or
 reordered. In simulation the watched message is drawn at random, and a new
 one is taken once it has left.
 
-You can run one proof from ``formal/``, for example::
+``make formal`` lists the tasks of every job in ``formal/`` and runs each task
+as its own SymbiYosys run, up to ``JOBS`` of them at once, with the receive
+queue proofs started first because they take longest. A task passes only when
+its run ends with exit code 0 and ``DONE (PASS``, within ``FORMAL_TIMEOUT``
+(1,800 s). The logs are kept in ``build/formal/<job>@<task>.log``. You can run
+one proof from ``formal/``, for example::
 
    sby -f --prefix $BUILD_DIR/formal/jy_fifo jy_fifo.sby depth4
 
@@ -1659,9 +1674,10 @@ Proof results
 Every task below is a full proof, not a bounded one. ``abc pdr`` proves a
 property for every reachable state, and ``smtbmc`` proves it by k-induction
 with a depth of 4.
-The times are wall-clock seconds from the ``make formal`` step of one run of
-``.ci/run`` on eight cores, where the tasks of one unit run in parallel. The
-whole step took 844 s, most of it the four-port receive queue proof.
+The times are wall-clock seconds from the ``make formal`` step of an earlier
+run of ``.ci/run`` on eight cores, in which the tasks of one unit ran in
+parallel and the units one after another. The whole step took 844 s, most of
+it the four-port receive queue proof.
 
 .. list-table::
    :header-rows: 1
@@ -1882,8 +1898,8 @@ The runner first runs every named test on an unchanged copy. Each mutant
 then gets its own copy under ``build/mutants/run/``, in which the line is
 checked against the old text and replaced. A line that has moved is found by
 its text when it occurs exactly once in the file. The test runs through the
-regression runner with the simulator command of ``make test``, and up to
-``JOBS`` mutants run at once. A run is limited to 20 times its test's time on
+regression runner with the simulator command of ``make test``, which compiles
+the test's C files in each run, and up to ``JOBS`` mutants run at once. A run is limited to 20 times its test's time on
 the unchanged copy, at least 120 s and at most ``TEST_TIMEOUT``.
 
 .. list-table::
@@ -1942,7 +1958,10 @@ coverage. It then runs every test of the list on its seed
 with ``verilator_coverage``, and counts the files under ``rtl/``. The files in
 ``rtl/common/macros/`` are left out because they are testbench-side simulation
 models of the PDK's RAM macros, not logic that is taped out. Builds and tests
-run in parallel on ``JOBS`` processes (``nproc`` by default). ``TESTS``
+run in parallel on ``JOBS`` processes (``nproc`` by default). Where ``ccache``
+is on the path, the builds share the objects that each of them compiles alike
+(Verilator's runtime and the C model) through a cache in
+``build/coverage/.ccache``. ``TESTS``
 selects tests by name as for ``make test``, but such a run always fails,
 because files, exclusions and cover points that the other tests reach go
 unchecked. The figures are written to ``build/coverage/summary.txt``, and the
@@ -2269,3 +2288,61 @@ failing PHY:
   and the default arm of the flush state;
 * ``jy_credit``: the saturation of a return counter, which only a far end
   that sends without credits reaches.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian packages that the targets use, checks that
+the tools are on the path and then runs ``make lint``, ``elab``, ``formal``,
+``test``, ``coverage`` and ``mutants`` side by side. The targets share one
+make jobserver with a slot for each core that ``nproc`` reports, and the test,
+coverage and mutant runners, the lint runs and the formal tasks each take a
+slot for every job that they start. Together they therefore never run more
+jobs than the machine has cores, and a core that one target leaves idle at the
+end of its run is taken by another. Each line of output starts with the name
+of its target in brackets, the whole output of each target is kept in its own
+log, and the run ends with a pass or fail line for every target and the
+closing line of the test summary. A target that fails, or that ends without a
+status, fails the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Target
+     - Tool
+     - Runs
+   * - ``lint``
+     - Verilator, slang
+     - Every shipped build and the extra tops, each as its own run
+   * - ``elab``
+     - Synthesis lint
+     - Every shipped build and the extra tops, one after another
+   * - ``formal``
+     - SymbiYosys
+     - Every task of every job in ``formal/``, each as its own run
+   * - ``test``
+     - The simulator
+     - Every test of ``dv/tests/tests.txt`` once, on its seed
+   * - ``coverage``
+     - Verilator
+     - Every test of ``dv/tests/tests.txt`` once more, on the same seed, in
+       the coverage builds
+   * - ``mutants``
+     - The simulator
+     - The unchanged copy and every mutant of the units in CI, each against
+       its test
+
+Every test therefore runs twice in CI, once in the simulator for its verdict
+and once under Verilator for coverage, and neither run can stand in for the
+other. The simulator counts no line or branch coverage, and its
+Verilator-compatible front end builds the testbench without coverage points.
+A Verilator run cannot give the verdict of ``make test`` either, because
+Verilator runs in two states and does not check some sequence operators, so
+a test can pass there that fails in the simulator (the known issues that name
+``coverage:`` tests list the other direction).
+
+You can run several targets side by side in the same way with make's own
+``-j``, for example ``make -j8 test coverage JOBS=8``, which runs the tests
+and the coverage builds in eight slots in all. Without ``-j`` the targets run
+one after another, each with ``JOBS`` jobs.
