@@ -139,6 +139,9 @@ lint-run-%:
 	  cat $$log; echo "lint: $* FAILED"; \
 	fi
 
+# Tests that take longest, started first where build/tests holds no times of an earlier run
+SLOW_TESTS := ^(c2c_align_errors.*|c2c_reports_retrain_errors|c2c256_fec_.*)$$
+
 test:
 	@mkdir -p $(BUILD_DIR)/tests
 	@$(PYTHON) $(JY_ROOT)/dv/run_tests.py \
@@ -151,6 +154,7 @@ test:
 	  --build $(BUILD_DIR)/tests \
 	  --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) \
+	  --first '$(SLOW_TESTS)' \
 	  $(if $(TESTS),--only '$(TESTS)')
 
 # Line, branch and cover-point coverage of the RTL under Verilator

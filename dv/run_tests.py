@@ -311,6 +311,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
     parser.add_argument("--only", default="", help="run only tests whose name matches")
+    parser.add_argument("--first", default="",
+                        help="start tests whose name matches first, where no earlier run "
+                             "recorded their time")
     args = parser.parse_args()
 
     root = Path(os.environ.get("JY_ROOT", Path(__file__).resolve().parent.parent))
@@ -344,11 +347,19 @@ def main():
             if test.c_files and tuple(test.c_files) not in args.models:
                 args.models[tuple(test.c_files)] = Model(test.c_files, args.build / ".models")
 
-    # Start the longest tests first: by their time in the last run here, else those with the C
-    # model (the top-level tests) ahead of the unit tests
+    # Start the longest tests first: by their time in the last run here, else those named by
+    # --first, then those with the C model (the top-level tests) ahead of the unit tests
     durations_path = args.build / ".durations"
     durations = read_durations(durations_path)
-    order = sorted(tests, key=lambda test: (-durations.get(test.name, 1e6 if test.c_files else 1e5)))
+
+    def expected(test):
+        if test.name in durations:
+            return durations[test.name]
+        if args.first and re.search(args.first, test.name):
+            return 1e7
+        return 1e6 if test.c_files else 1e5
+
+    order = sorted(tests, key=lambda test: -expected(test))
 
     print(f"run_tests: {len(tests)} tests, {len(args.models)} C model builds, {args.jobs} jobs, "
           f"{args.timeout} s limit, logs in {args.build}")
