@@ -154,8 +154,9 @@ set of files, at ``-O2`` into a shared library under ``build/tests/.models``,
 which the simulator then loads in place of compiling them itself. A library
 that does not build fails every test that needs it. Up to ``JOBS`` tests run
 at once (``nproc`` by default). The runner starts the tests that took longest
-in the last run in the same build folder first, and without such a record the
-top-level tests ahead of the unit tests, so that a long test does not start
+in the last run in the same build folder first. Without such a record it
+starts the tests that ``SLOW_TESTS`` in the Makefile names, then the other
+top-level tests and then the unit tests, so that a long test does not start
 last.
 
 ``make test`` runs every line of ``dv/tests/tests.txt``. The same sources
