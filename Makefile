@@ -133,8 +133,9 @@ lint: check-port-only $(BUILD_DIR)/lint/port_only.vlt
 
 lint-run-%:
 	@log=$(BUILD_DIR)/lint/$*.log; \
+	start=$$(date +%s); \
 	if $(lint_cmd_$*) > $$log 2>&1; then \
-	  touch $(BUILD_DIR)/lint/$*.ok; echo "lint: $* clean"; \
+	  touch $(BUILD_DIR)/lint/$*.ok; echo "lint: $* clean in $$(( $$(date +%s) - start )) s"; \
 	else \
 	  cat $$log; echo "lint: $* FAILED"; \
 	fi
