@@ -6,6 +6,7 @@ import hashlib
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -116,7 +117,9 @@ class Model:
 
 
 def build_model(model, args, root):
-    model.folder.mkdir(parents=True, exist_ok=True)
+    # Start from an empty folder, so that a library of an earlier run is never loaded
+    shutil.rmtree(model.folder, ignore_errors=True)
+    model.folder.mkdir(parents=True)
     missing = [path for path in model.c_files if not (root / path).is_file()]
     if missing:
         model.problem = "missing " + ", ".join(missing)
@@ -382,7 +385,8 @@ def main():
                       f"{elapsed:.1f} s, {cpu:.1f} s CPU{note}")
             else:
                 results[item.name] = (verdict, detail)
-                durations[item.name] = elapsed
+                if elapsed > 0:
+                    durations[item.name] = elapsed
                 label = verdict
                 if item.name in known:
                     label = "KNOWN" if verdict == "FAIL" else "FIXED"
