@@ -94,7 +94,7 @@ $(BUILD_DIR)/lint/port_only.vlt: $(JY_ROOT)/lint/port_only.txt
 	    done; \
 	  done; } > $@
 
-# Lint runs, as name:command
+# Lint runs by name, each with its command in lint_cmd_<name>
 lint_verilator = $(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS) $(BUILD_DIR)/lint/port_only.vlt \
   -f $(RTL_LIST) --top-module $(1) $(call verilator_params,$(2))
 lint_slang = $(SLANG) -q $(SLANG_FLAGS) -f $(RTL_LIST) --top $(1) $(addprefix -G ,$(2))
@@ -134,7 +134,7 @@ lint: check-port-only $(BUILD_DIR)/lint/port_only.vlt
 lint-run-%:
 	@log=$(BUILD_DIR)/lint/$*.log; \
 	start=$$(date +%s); \
-	if $(lint_cmd_$*) > $$log 2>&1; then \
+	if $(or $(strip $(lint_cmd_$*)),false) > $$log 2>&1; then \
 	  touch $(BUILD_DIR)/lint/$*.ok; echo "lint: $* clean in $$(( $$(date +%s) - start )) s"; \
 	else \
 	  cat $$log; echo "lint: $* FAILED"; \
