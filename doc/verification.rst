@@ -2299,8 +2299,11 @@ the tools are on the path and then runs ``make lint``, ``elab``, ``formal``,
 make jobserver with a slot for each core that ``nproc`` reports, and the test,
 coverage and mutant runners, the lint runs and the formal tasks each take a
 slot for every job that they start. Together they therefore never run more
-jobs than the machine has cores, and a core that one target leaves idle at the
-end of its run is taken by another. Each line of output starts with the name
+jobs at once than the machine has cores, and a core that one target leaves
+idle at the end of its run is taken by another. Note that a simulator run also
+keeps a second thread busy with its builds for most of the run, so while many
+tests run the machine carries up to twice as many busy threads as cores, as it
+does under ``make test`` alone. Each line of output starts with the name
 of its target in brackets, the whole output of each target is kept in its own
 log, and the run ends with a pass or fail line for every target and the
 closing line of the test summary. A target that fails, or that ends without a
