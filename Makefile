@@ -141,7 +141,7 @@ lint-run-%:
 	fi
 
 # Tests that take longest, started first where build/tests holds no times of an earlier run
-SLOW_TESTS := ^(c2c_align_errors.*|c2c_reports_retrain_errors|c2c256_fec_.*)$$
+SLOW_TESTS := ^(c2c_align_errors.*|c2c_reports_retrain_errors)$$
 
 test:
 	@mkdir -p $(BUILD_DIR)/tests
