@@ -14,7 +14,7 @@ import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
-from run_tests import read_known_issues, read_tests  # noqa: E402
+from run_tests import Slots, read_known_issues, read_tests  # noqa: E402
 
 PASS_LINE = "TEST PASSED"
 ERROR_RE = re.compile(r"^(\[\d+\] )?%(Error|Fatal)")
@@ -98,18 +98,24 @@ def compile_build(build, args, root):
 
     # Trade simulation speed for build time where few tests use the build
     level = "-O1" if len(build.tests) >= FAST_BUILD_TESTS else "-O0"
+    make_flags = f"OPT_FAST={level} OPT_GLOBAL={level} OPT_SLOW=-O0"
+    env = dict(os.environ, JY_ROOT=str(root))
+
+    # Share the objects that every build compiles alike (Verilator's runtime and the C model)
+    if args.ccache:
+        make_flags += f" OBJCACHE={args.ccache}"
+        env["CCACHE_DIR"] = str(args.build / ".ccache")
     command = [args.verilator] + VERILATOR_FLAGS + [
         "-f", str(root / build.filelist),
         "--top-module", build.top,
         "-Mdir", str(work / "obj"),
         "-o", "sim",
         "-j", "1",
-        "-MAKEFLAGS", f"OPT_FAST={level} OPT_GLOBAL={level} OPT_SLOW=-O0",
+        "-MAKEFLAGS", make_flags,
     ] + [str(root / path) for path in c_files]
     libraries = sorted({name for test in build.tests for name in test.libraries})
     if libraries:
         command += ["-LDFLAGS", " ".join(f"-l{name}" for name in libraries)]
-    env = dict(os.environ, JY_ROOT=str(root))
     status, elapsed = run_command(command, work, work / "build.log", args.build_timeout, env)
     if status is None:
         return "FAIL", f"build timeout after {args.build_timeout} s", elapsed
@@ -418,6 +424,9 @@ def main():
         if not path.is_file():
             say(f"coverage: {path} not found")
             return 1
+    args.ccache = shutil.which("ccache")
+    if args.ccache is None:
+        say("coverage: ccache is not on PATH, so every build compiles Verilator's runtime again")
     tests, problems = read_tests(args.tests)
     known = read_known_issues(args.known)
     # Take lines "coverage:<test>" as known failures of that test in this run only
@@ -443,8 +452,9 @@ def main():
     # Compile each build and run its tests as soon as it is ready, largest builds first
     results = {}
     order = sorted(builds.values(), key=lambda build: (build.top != "tb", -len(build.tests)))
+    slots = Slots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        pending = {pool.submit(compile_build, build, args, root): ("build", build, None)
+        pending = {pool.submit(slots.call, compile_build, build, args, root): ("build", build, None)
                    for build in order}
         while pending:
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -460,7 +470,8 @@ def main():
                     say(f"build {verdict:4} {build.name} {elapsed:.0f} s{note}")
                     if verdict == "PASS":
                         for each in build.tests:
-                            pending[pool.submit(run_test, each, build, args)] = ("test", build, each)
+                            future = pool.submit(slots.call, run_test, each, build, args)
+                            pending[future] = ("test", build, each)
                     else:
                         failures.append(f"build {build.name} failed: {detail} "
                                         f"(log {args.build / build.name / 'build.log'})")
