@@ -1503,9 +1503,9 @@ Results
 -------
 
 The figures below are from the ``make test`` step of one run of ``.ci/run``
-(commit ``2decb1d``, in a fresh clone with an empty home folder), on the seeds
-of ``tests.txt``, with the C host end as the far end. All 271 tests pass, 159
-of them top-level tests, 52 of those with 256-byte flits. The targets of the
+(commit ``c424390``, in a fresh clone with an empty home folder), on the seeds
+of ``tests.txt``, with the C host end as the far end. All 294 tests pass, 178
+of them top-level tests, 71 of those with 256-byte flits. The targets of the
 256-byte mode are in `256-byte flit tests`_.
 
 .. list-table::
@@ -2124,9 +2124,9 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below are from the ``make coverage`` step of one run of
-``.ci/run`` (commit ``2decb1d``, in a fresh clone with an empty home folder):
-271 tests in 34 builds, all passing under Verilator, with eight jobs in
-11 minutes on a machine shared with other jobs. The C host end is the far
+``.ci/run`` (commit ``c424390``, in a fresh clone with an empty home folder):
+294 tests in 35 builds, all passing under Verilator, in 27.9 minutes with the
+eight job slots shared with the other targets of the run. The C host end is the far
 end of every top-level test except those of ``tb_far_rtl.f``, which with the
 unit tests reach the host-role code of ``jy_c2c_link``. The sideband error
 sweep runs as eleven parts, ``sideband_errors`` and ``sideband_errors_p1`` to
@@ -2155,6 +2155,15 @@ coverage build.
    * - ``jy_csr.sv``
      - 284 of 285 (99.6 %)
      - 78 of 78 (100.0 %)
+   * - ``jy_aes.sv``
+     - 31 of 31 (100.0 %)
+     - 0 of 0 (100.0 %)
+   * - ``jy_crypto_pkg.sv``
+     - 58 of 58 (100.0 %)
+     - 8 of 8 (100.0 %)
+   * - ``jy_ghash.sv``
+     - 54 of 54 (100.0 %)
+     - 14 of 14 (100.0 %)
    * - ``jy_crc16.sv``
      - 3 of 3 (100.0 %)
      - 0 of 0 (100.0 %)
@@ -2177,32 +2186,50 @@ coverage build.
      - 22 of 22 (100.0 %)
      - 8 of 8 (100.0 %)
    * - ``jy_llctl.sv``
-     - 266 of 270 (98.5 %)
-     - 114 of 116 (98.3 %)
+     - 100 of 104 (96.2 %)
+     - 45 of 46 (97.8 %)
+   * - ``jy_llctl_build.sv``
+     - 155 of 155 (100.0 %)
+     - 71 of 72 (98.6 %)
    * - ``jy_llctl_rx.sv``
-     - 365 of 368 (99.2 %)
-     - 140 of 140 (100.0 %)
+     - 149 of 152 (98.0 %)
+     - 58 of 58 (100.0 %)
    * - ``jy_llctl_rx256.sv``
-     - 204 of 204 (100.0 %)
-     - 50 of 50 (100.0 %)
+     - 153 of 153 (100.0 %)
+     - 42 of 42 (100.0 %)
+   * - ``jy_llctl_rx_slots.sv``
+     - 116 of 116 (100.0 %)
+     - 64 of 64 (100.0 %)
    * - ``jy_llr.sv``
-     - 359 of 367 (97.8 %)
-     - 103 of 106 (97.2 %)
+     - 101 of 103 (98.1 %)
+     - 41 of 42 (97.6 %)
+   * - ``jy_llr_local.sv``
+     - 193 of 197 (98.0 %)
+     - 47 of 48 (97.9 %)
+   * - ``jy_llr_remote.sv``
+     - 72 of 72 (100.0 %)
+     - 16 of 16 (100.0 %)
    * - ``jy_pack.sv``
-     - 258 of 258 (100.0 %)
-     - 56 of 56 (100.0 %)
+     - 101 of 101 (100.0 %)
+     - 30 of 30 (100.0 %)
    * - ``jy_pack_assign.sv``
-     - 224 of 224 (100.0 %)
-     - 61 of 62 (98.4 %)
+     - 210 of 210 (100.0 %)
+     - 53 of 54 (98.1 %)
    * - ``jy_pack_beat.sv``
      - 264 of 264 (100.0 %)
      - 91 of 92 (98.9 %)
    * - ``jy_pack_build.sv``
      - 45 of 46 (97.8 %)
      - 16 of 16 (100.0 %)
+   * - ``jy_pack_hold.sv``
+     - 14 of 14 (100.0 %)
+     - 8 of 8 (100.0 %)
    * - ``jy_pack_owed.sv``
      - 89 of 89 (100.0 %)
      - 24 of 24 (100.0 %)
+   * - ``jy_pack_queue.sv``
+     - 157 of 157 (100.0 %)
+     - 26 of 26 (100.0 %)
    * - ``jy_rxq.sv``
      - 152 of 152 (100.0 %)
      - 36 of 37 (97.3 %)
@@ -2261,12 +2288,8 @@ coverage build.
      - 40 of 40 (100.0 %)
      - 14 of 14 (100.0 %)
    * - Total
-     - 4,409 of 4,443 (99.2 %)
-     - 1,361 of 1,377 (98.8 %)
-
-The transmit build of ``jy_llctl.sv`` has since moved to
-``jy_llctl_build.sv`` with no change to its logic. The row of ``jy_llctl.sv``
-above counts both, and ``make coverage`` has not been run on the split files.
+     - 4,397 of 4,429 (99.3 %)
+     - 1,360 of 1,375 (98.9 %)
 
 The same run reached all 24 cover points. The table gives the counts of the
 cover properties in the RTL and of the flit monitors.
@@ -2280,22 +2303,22 @@ cover properties in the RTL and of the flit monitors.
      - Count
    * - ``beat_x8_last_c`` in ``jy_lphy_rx``
      - all
-     - 6,929
+     - 7,769
    * - ``beat_cut_c`` in ``jy_lphy_rx``
      - all
      - 37
    * - ``filler_sent_c`` in ``jy_lphy_tx``
      - all
-     - 9,507
+     - 11,361
    * - ``beat_filler_c`` in ``jy_lphy_tx``
      - all
-     - 1,071
+     - 1,531
    * - ``beat_x8_c`` in ``jy_lphy_tx``
      - all
-     - 7,048
+     - 7,872
    * - ``mode_chosen_c`` in ``jy_train``
      - all
-     - 67
+     - 86
    * - ``mode_mismatch_c`` in ``jy_train``
      - all
      - 10
@@ -2423,6 +2446,38 @@ status, fails the run.
      - The simulator
      - The unchanged copy and every mutant of the units in CI, each against
        its test
+
+One run of ``.ci/run`` on commit ``c424390``, in a fresh clone with an empty
+home folder on an 8-core machine that ran nothing else, passed in about 28
+minutes: a few seconds for the packages and the tool check, then 1,672 s for
+the six targets side by side. Each target's time below counts from the start
+of the targets, so it includes the time that it waited for a free slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Target
+     - Finished after
+     - What ran
+   * - ``elab``
+     - 8 s
+     - Every shipped build and extra top
+   * - ``lint``
+     - 184 s
+     - 24 runs, all clean
+   * - ``formal``
+     - 939 s
+     - 24 tasks, all pass (the longest, ``jy_rxq`` with four ports, 491 s)
+   * - ``mutants``
+     - 1,049 s
+     - 46 rows: 43 killed, 2 equivalent, 1 waived
+   * - ``test``
+     - 1,560 s
+     - 294 tests, all pass, 4,143 s of CPU time in all
+   * - ``coverage``
+     - 1,672 s
+     - 294 tests in 35 builds, every threshold met
 
 Every test therefore runs twice in CI, once in the simulator for its verdict
 and once under Verilator for coverage, and neither run can stand in for the

@@ -72,7 +72,9 @@ You need Verilator, slang, Python 3 and the tools of the flow in
 | `make coverage` | Runs every test under Verilator and checks line, branch and cover-point coverage |
 | `make mutants` | Runs the one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 
-Continuous integration (`.ci/run`) runs `make lint elab formal test coverage mutants`.
+Continuous integration (`.ci/run`) runs `make lint elab formal test coverage mutants`
+side by side, sharing one job slot for each core of the machine
+([doc/verification.rst](doc/verification.rst) says which tool runs what).
 
 `make synth` synthesizes and times the full-size design. Synthesis builds for a
 10 % late derate on its own estimate of the layout, as margin, and the report
@@ -91,21 +93,23 @@ as [doc/interface.rst](doc/interface.rst) specifies. Both targets need
 `FLOW_HOME` set to an OpenROAD-flow-scripts folder with the ASAP7 platform, and
 [doc/layout.rst](doc/layout.rst) describes the layout run. The layout figures
 below come from one run on the RTL as committed. `make model` runs the rumur
-models of the retry handshake, the snoop conflict, the snoop compare
-pipeline and the link encryption rules. These run outside CI.
+models of the retry handshake in both flit modes, the snoop conflict, the snoop
+compare pipeline and the link encryption rules. These run outside CI.
 
 ## Measured results
 
 Each figure is printed by the make target named beside it. The test,
-coverage and mutant figures are from `.ci/run` on commit `2decb1d` (later
-commits change only documents), whose RTL is that of `4d6c70d`, and `make
-synth` and `make pnr` ran on that RTL. The latency and bandwidth figures come from the top-level
+coverage and mutant figures are from `.ci/run` on commit `c424390` (later
+commits change only documents), which passed in about 28 minutes on 8 cores.
+`make synth` and `make model` ran on the same RTL and models (commit
+`b4bd428`). `make pnr` ran on the RTL of `4d6c70d`, before the link layer units
+were split into smaller files with no change of logic, and was not rerun. The latency and bandwidth figures come from the top-level
 tests, which run the device against the C host end of the testbench over a
 40-cycle wire.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | every test passes | 271 of 271 pass, 159 of them top-level tests | `make test` |
+| Tests | every test passes | 294 of 294 pass, 178 of them top-level tests | `make test` |
 | Idle transmit latency | at most 5 cycles | 5 cycles, with and without 6 cycles of lane skew | `make test` (c2c_latency, c2c_latency_skew) |
 | Receive latency | at most 6 cycles plus the deskew | 5 cycles without skew, 11 with 6 cycles of skew (bound 12) | `make test` (c2c_latency, c2c_latency_skew) |
 | Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 101 cycles (bound 122), 115 with 6 cycles of skew and 119 over all gearbox phases at that skew (bound 134) | `make test` (c2c_replay, c2c_replay_skew, c2c_replay_sweep) |
@@ -117,11 +121,11 @@ tests, which run the device against the C host end of the testbench over a
 | 256-byte flits: read bandwidth, 64-byte lines, 200 ns memory | at least 17.5 GB/s | 19.2 GB/s (0.750 lines per cycle) at the host's default credits | `make test` (c2c256_bw_read) |
 | 256-byte flits: one-lane bursts of up to 25 bits | every one corrected with no retry, at x16 and x8 | every bit offset of a lane at both widths, no Retry.Req | `make test` (c2c256_fec_bursts_x16, c2c256_fec_bursts_x8) |
 | 256-byte flits: patterns the FEC cannot correct | every one caught by the CRC and retried | every one, in both directions | `make test` (c2c256_fec_double, c2c256_fec_trailer_double, c2c256_replay_skew) |
-| Line and branch coverage | at least 90 % | 99.2 % of lines, 98.8 % of branches, all 24 cover points reached; every FEC file at 100 % | `make coverage` |
+| Line and branch coverage | at least 90 % | 99.3 % of lines, 98.9 % of branches, all 24 cover points reached; every FEC and crypto file at 100 % | `make coverage` |
 | Formal proofs | every proof passes | all pass, among them the proof that each codeword's decoder corrects every single-byte error | `make formal` |
-| One-line RTL faults | every fault caught, at most two waived | 40 rows: 37 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Protocol models | no error or deadlock | retry, snoop and snoop pipeline models pass (version 1.0 release tree, not rerun); the link encryption model passes (5,613,156 states, 73 s) | `make model` |
-| Full-size design at 400 MHz, both flit modes | no negative slack | worst slack +67.4 ps, no negative slack (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
+| One-line RTL faults | every fault caught, at most two waived | 46 rows: 43 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Protocol models | no error or deadlock | all nine runs pass: the retry model, four sizes of the 256-byte flit retry model, the snoop and snoop pipeline models and the link encryption model, the longest (retry_safety) in 52 s | `make model` |
+| Full-size design at 400 MHz, both flit modes | no negative slack | worst slack +168.4 ps, no negative slack (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
 | Layout build, every net routed | every net routed | 312,998 of 312,998 signal nets | `make pnr` |
 | Layout build, router DRC violations | none | 0 | `make pnr` |
 | Layout build, setup slack at the slow corner (WC) | no negative slack | 119.1 ps (276.1 ps at BC) | `make pnr` |
@@ -140,10 +144,12 @@ full size only.
 [dv/tests/known_issues.txt](dv/tests/known_issues.txt) lists, one line and a
 reason each, every failing test, missed target and feature not yet built, and
 every weakness that is known. The one feature not yet built is link
-encryption and integrity, which has its specification
-([doc/ide.rst](doc/ide.rst)) and its rumur model but no RTL or tests. The
-thinnest synthesis groups (+67.4 and +88.9 ps, in the packer's beat
-assignment) are among the weaknesses.
+encryption and integrity. Its specification ([doc/ide.rst](doc/ide.rst)), its
+rumur model and its AES-256 and GHASH units
+([doc/ide_crypto.rst](doc/ide_crypto.rst)) are in the tree, and the two units
+pass their own tests, but the block does not contain them yet, and none of its
+figures is measured. The thinnest synthesis groups (+168.4 and +170.0 ps, in
+the packer's beat assignment) are among the weaknesses.
 
 ## Tool flow
 
