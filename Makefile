@@ -23,7 +23,8 @@ TOP := jy_c2c
 BUILDS := default: nocache:CACHE_EN=0 nospare:SPARE_LANES=0
 
 # Further lint tops: the host-role link stack, the RAM wrappers at the sizes in use, the FEC
-# units until the link stack takes them in, and the AES and GHASH units until link encryption does
+# units until the link stack takes them in, and the link encryption units until the link stack
+# takes them in
 EXTRA_TOPS := \
   host:jy_c2c_link:Role=jy_pkg::ROLE_HOST \
   ram_replay:jy_ram_1p:Depth=256,Width=528 \
@@ -33,7 +34,11 @@ EXTRA_TOPS := \
   fec_tx:jy_fec_tx \
   fec_rx:jy_fec_rx \
   aes:jy_aes \
-  ghash:jy_ghash
+  ghash:jy_ghash \
+  ide_key:jy_ide_key \
+  ide_stream:jy_ide_stream \
+  ide_tx:jy_ide_tx \
+  ide_rx:jy_ide_rx
 
 # Layout build sizes
 LAYOUT_PARAMS := LLRB_DEPTH=64 MEM_TRACKERS=32 CACHE_TRACKERS=32

@@ -12,6 +12,11 @@ ${JY_ROOT}/rtl/link/jy_fec_rx.sv
 ${JY_ROOT}/rtl/ide/jy_crypto_pkg.sv
 ${JY_ROOT}/rtl/ide/jy_aes.sv
 ${JY_ROOT}/rtl/ide/jy_ghash.sv
+${JY_ROOT}/rtl/ide/jy_ide_pkg.sv
+${JY_ROOT}/rtl/ide/jy_ide_key.sv
+${JY_ROOT}/rtl/ide/jy_ide_stream.sv
+${JY_ROOT}/rtl/ide/jy_ide_tx.sv
+${JY_ROOT}/rtl/ide/jy_ide_rx.sv
 ${JY_ROOT}/rtl/common/jy_ram_pkg.sv
 -f ${JY_ROOT}/rtl/common/macros/macros.f
 ${JY_ROOT}/rtl/common/jy_sync2.sv
