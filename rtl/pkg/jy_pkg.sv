@@ -380,7 +380,8 @@ package jy_pkg;
     UE_ACK_RANGE     = 4'd10,
     UE_RETRY_ACK     = 4'd11,
     UE_WRAP_VALUE    = 4'd12,
-    UE_MSG_FIELD     = 4'd13
+    UE_MSG_FIELD     = 4'd13,
+    UE_IDE           = 4'd14
   } uncorr_cause_e;
 
   typedef struct packed {

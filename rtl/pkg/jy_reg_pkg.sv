@@ -47,6 +47,15 @@ package jy_reg_pkg;
   localparam logic [ApbAddrWidth-1:0] RegCntFecCorr = 12'h098;
   localparam logic [ApbAddrWidth-1:0] RegCntFecUncorr = 12'h09C;
   localparam logic [ApbAddrWidth-1:0] RegFecLog = 12'h0A0;
+  localparam logic [ApbAddrWidth-1:0] RegIdeCtrl = 12'h100;
+  localparam logic [ApbAddrWidth-1:0] RegIdeEpoch = 12'h104;
+  localparam logic [ApbAddrWidth-1:0] RegIdeStatus = 12'h108;
+  localparam logic [ApbAddrWidth-1:0] RegIdeLog = 12'h10C;
+  localparam logic [ApbAddrWidth-1:0] RegCntIdeTags = 12'h110;
+  localparam logic [ApbAddrWidth-1:0] RegTxKey0 = 12'h120;
+  localparam logic [ApbAddrWidth-1:0] RegTxKey1 = 12'h140;
+  localparam logic [ApbAddrWidth-1:0] RegRxKey0 = 12'h160;
+  localparam logic [ApbAddrWidth-1:0] RegRxKey1 = 12'h180;
 
   // Defaults
   localparam logic [7:0] AckForceDefault = 8'h10;
@@ -70,6 +79,36 @@ package jy_reg_pkg;
     logic [MaxPhyLanes-1:0]                 lane_disable;
     logic                                   flit256_en;
   } csr_ctrl_t;
+
+  // Link encryption controls from the registers; tx_start and key_wr_valid are pulses
+  typedef struct packed {
+    logic        tx_start;
+    logic        tx_slot;
+    logic        required;
+    logic [7:0]  epoch_len;
+    logic [9:0]  idle_close;
+    logic        key_wr_valid;
+    logic        key_wr_bank;
+    logic        key_wr_slot;
+    logic [2:0]  key_wr_word;
+    logic [31:0] key_wr_data;
+    logic        key_wr_full;
+  } ide_ctrl_t;
+
+  // Link encryption status to the registers; write_refused, start_refused and tag_match are pulses
+  typedef struct packed {
+    logic       tx_active;
+    logic       tx_key_slot;
+    logic       tx_starting;
+    logic       rx_active;
+    logic       rx_key_slot;
+    logic [1:0] tx_fresh;
+    logic [1:0] rx_fresh;
+    logic       write_refused;
+    logic       start_refused;
+    logic       unverified;
+    logic       tag_match;
+  } ide_status_t;
 
   // Link layer status to the registers
   typedef struct packed {
