@@ -95,7 +95,8 @@ package jy_reg_pkg;
     logic        key_wr_full;
   } ide_ctrl_t;
 
-  // Link encryption status to the registers; write_refused, start_refused and tag_match are pulses
+  // Link encryption status to the registers; write_refused, start_refused, unverified (set
+  // IDE_LOG.UNVERIFIED) and tag_match are pulses
   typedef struct packed {
     logic       tx_active;
     logic       tx_key_slot;
