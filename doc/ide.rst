@@ -22,8 +22,8 @@ once, across any number of replays and retrains.
 Status
 ------
 
-The feature is not built yet, and its registers are not part of
-:ref:`register-map` until it is. This chapter, the rumur model of its epoch,
+The feature is not built yet. Its registers are in :ref:`ide-registers`, and
+the register block implements them. This chapter, the rumur model of its epoch,
 IDE.MAC and key-switch rules (``model/ide.m``, run by ``make model``) and the
 list of planned tests exist. The AES-256 pipeline and the GHASH accumulator
 (``jy_aes`` and ``jy_ghash``, :ref:`ide-crypto`) are written and pass their
@@ -556,157 +556,12 @@ as stored.
 Registers
 ---------
 
-The registers sit at offsets that the register map does not use today. They
-are added to :ref:`register-map` and to the software header with the RTL.
-Access types are those of the register map, and WO marks a write-only register
-that reads as zero.
-
-.. list-table:: Register offsets
-   :header-rows: 1
-   :widths: 20 22 58
-
-   * - Offset
-     - Name
-     - Contents
-   * - 0x100
-     - IDE_CTRL
-     - Start, slot and required encryption
-   * - 0x104
-     - IDE_EPOCH
-     - Epoch length and idle-close time
-   * - 0x108
-     - IDE_STATUS
-     - Keys in use, fresh slots, refused writes
-   * - 0x10C
-     - IDE_LOG
-     - Unverified epoch
-   * - 0x110
-     - CNT_IDE_TAGS
-     - Tags that matched at the receiver
-   * - 0x120 to 0x13C
-     - TX_KEY0
-     - Transmit key slot 0, words 0 to 7
-   * - 0x140 to 0x15C
-     - TX_KEY1
-     - Transmit key slot 1
-   * - 0x160 to 0x17C
-     - RX_KEY0
-     - Receive key slot 0
-   * - 0x180 to 0x19C
-     - RX_KEY1
-     - Receive key slot 1
-
-.. list-table:: IDE_CTRL (0x100)
-   :header-rows: 1
-   :widths: 10 18 10 10 52
-
-   * - Bits
-     - Field
-     - Access
-     - Reset
-     - Meaning
-   * - 0
-     - TX_START
-     - SC
-     - 0
-     - Writing 1 asks the transmitter to start or switch with TX_SLOT.
-   * - 1
-     - TX_SLOT
-     - RW
-     - 0
-     - Transmit slot of the next start.
-   * - 2
-     - REQUIRED
-     - RWS
-     - 0
-     - No protocol flit goes or is accepted in clear.
-
-.. list-table:: IDE_EPOCH (0x104)
-   :header-rows: 1
-   :widths: 10 18 10 10 52
-
-   * - Bits
-     - Field
-     - Access
-     - Reset
-     - Meaning
-   * - 7:0
-     - EPOCH_LEN
-     - RWS
-     - 0x20
-     - Flits of an epoch before it closes, 8 to 255. A value below 8 acts as
-       8.
-   * - 25:16
-     - IDLE_CLOSE
-     - RWS
-     - 0x40
-     - Cycles of the idle-close timer, 1 to 1023. A value of 0 acts as 1.
-
-.. list-table:: IDE_STATUS (0x108)
-   :header-rows: 1
-   :widths: 10 20 10 60
-
-   * - Bits
-     - Field
-     - Access
-     - Meaning
-   * - 0
-     - TX_ACTIVE
-     - RO
-     - The transmitter has sent IDE.Start in this session.
-   * - 1
-     - TX_KEY_SLOT
-     - RO
-     - Transmit slot in use.
-   * - 2
-     - TX_STARTING
-     - RO
-     - A start is in progress, from the request to the last IDE.Idle.
-   * - 4
-     - RX_ACTIVE
-     - RO
-     - The receiver has accepted IDE.Start in this session.
-   * - 5
-     - RX_KEY_SLOT
-     - RO
-     - Receive slot in use.
-   * - 9:8
-     - TX_FRESH
-     - RO
-     - Transmit slot ``s`` is fresh (bit ``8 + s``).
-   * - 11:10
-     - RX_FRESH
-     - RO
-     - Receive slot ``s`` is fresh (bit ``10 + s``).
-   * - 16
-     - WRITE_REFUSED
-     - RW1C
-     - A key write was refused.
-   * - 17
-     - START_REFUSED
-     - RW1C
-     - A start request was refused.
-
-.. list-table:: IDE_LOG (0x10C)
-   :header-rows: 1
-   :widths: 10 20 10 60
-
-   * - Bits
-     - Field
-     - Access
-     - Meaning
-   * - 0
-     - UNVERIFIED
-     - RW1CS
-     - The link layer was cleared while an epoch was unverified.
-
-CNT_IDE_TAGS (0x110) is a counter like those of the register map: RW, 32
-bits, stopping at 0xFFFFFFFF. Key word ``w`` of a slot (offset
-``base + 4w``) holds key bytes ``4w`` to ``4w+3``, byte ``4w+k`` in bits
-``8k+7:8k``, where key byte 0 is the first byte of the FIPS-197 key. IRQ_STATUS
-and IRQ_ENABLE gain bit 5 (IDE), which is high while UNVERIFIED, WRITE_REFUSED
-or START_REFUSED is set. Every field not listed reads as zero, and IDE_EPOCH
-resets to 0x00400020.
+The registers of link encryption (IDE_CTRL, IDE_EPOCH, IDE_STATUS, IDE_LOG,
+CNT_IDE_TAGS and the write-only key slots TX_KEY0 to RX_KEY1 at 0x100 to
+0x19C), their access types and reset values are given in
+:ref:`ide-registers`. IRQ_STATUS and IRQ_ENABLE bit 5 (IDE) is high while
+UNVERIFIED, WRITE_REFUSED or START_REFUSED is set, and the errors of this
+chapter are logged with UE_CAUSE 14.
 
 Pipelines
 ---------

@@ -879,6 +879,17 @@ tag, entry or register field, or states that the order is free.
    * - An APB write and a hardware update of a sticky field, from the first
        edge that samples ``rst_ni`` low
      - Neither takes effect (:ref:`errors-and-resets`).
+   * - A write of 1 to IDE_CTRL.TX_START while a start is in progress, while
+       the link layer is not active, or for a transmit slot that is not fresh
+     - The start is refused and sets IDE_STATUS.START_REFUSED. Nothing else
+       changes, and the start in progress goes on.
+   * - A key write into a slot in use, or with fewer than four byte strobes
+     - The write is refused and sets IDE_STATUS.WRITE_REFUSED. The slot keeps
+       its key and its fresh bit.
+   * - Two key writes to one word of a slot that is not in use
+     - The later write holds. Each write makes the slot stale until all eight
+       words have been written since its last use and it has been prepared
+       again (:ref:`ide`).
 
 .. _registers:
 

@@ -40,6 +40,8 @@ Access types
    * - SC
      - Self-clearing. Writing 1 starts an action and the bit returns to 0 by
        itself. Writing 0 has no effect.
+   * - WO
+     - Write only. A write is passed on, and the register reads as zero.
 
 .. _register-map:
 
@@ -125,6 +127,33 @@ Register map
    * - 0x0A0
      - FEC_LOG
      - First flit that the FEC corrected or could not correct
+   * - 0x100
+     - IDE_CTRL
+     - Start, slot and required encryption
+   * - 0x104
+     - IDE_EPOCH
+     - Epoch length and idle-close time
+   * - 0x108
+     - IDE_STATUS
+     - Keys in use, fresh slots, refused writes
+   * - 0x10C
+     - IDE_LOG
+     - Unverified epoch
+   * - 0x110
+     - CNT_IDE_TAGS
+     - Tags that matched at the receiver
+   * - 0x120 to 0x13C
+     - TX_KEY0
+     - Transmit key slot 0, words 0 to 7
+   * - 0x140 to 0x15C
+     - TX_KEY1
+     - Transmit key slot 1
+   * - 0x160 to 0x17C
+     - RX_KEY0
+     - Receive key slot 0
+   * - 0x180 to 0x19C
+     - RX_KEY1
+     - Receive key slot 1
 
 Link layer registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -402,7 +431,8 @@ holding the physical lane that carries it.
        6 Retry.Req outside the unacknowledged range, 7 reinitialization
        limit, 8 training failure, 9 far end reset, 10 acknowledgment beyond
        the unacknowledged flits, 11 Retry.Ack field out of range, 12 INIT.Param
-       wrap value not allowed, 13 received message field not allowed
+       wrap value not allowed, 13 received message field not allowed, 14 link
+       encryption error
 
 ERR_INFO (0x05C) is RO and sticky. It holds the details that the unit
 reporting the first error attached to it, and reads 0 once UE_VALID is
@@ -437,6 +467,9 @@ cleared.
    * - 13
      - Bits 31:0 of the refused message (``msg_t``) as received, the first in
        message order when a flit holds several
+   * - 14
+     - Bits 3:0 the link encryption cause, and bits 31:4 as the table of
+       link encryption errors in :ref:`ide` gives for that cause
 
 .. list-table:: CORR_STATUS (0x060), all RW1C
    :header-rows: 1
@@ -535,6 +568,11 @@ is high, one cycle after the status.
      - FEC
      - RO
      - FEC_LOG.VALID
+   * - 5
+     - IDE
+     - RO
+     - IDE_LOG.UNVERIFIED, IDE_STATUS.WRITE_REFUSED or
+       IDE_STATUS.START_REFUSED
 
 The counters are RW, 32 bits, and stop at 0xFFFFFFFF. Writing one sets its
 value, and an event in the same cycle counts on the written value.
@@ -574,6 +612,9 @@ value, and an event in the same cycle counts on the written value.
      - CNT_FEC_UNCORR
      - Flits that the FEC could not correct, or whose CRC failed after a
        correction. They also count in CNT_CRC.
+   * - 0x110
+     - CNT_IDE_TAGS
+     - Tags that matched at the receiver
 
 .. list-table:: BUILD_CONFIG (0x088), RO
    :header-rows: 1
@@ -684,3 +725,130 @@ must not change while training runs from HELLO to DESKEWED (see
      - RW1C
      - The log holds a flit. Writing 1 clears the whole log, and the next
        corrected or uncorrectable flit is logged.
+
+.. _ide-registers:
+
+Link encryption registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers control link encryption and integrity (:ref:`ide`). Every
+field not listed reads as zero, and IDE_EPOCH resets to 0x00400020. Every
+other register in this group resets to 0.
+
+.. list-table:: IDE_CTRL (0x100)
+   :header-rows: 1
+   :widths: 10 18 10 10 52
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0
+     - TX_START
+     - SC
+     - 0
+     - Writing 1 asks the transmitter to start or switch with TX_SLOT.
+   * - 1
+     - TX_SLOT
+     - RW
+     - 0
+     - Transmit slot of the next start.
+   * - 2
+     - REQUIRED
+     - RWS
+     - 0
+     - No protocol flit goes or is accepted in clear.
+
+A write of 1 to TX_START reaches the transmitter as a one-cycle request in the
+cycle after the access phase, with the TX_SLOT of the same write.
+
+.. list-table:: IDE_EPOCH (0x104)
+   :header-rows: 1
+   :widths: 10 18 10 10 52
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 7:0
+     - EPOCH_LEN
+     - RWS
+     - 0x20
+     - Flits of an epoch before it closes, 8 to 255. A value below 8 acts as
+       8.
+   * - 25:16
+     - IDLE_CLOSE
+     - RWS
+     - 0x40
+     - Cycles of the idle-close timer, 1 to 1023. A value of 0 acts as 1.
+
+.. list-table:: IDE_STATUS (0x108)
+   :header-rows: 1
+   :widths: 10 20 10 60
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - TX_ACTIVE
+     - RO
+     - The transmitter has sent IDE.Start in this session.
+   * - 1
+     - TX_KEY_SLOT
+     - RO
+     - Transmit slot in use.
+   * - 2
+     - TX_STARTING
+     - RO
+     - A start is in progress, from the request to the last IDE.Idle.
+   * - 4
+     - RX_ACTIVE
+     - RO
+     - The receiver has accepted IDE.Start in this session.
+   * - 5
+     - RX_KEY_SLOT
+     - RO
+     - Receive slot in use.
+   * - 9:8
+     - TX_FRESH
+     - RO
+     - Transmit slot ``s`` is fresh (bit ``8 + s``).
+   * - 11:10
+     - RX_FRESH
+     - RO
+     - Receive slot ``s`` is fresh (bit ``10 + s``).
+   * - 16
+     - WRITE_REFUSED
+     - RW1C
+     - A key write was refused.
+   * - 17
+     - START_REFUSED
+     - RW1C
+     - A start request was refused.
+
+.. list-table:: IDE_LOG (0x10C)
+   :header-rows: 1
+   :widths: 10 20 10 60
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - UNVERIFIED
+     - RW1CS
+     - The link layer was cleared while an epoch was unverified.
+
+CNT_IDE_TAGS (0x110) is a counter like those above: RW, 32 bits, stopping at
+0xFFFFFFFF.
+
+The key slots TX_KEY0 to RX_KEY1 are WO. Key word ``w`` of a slot (offset
+``base + 4w``) holds key bytes ``4w`` to ``4w+3``, byte ``4w+k`` in bits
+``8k+7:8k``, where key byte 0 is the first byte of the FIPS-197 key. A write
+reaches the key unit one cycle after its access phase, with all 32 bits and a
+mark of whether all four byte strobes were set. The key unit refuses a write
+with fewer than four strobes, and a write into a slot in use, and sets
+IDE_STATUS.WRITE_REFUSED (:ref:`ide`).

@@ -8,7 +8,9 @@ module jy_fec_rx_formal
   input logic                      clear_i,
   input logic                      beat_valid_i,
   input logic [BeatIndexWidth-1:0] beat_i,
-  input logic [     BeatWidth-1:0] data_i
+  input logic [     BeatWidth-1:0] data_i,
+  input logic                      ks_en_i,
+  input logic [  Flit256Width-1:0] ks_i
 );
 
   logic                            out_valid;
@@ -35,6 +37,8 @@ module jy_fec_rx_formal
     .beat_valid_i    (beat_valid_i),
     .beat_i          (beat_i),
     .data_i          (data_i),
+    .ks_en_i         (ks_en_i),
+    .ks_i            (ks_i),
     .out_valid_o     (out_valid),
     .out_beat_o      (out_beat),
     .out_last_o      (out_last),
@@ -43,6 +47,7 @@ module jy_fec_rx_formal
     .out_retry_o     (out_retry),
     .out_slots_zero_o(out_slots_zero),
     .out_slots_o     (out_slots),
+    .out_cipher_o    (),
     .bad_o           (bad),
     .fec_event_o     (fec_event),
     .corrected_o     (corrected)

@@ -61,6 +61,7 @@ ${JY_ROOT}/rtl/track/jy_cachetrk_entries.sv
 ${JY_ROOT}/rtl/track/jy_cachetrk_cmp.sv
 ${JY_ROOT}/rtl/track/jy_cachetrk_snoop.sv
 ${JY_ROOT}/rtl/track/jy_cachetrk.sv
+${JY_ROOT}/rtl/csr/jy_csr_ide.sv
 ${JY_ROOT}/rtl/csr/jy_csr.sv
 ${JY_ROOT}/rtl/top/jy_rst_ctrl.sv
 ${JY_ROOT}/rtl/top/jy_c2c_link.sv

@@ -43,6 +43,15 @@
 #define JY_CNT_FEC_CORR       0x098u
 #define JY_CNT_FEC_UNCORR     0x09Cu
 #define JY_FEC_LOG            0x0A0u
+#define JY_IDE_CTRL           0x100u
+#define JY_IDE_EPOCH          0x104u
+#define JY_IDE_STATUS         0x108u
+#define JY_IDE_LOG            0x10Cu
+#define JY_CNT_IDE_TAGS       0x110u
+#define JY_TX_KEY0            0x120u
+#define JY_TX_KEY1            0x140u
+#define JY_RX_KEY0            0x160u
+#define JY_RX_KEY1            0x180u
 
 /* Field access */
 #define JY_FIELD_GET(reg, name)   (((reg) & name##_MASK) >> name##_SHIFT)
@@ -172,6 +181,23 @@
 #define JY_ERR_CAUSE_RETRY_ACK              11u
 #define JY_ERR_CAUSE_WRAP_VALUE             12u
 #define JY_ERR_CAUSE_MSG_FIELD              13u
+#define JY_ERR_CAUSE_IDE                    14u
+
+/* ERR_INFO of UE_CAUSE 14: the link encryption cause, and the epoch number (or for
+   JY_IDE_CAUSE_CLEAR bits 15:0 of the flit header), flit count and key slot as each cause gives */
+#define JY_ERR_INFO_IDE_CAUSE_SHIFT         0
+#define JY_ERR_INFO_IDE_CAUSE_MASK          0x0000000Fu
+#define JY_ERR_INFO_IDE_SLOT_SHIFT          4
+#define JY_ERR_INFO_IDE_SLOT_MASK           0x00000010u
+#define JY_ERR_INFO_IDE_COUNT_SHIFT         8
+#define JY_ERR_INFO_IDE_COUNT_MASK          0x0000FF00u
+#define JY_ERR_INFO_IDE_EPOCH_SHIFT         16
+#define JY_ERR_INFO_IDE_EPOCH_MASK          0xFFFF0000u
+#define JY_IDE_CAUSE_MAC                    1u
+#define JY_IDE_CAUSE_NO_EPOCH               2u
+#define JY_IDE_CAUSE_BOUND                  3u
+#define JY_IDE_CAUSE_STALE_KEY              4u
+#define JY_IDE_CAUSE_CLEAR                  5u
 
 /* CORR_STATUS */
 #define JY_CORR_CRC_ERROR                   0x00000001u
@@ -199,6 +225,7 @@
 #define JY_IRQ_PROTO                        0x00000004u
 #define JY_IRQ_LINK_CHANGE                  0x00000008u
 #define JY_IRQ_FEC                          0x00000010u
+#define JY_IRQ_IDE                          0x00000020u
 
 /* BUILD_CONFIG */
 #define JY_BUILD_CACHE_EN_SHIFT             0
@@ -242,5 +269,51 @@
 #define JY_FEC_LOG_VALID_SHIFT              31
 #define JY_FEC_LOG_VALID_MASK               0x80000000u
 #define JY_FEC_LOG_RESET                    0x00000000u
+
+/* IDE_CTRL */
+#define JY_IDE_CTRL_TX_START_SHIFT          0
+#define JY_IDE_CTRL_TX_START_MASK           0x00000001u
+#define JY_IDE_CTRL_TX_SLOT_SHIFT           1
+#define JY_IDE_CTRL_TX_SLOT_MASK            0x00000002u
+#define JY_IDE_CTRL_REQUIRED_SHIFT          2
+#define JY_IDE_CTRL_REQUIRED_MASK           0x00000004u
+#define JY_IDE_CTRL_RESET                   0x00000000u
+
+/* IDE_EPOCH */
+#define JY_IDE_EPOCH_LEN_SHIFT              0
+#define JY_IDE_EPOCH_LEN_MASK               0x000000FFu
+#define JY_IDE_EPOCH_IDLE_CLOSE_SHIFT       16
+#define JY_IDE_EPOCH_IDLE_CLOSE_MASK        0x03FF0000u
+#define JY_IDE_EPOCH_RESET                  0x00400020u
+
+/* IDE_STATUS, fresh slot s at bit shift + s */
+#define JY_IDE_STATUS_TX_ACTIVE_SHIFT       0
+#define JY_IDE_STATUS_TX_ACTIVE_MASK        0x00000001u
+#define JY_IDE_STATUS_TX_KEY_SLOT_SHIFT     1
+#define JY_IDE_STATUS_TX_KEY_SLOT_MASK      0x00000002u
+#define JY_IDE_STATUS_TX_STARTING_SHIFT     2
+#define JY_IDE_STATUS_TX_STARTING_MASK      0x00000004u
+#define JY_IDE_STATUS_RX_ACTIVE_SHIFT       4
+#define JY_IDE_STATUS_RX_ACTIVE_MASK        0x00000010u
+#define JY_IDE_STATUS_RX_KEY_SLOT_SHIFT     5
+#define JY_IDE_STATUS_RX_KEY_SLOT_MASK      0x00000020u
+#define JY_IDE_STATUS_TX_FRESH_SHIFT        8
+#define JY_IDE_STATUS_TX_FRESH_MASK         0x00000300u
+#define JY_IDE_STATUS_RX_FRESH_SHIFT        10
+#define JY_IDE_STATUS_RX_FRESH_MASK         0x00000C00u
+#define JY_IDE_STATUS_WRITE_REFUSED_SHIFT   16
+#define JY_IDE_STATUS_WRITE_REFUSED_MASK    0x00010000u
+#define JY_IDE_STATUS_START_REFUSED_SHIFT   17
+#define JY_IDE_STATUS_START_REFUSED_MASK    0x00020000u
+#define JY_IDE_STATUS_RESET                 0x00000000u
+
+/* IDE_LOG */
+#define JY_IDE_LOG_UNVERIFIED_SHIFT         0
+#define JY_IDE_LOG_UNVERIFIED_MASK          0x00000001u
+#define JY_IDE_LOG_RESET                    0x00000000u
+
+/* Key slots: word w of a slot holds key bytes 4w to 4w+3, byte 4w+k in bits 8k+7:8k */
+#define JY_KEY_WORDS                        8
+#define JY_KEY_WORD(base, w)                ((base) + 4u * (w))
 
 #endif

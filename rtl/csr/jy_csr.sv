@@ -33,13 +33,15 @@ module jy_csr
     input  uncorr_event_t                      uncorr_event_i,
     input  proto_events_t                      proto_events_i,
     input  fec_event_t                         fec_event_i,
+    output ide_ctrl_t                          ide_ctrl_o,
+    input  ide_status_t                        ide_status_i,
     output logic                               irq_o
 );
 
   localparam int unsigned PhyLanes = Lanes + SpareLanes;
   localparam int unsigned CounterWidth = 32;
-  localparam int unsigned NumCounters = 9;
-  localparam int unsigned IrqBits = 5;
+  localparam int unsigned NumCounters = 10;
+  localparam int unsigned IrqBits = 6;
   localparam int unsigned CorrBits = $bits(corr_events_t);
   localparam int unsigned ProtoBits = $bits(proto_events_t);
   localparam int unsigned MapLanesPerWord = 6;
@@ -54,6 +56,7 @@ module jy_csr
   localparam int unsigned CntTrainRestart = 6;
   localparam int unsigned CntFecCorr = 7;
   localparam int unsigned CntFecUncorr = 8;
+  localparam int unsigned CntIdeTags = 9;
 
   // Interrupt sources
   localparam int unsigned IrqUncorr = 0;
@@ -61,6 +64,7 @@ module jy_csr
   localparam int unsigned IrqProto = 2;
   localparam int unsigned IrqLinkChange = 3;
   localparam int unsigned IrqFec = 4;
+  localparam int unsigned IrqIde = 5;
 
   typedef logic [NumClasses-1:0][CreditWidth-1:0] credits_t;
   typedef logic [ApbDataWidth-1:0] word_t;
@@ -82,7 +86,8 @@ module jy_csr
   function automatic logic [ApbAddrWidth-1:0] counter_offset(int unsigned index);
     return (index == CntTrainRestart) ? RegCntTrainRestart :
         (index == CntFecCorr) ? RegCntFecCorr :
-        (index == CntFecUncorr) ? RegCntFecUncorr : RegCntCrc + ApbAddrWidth'(4 * index);
+        (index == CntFecUncorr) ? RegCntFecUncorr :
+        (index == CntIdeTags) ? RegCntIdeTags : RegCntCrc + ApbAddrWidth'(4 * index);
   endfunction
 
   // Apply a write under byte strobes
@@ -189,6 +194,11 @@ module jy_csr
   logic     [ FecCodewords-1:0]                 fec_cw_err_q;
   logic     [            7:0]                   fec_byte_q;
 
+  // Link encryption registers
+  logic                                         ide_mapped;
+  word_t                                        ide_read_value;
+  logic                                         ide_irq;
+
   assign unused_pprot = ^pprot_i;
 
   // Decode the access
@@ -200,9 +210,9 @@ module jy_csr
       RegLaneMap1, RegLaneMap2, RegErrStatus, RegErrInfo, RegCorrStatus, RegProtoStatus,
       RegIrqEnable, RegIrqStatus, RegCntCrc, RegCntRetry, RegCntTimeout, RegCntPhyReinit,
       RegCntRepair, RegCntDegrade, RegBuildConfig, RegTrainCtrl, RegCntTrainRestart,
-      RegFlitMode, RegCntFecCorr, RegCntFecUncorr, RegFecLog:
+      RegFlitMode, RegCntFecCorr, RegCntFecUncorr, RegFecLog, RegCntIdeTags:
       mapped = 1'b1;
-      default: mapped = 1'b0;
+      default: mapped = ide_mapped;
     endcase
   end
 
@@ -264,6 +274,7 @@ module jy_csr
     irq_status[IrqProto] = |proto_status_q;
     irq_status[IrqLinkChange] = link_change_q;
     irq_status[IrqFec] = fec_valid_q;
+    irq_status[IrqIde] = ide_irq;
   end
 
   // Read multiplexer
@@ -349,6 +360,7 @@ module jy_csr
       end
       RegCntFecCorr: read_value = counters_q[CntFecCorr];
       RegCntFecUncorr: read_value = counters_q[CntFecUncorr];
+      RegCntIdeTags: read_value = counters_q[CntIdeTags];
       RegFecLog: begin
         read_value[7:0] = fec_byte_q;
         read_value[8+:FecCodewords] = fec_cw_err_q;
@@ -357,6 +369,7 @@ module jy_csr
       end
       default: read_value = '0;
     endcase
+    if (ide_mapped) read_value = ide_read_value;
   end
 
   assign write_value = write_bytes(read_value, pwdata_i, pstrb_i);
@@ -447,6 +460,7 @@ module jy_csr
     count_events[CntTrainRestart] = corr_events_i.train_restart;
     count_events[CntFecCorr] = corr_events_i.fec_corrected;
     count_events[CntFecUncorr] = fec_event_i.valid && fec_event_i.uncorr;
+    count_events[CntIdeTags] = ide_status_i.tag_match;
   end
 
   // Functional registers
@@ -573,6 +587,23 @@ module jy_csr
   end
 
   assign irq_o = irq_q;
+
+  jy_csr_ide u_ide (
+    .clk_i       (clk_i),
+    .por_rst_ni  (por_rst_ni),
+    .rst_ni      (rst_ni),
+    .sticky_we_i (sticky_we_i),
+    .paddr_i     (paddr_i),
+    .pwdata_i    (pwdata_i),
+    .pstrb_i     (pstrb_i),
+    .setup_i     (setup),
+    .write_en_i  (write_en),
+    .mapped_o    (ide_mapped),
+    .read_value_o(ide_read_value),
+    .ide_ctrl_o  (ide_ctrl_o),
+    .ide_status_i(ide_status_i),
+    .irq_o       (ide_irq)
+  );
 
   // Protocol checks
   `JY_ASSERT(apb_enable_after_setup_a, (psel_i && !penable_i) |=> (psel_i && penable_i))

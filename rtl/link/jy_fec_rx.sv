@@ -11,12 +11,18 @@ module jy_fec_rx
   input  logic                                    beat_valid_i,
   input  logic       [        BeatIndexWidth-1:0] beat_i,
   input  logic       [             BeatWidth-1:0] data_i,
+  input  logic                                    ks_en_i,
+  // Slot k of the keystream is in bits 128k+127:128k, and the two lanes past slot 13 are unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic       [          Flit256Width-1:0] ks_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic                                    out_valid_o,
   output logic       [        BeatIndexWidth-1:0] out_beat_o,
   output logic                                    out_last_o,
   output logic       [             BeatWidth-1:0] out_data_o,
   output logic       [             SlotWidth-1:0] out_trailer_o,
   output logic       [Flit256Slots*SlotWidth-1:0] out_slots_o,
+  output logic       [Flit256Slots*SlotWidth-1:0] out_cipher_o,
   output logic                                    out_retry_o,
   output logic                                    out_slots_zero_o,
   output logic                                    bad_o,
@@ -78,6 +84,20 @@ module jy_fec_rx
     return (index == LastHold) ? '0 : index + 1'b1;
   endfunction
 
+  // Slots that a protocol flit carries encrypted, from its trailer, which is sent in clear
+  function automatic logic [Flit256Slots-1:0] encrypted_slots(logic [SlotWidth-1:0] trailer);
+    // Only the frame type and the slot formats are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    flit256_hdr_t header;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [Flit256Slots-1:0] slots;
+    header = flit256_hdr_t'(trailer);
+    for (int k = 0; k < Flit256Slots; k++) begin
+      slots[k] = !header.ftype && (header.fmt[k] != SF_EMPTY);
+    end
+    return slots;
+  endfunction
+
   // Hold and per-flit status
   flit_t                                           hold_q            [HoldFlits];
   logic       [     HoldFlits-1:0]                 busy_q;
@@ -89,6 +109,7 @@ module jy_fec_rx
   logic       [     HoldFlits-1:0]                 event_q;
   logic       [  FecCodewords-1:0]                 cw_err_q          [HoldFlits];
   logic       [               7:0]                 byte_q            [HoldFlits];
+  logic       [  Flit256Slots-1:0]                 encrypted_q       [HoldFlits];
 
   // Receive side
   logic       [HoldIndexWidth-1:0]                 write_q;
@@ -156,6 +177,10 @@ module jy_fec_rx
   logic                                            head_control;
   logic                                            head_first;
   logic                                            finish;
+  logic       [  Flit256Slots-1:0]                 head_encrypted;
+  logic       [      SlotBits-1:0]                 ks_masked;
+  flit_t                                           release_flit;
+  logic                                            write_back;
 
   // Take a beat 0 at any time, and a later beat only in sequence
   assign first_beat = (beat_i == '0);
@@ -364,6 +389,7 @@ module jy_fec_rx
   // Release the oldest flit once its check is done
   always_comb begin
     head_flit = hold_q[0];
+    head_encrypted = encrypted_q[0];
     head_ready = ready_q[0];
     head_bad = bad_q[0];
     head_retry = retry_q[0];
@@ -375,6 +401,7 @@ module jy_fec_rx
     for (int h = 1; h < HoldFlits; h++) begin
       if (read_q == HoldIndexWidth'(h)) begin
         head_flit = hold_q[h];
+        head_encrypted = encrypted_q[h];
         head_ready = ready_q[h];
         head_bad = bad_q[h];
         head_retry = retry_q[h];
@@ -391,12 +418,26 @@ module jy_fec_rx
   assign head_first = (release_beat_q == '0);
   assign finish = head_ready && (head_bad || head_control || (release_beat_q == LastBeat));
 
+  // Decrypt a protocol flit at its first release, where the whole flit is checked
+  // The keystream moves on to the next flit once this one is taken, so the later beats are written
+  // back as plaintext and leave without it.
+  always_comb begin
+    for (int k = 0; k < Flit256Slots; k++) begin
+      ks_masked[k*SlotWidth+:SlotWidth] = (ks_en_i && head_first && head_encrypted[k]) ?
+        ks_i[k*SlotWidth+:SlotWidth] : '0;
+    end
+  end
+
+  assign release_flit = head_flit ^ {{(Flit256Width - SlotBits) {1'b0}}, ks_masked};
+  assign write_back = out_valid_o && head_first && !finish && ks_en_i;
+
   assign out_valid_o = head_ready && !head_bad;
   assign out_beat_o = head_control ? LastBeat : release_beat_q;
   assign out_last_o = out_valid_o && (head_control || (release_beat_q == LastBeat));
-  assign out_data_o = head_flit[out_beat_o];
+  assign out_data_o = release_flit[out_beat_o];
   assign out_trailer_o = head_flit[LastBeat][TrailerLow+:SlotWidth];
-  assign out_slots_o = SlotBits'(head_flit);
+  assign out_slots_o = SlotBits'(release_flit);
+  assign out_cipher_o = SlotBits'(head_flit);
   assign out_retry_o = head_retry;
   assign out_slots_zero_o = head_zero;
   assign bad_o = head_ready && head_bad;
@@ -425,9 +466,12 @@ module jy_fec_rx
     end
   end
 
-  // Write beats, corrections and status
+  // Write beats, plaintext and corrections
   always_ff @(posedge clk_i) begin
     for (int h = 0; h < HoldFlits; h++) begin
+      if (write_back && (read_q == HoldIndexWidth'(h))) begin
+        for (int b = 1; b < BeatsPerFlit256; b++) hold_q[h][b] <= release_flit[b];
+      end
       if (accept && (write_q == HoldIndexWidth'(h))) hold_q[h][beat_i] <= data_i;
       if (fix_valid_q && !fix_uncorr_q && (fix_hold_q == HoldIndexWidth'(h))) begin
         hold_q[h] <= fixed_flit;
@@ -446,7 +490,8 @@ module jy_fec_rx
       event_q <= '0;
       for (int h = 0; h < HoldFlits; h++) begin
         cw_err_q[h] <= '0;
-        byte_q[h]   <= '0;
+        byte_q[h] <= '0;
+        encrypted_q[h] <= '0;
       end
     end else if (clear_i) begin
       busy_q  <= '0;
@@ -467,6 +512,7 @@ module jy_fec_rx
           event_q[h] <= 1'b0;
           cw_err_q[h] <= '0;
           byte_q[h] <= '0;
+          encrypted_q[h] <= encrypted_slots(data_i[TrailerLow+:SlotWidth]);
         end
         if (fix_valid_q && (fix_hold_q == HoldIndexWidth'(h))) begin
           ready_q[h] <= 1'b1;
@@ -477,6 +523,7 @@ module jy_fec_rx
           event_q[h] <= 1'b1;
           cw_err_q[h] <= fix_cw_err_q;
           byte_q[h] <= fix_bad ? '0 : fix_byte_q;
+          encrypted_q[h] <= encrypted_slots(fixed_flit[LastBeat][TrailerLow+:SlotWidth]);
         end
       end
     end
@@ -493,6 +540,16 @@ module jy_fec_rx
              (out_valid_o && !finish) |=> (out_valid_o && (out_beat_o == $past(out_beat_o)
              + 1'b1)) || $past(clear_i))
   `JY_ASSERT_KNOWN(out_valid_known_a, {out_valid_o, bad_o, out_last_o})
+
+  // Decrypt only the slots of a protocol flit at its first release, and write back apart from the
+  // beats and corrections coming in
+  `JY_ASSERT(clear_unless_first_a,
+             (head_ready && !(ks_en_i && head_first)) |-> (release_flit === head_flit))
+  `JY_ASSERT(trailer_in_clear_a, head_ready |-> (((release_flit ^ head_flit) >> SlotBits) === '0))
+  `JY_ASSERT(control_in_clear_a, (head_ready && head_control) |-> (release_flit === head_flit))
+  `JY_ASSERT(
+    write_back_apart_a,
+    write_back |-> !(accept && (write_q == read_q)) && !(fix_valid_q && (fix_hold_q == read_q)))
 
 `ifdef JY_ASSERT_ON
   // Replace a beat of a flit still held only once that beat has left

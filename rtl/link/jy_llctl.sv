@@ -7,6 +7,8 @@
 module jy_llctl
   import jy_pkg::*;
   import jy_reg_pkg::*;
+  import jy_crypto_pkg::*;
+  import jy_ide_pkg::*;
 #(
     parameter role_e       Role      = ROLE_DEVICE,
     parameter bit          CacheEn   = 1'b1,
@@ -36,6 +38,7 @@ module jy_llctl
     input  logic                                                  rx_beat_slots_zero_i,
     input  logic                                                  rx_beat_bad_i,
     input  logic          [Flit256Slots*SlotWidth-1:0]            rx_beat_slots_i,
+    input  logic          [Flit256Slots*SlotWidth-1:0]            rx_beat_cipher_i,
     output logic                                                  tx_flit_valid_o,
     output logic          [    FlitWidth-1:0]                     tx_flit_o,
     output logic          [ BeatIndexWidth-1:0]                   tx_beat_o,
@@ -51,6 +54,32 @@ module jy_llctl
     input  logic                                                  prot_sz_i,
     input  logic                                                  prot_be_i,
     input  logic                                                  tx_owed_zero_i,
+
+    // Link encryption of sent flits
+    input  logic                                                  ide_tx_active_i,
+    input  logic                                                  ide_ks_ready_i,
+    input  block_t        [GroupsPerFlit256-1:0][GroupBlocks-1:0] ide_ks_i,
+    input  logic          [ SlotsPerFlit-1:0][      CrcWidth-1:0] ide_ks_crc_i,
+    input  logic                                                  ide_epoch_start_i,
+    input  logic                                                  ide_pack_hold_i,
+    input  logic                                                  ide_returns_ok_i,
+    input  logic                                                  ide_mac_req_i,
+    input  mac_t                                                  ide_mac_i,
+    input  logic                                                  ide_start_req_i,
+    input  logic                                                  ide_start_slot_i,
+    input  logic                                                  ide_idle_req_i,
+    output logic                                                  ide_owed_zero_o,
+    output logic                                                  ide_sent_valid_o,
+    output logic          [ BeatIndexWidth-1:0]                   ide_sent_beat_o,
+    output logic                                                  ide_sent_last_o,
+    output logic                                                  ide_sent_protected_o,
+    output logic                                                  ide_sent_protocol_o,
+    output logic          [ PayloadWidth-1:0]                     ide_sent_data_o,
+    output logic                                                  ide_sent_mac_o,
+    output logic                                                  ide_sent_start_o,
+    output logic                                                  ide_sent_idle_o,
+    output logic                                                  ll_clear_start_o,
+
     output logic                                                  up_valid_o,
     output logic          [ PayloadWidth-1:0]                     up_payload_o,
     output logic                                                  up_all_data_o,
@@ -99,7 +128,22 @@ module jy_llctl
     output logic                                                  drain_busy_o,
     output logic                                                  class_absent_o,
     output corr_events_t                                          corr_events_o,
-    output uncorr_event_t                                         uncorr_event_o
+    output uncorr_event_t                                         uncorr_event_o,
+
+    // Link encryption of received flits
+    input  logic                                                  ide_rx_active_i,
+    input  logic                                                  ide_rx_ks_ready_i,
+    input  logic          [ SlotsPerFlit-1:0][     SlotWidth-1:0] ide_rx_ks_i,
+    output logic                                                  ide_acc_valid_o,
+    output logic                                                  ide_acc_protocol_o,
+    output logic                                                  ide_acc_all_data_o,
+    output logic                                                  ide_acc_ide_o,
+    output ide_sub_e                                              ide_acc_ide_sub_o,
+    output logic                                                  ide_acc_es_o,
+    output logic          [HashBlocks256-1:0][     SlotWidth-1:0] ide_acc_units_o,
+    output logic                                                  ide_acc_refused_o,
+    input  logic                                                  ide_acc_malformed_i,
+    input  ide_error_t                                            ide_acc_error_i
 );
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -177,6 +221,7 @@ module jy_llctl
       .beat_slots_zero_i(rx_beat_slots_zero_i),
       .beat_bad_i      (rx_beat_bad_i),
       .beat_slots_i    (rx_beat_slots_i),
+      .beat_cipher_i   (rx_beat_cipher_i),
       .discard_i       (rx_discard_i),
       .ack_room_i      (ack_room_i),
       .good_o          (rx_good),
@@ -202,7 +247,20 @@ module jy_llctl
       .up_be_o         (up_be_o),
       .class_absent_o  (class_absent_o),
       .crc_event_o     (rx_crc_event),
-      .uncorr_event_o  (rx_uncorr)
+      .uncorr_event_o  (rx_uncorr),
+      .ide_active_i       (ide_rx_active_i),
+      .ide_ks_ready_i     (ide_rx_ks_ready_i),
+      .ide_ks_i           (ide_rx_ks_i),
+      .ide_acc_valid_o    (ide_acc_valid_o),
+      .ide_acc_protocol_o (ide_acc_protocol_o),
+      .ide_acc_all_data_o (ide_acc_all_data_o),
+      .ide_acc_ide_o      (ide_acc_ide_o),
+      .ide_acc_ide_sub_o  (ide_acc_ide_sub_o),
+      .ide_acc_es_o       (ide_acc_es_o),
+      .ide_acc_units_o    (ide_acc_units_o),
+      .ide_acc_refused_o  (ide_acc_refused_o),
+      .ide_acc_malformed_i(ide_acc_malformed_i),
+      .ide_acc_error_i    (ide_acc_error_i)
   );
 
   // Show the received wrap value, zero until an INIT.Param arrives
@@ -302,7 +360,29 @@ module jy_llctl
       .llcrd_send_o           (llcrd_send),
       .beat_init_send_o       (beat_init_send),
       .trailer_send_o         (trailer_send),
-      .flit_open_o            (flit_open)
+      .flit_open_o            (flit_open),
+      .ide_active_i           (ide_tx_active_i),
+      .ide_ks_ready_i         (ide_ks_ready_i),
+      .ide_ks_i               (ide_ks_i),
+      .ide_ks_crc_i           (ide_ks_crc_i),
+      .ide_epoch_start_i      (ide_epoch_start_i),
+      .ide_pack_hold_i        (ide_pack_hold_i),
+      .ide_returns_ok_i       (ide_returns_ok_i),
+      .ide_mac_req_i          (ide_mac_req_i),
+      .ide_mac_i              (ide_mac_i),
+      .ide_start_req_i        (ide_start_req_i),
+      .ide_start_slot_i       (ide_start_slot_i),
+      .ide_idle_req_i         (ide_idle_req_i),
+      .ide_owed_zero_o        (ide_owed_zero_o),
+      .ide_sent_valid_o       (ide_sent_valid_o),
+      .ide_sent_beat_o        (ide_sent_beat_o),
+      .ide_sent_last_o        (ide_sent_last_o),
+      .ide_sent_protected_o   (ide_sent_protected_o),
+      .ide_sent_protocol_o    (ide_sent_protocol_o),
+      .ide_sent_data_o        (ide_sent_data_o),
+      .ide_sent_mac_o         (ide_sent_mac_o),
+      .ide_sent_start_o       (ide_sent_start_o),
+      .ide_sent_idle_o        (ide_sent_idle_o)
   );
 
   // Count acknowledgments owed to the far end. An accepted flit comes late from the receive
@@ -418,6 +498,22 @@ module jy_llctl
   end
 
   assign ll_clear_o = (state_q == LL_DOWN) || (state_q == LL_ERROR);
+
+  // Mark the first cycle of each link layer clear that ends a session: entry to ERROR, entry to
+  // DOWN, and LL_Reset while down. A fresh far end seen while already down ends no session here,
+  // and it comes at every bring-up, so it leaves the key slots loaded since.
+  logic clear_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_start_q <= 1'b0;
+    end else begin
+      clear_start_q <= ((state_d == LL_ERROR) && (state_q != LL_ERROR)) ||
+                       ((state_d == LL_DOWN) && (state_q != LL_DOWN || reset_start));
+    end
+  end
+
+  assign ll_clear_start_o = clear_start_q;
 
   // Clear the receive side only on entry to DOWN, because the far end may send INIT.Param
   // as soon as it sees the PHY's filler flits, before the drain here has finished.

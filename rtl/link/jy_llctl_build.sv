@@ -5,6 +5,8 @@
 module jy_llctl_build
   import jy_pkg::*;
   import jy_reg_pkg::*;
+  import jy_crypto_pkg::*;
+  import jy_ide_pkg::*;
 #(
   parameter int unsigned LlrbDepth  = 256,
   parameter int unsigned FlushWidth = 10
@@ -60,7 +62,31 @@ module jy_llctl_build
   output logic                                               llcrd_send_o,
   output logic                                               beat_init_send_o,
   output logic                                               trailer_send_o,
-  output logic                                               flit_open_o
+  output logic                                               flit_open_o,
+
+  // Link encryption of sent flits
+  input  logic                                           ide_active_i,
+  input  logic                                           ide_ks_ready_i,
+  input  block_t [GroupsPerFlit256-1:0][GroupBlocks-1:0] ide_ks_i,
+  input  logic   [    SlotsPerFlit-1:0][   CrcWidth-1:0] ide_ks_crc_i,
+  input  logic                                           ide_epoch_start_i,
+  input  logic                                           ide_pack_hold_i,
+  input  logic                                           ide_returns_ok_i,
+  input  logic                                           ide_mac_req_i,
+  input  mac_t                                           ide_mac_i,
+  input  logic                                           ide_start_req_i,
+  input  logic                                           ide_start_slot_i,
+  input  logic                                           ide_idle_req_i,
+  output logic                                           ide_owed_zero_o,
+  output logic                                           ide_sent_valid_o,
+  output logic   [  BeatIndexWidth-1:0]                  ide_sent_beat_o,
+  output logic                                           ide_sent_last_o,
+  output logic                                           ide_sent_protected_o,
+  output logic                                           ide_sent_protocol_o,
+  output logic   [    PayloadWidth-1:0]                  ide_sent_data_o,
+  output logic                                           ide_sent_mac_o,
+  output logic                                           ide_sent_start_o,
+  output logic                                           ide_sent_idle_o
 );
 
   localparam logic [SeqWidth-1:0] OwnWrap = SeqWidth'(LlrbDepth - 1);
@@ -104,7 +130,25 @@ module jy_llctl_build
                       (ack_count_i != '0 || credit_ret_pending_i) && (ack_force || flush_due) &&
                       ((ack_count_i != '0) ? (llr_free_i >= FreeForAckLlcrd) :
                                              (llr_free_i >= FreeForCreditLlcrd));
-  assign control_ok = init_want || llcrd_want;
+
+  // Send the IDE control flits where no chunks are owed, with the room of an LLCRD of credits
+  // only. No LLCRD may come between IDE.Start and the last IDE.Idle, because the far end takes
+  // only IDE.Idle flits there.
+  logic ide_room;
+  logic ide_ctl_ok;
+  logic mac_want;
+  logic start_want;
+  logic idle_want;
+  logic start_sent_q;
+  logic llcrd_ok;
+
+  assign ide_room   = (llr_free_i >= FreeForCreditLlcrd);
+  assign ide_ctl_ok = ll_active_i && tx_owed_zero_i && ide_room;
+  assign mac_want   = ide_mac_req_i && ide_ctl_ok;
+  assign start_want = ide_start_req_i && ide_ctl_ok;
+  assign idle_want  = ide_idle_req_i && ide_ctl_ok;
+  assign llcrd_ok   = llcrd_want && !ide_idle_req_i && !start_sent_q;
+  assign control_ok = init_want || mac_want || start_want || idle_want || llcrd_ok;
 
   always_comb begin
     send_idle = 1'b0;
@@ -125,6 +169,10 @@ module jy_llctl_build
   init_slot_t      init;
   init_slot_t      init256;
   retry_req_slot_t idle;
+  ide_slot_t       ide_mac;
+  ide_slot_t       ide_start;
+  ide_slot_t       ide_idle;
+  logic            flit_start_slot_q;
 
   always_comb begin
     logic [AckWidth-1:0] full;
@@ -154,17 +202,46 @@ module jy_llctl_build
     idle.ctype = CT_RETRY;
     idle.subtype = RT_IDLE;
     idle.marker = CtlMarker;
+
+    ide_idle = '0;
+    ide_idle.ftype = 1'b1;
+    ide_idle.ctype = CT_IDE;
+    ide_idle.subtype = IDE_IDLE;
+    ide_idle.marker = CtlMarker;
+    ide_mac = ide_idle;
+    ide_mac.subtype = IDE_MAC;
+    ide_mac.payload = mac_payload(ide_mac_i);
+    ide_start = ide_idle;
+    ide_start.subtype = IDE_START;
+    ide_start.payload[IdeStartSlotBit] = flit256_i ? flit_start_slot_q : ide_start_slot_i;
+  end
+
+  // Pick the control slot of a 528-bit flit
+  logic [SlotWidth-1:0] control_slot;
+
+  always_comb begin
+    if (init_want) control_slot = SlotWidth'(init);
+    else if (mac_want) control_slot = SlotWidth'(ide_mac);
+    else if (start_want) control_slot = SlotWidth'(ide_start);
+    else if (idle_want) control_slot = SlotWidth'(ide_idle);
+    else control_slot = SlotWidth'(llcrd);
   end
 
   // Build the payload of the chosen source
-  logic [PayloadWidth-1:0] tx_payload;
-  logic [    CrcWidth-1:0] tx_crc_plain;
-  logic [    CrcWidth-1:0] tx_crc;
-  logic [   FlitWidth-1:0] tx_flit;
+  logic      [PayloadWidth-1:0] tx_payload;
+  logic      [    CrcWidth-1:0] tx_crc_plain;
+  logic      [    CrcWidth-1:0] tx_crc;
+  logic      [   FlitWidth-1:0] tx_flit;
+  logic                         protect;
+  flit_hdr_t                    prot_hdr;
+
+  assign protect  = ide_active_i && (source == SRC_PROTOCOL);
+  assign prot_hdr = flit_hdr_t'(prot_payload_i[FlitHdrWidth-1:0]);
+
   always_comb begin
     flit_hdr_t hdr;
 
-    hdr = flit_hdr_t'(prot_payload_i[FlitHdrWidth-1:0]);
+    hdr = prot_hdr;
     hdr.ak = ak_send;
     hdr.crd = credit_ret_hdr_i;
 
@@ -172,9 +249,12 @@ module jy_llctl_build
     unique case (source)
       SRC_PROTOCOL: begin
         tx_payload = prot_payload_i;
-        if (!prot_all_data_i) tx_payload[FlitHdrWidth-1:0] = hdr;
+        if (!prot_all_data_i) begin
+          tx_payload[FlitHdrWidth-1:0] = hdr;
+          tx_payload[EpochStartBit528] = ide_active_i && ide_epoch_start_i;
+        end
       end
-      SRC_CONTROL: tx_payload[SlotWidth-1:0] = init_want ? SlotWidth'(init) : SlotWidth'(llcrd);
+      SRC_CONTROL: tx_payload[SlotWidth-1:0] = control_slot;
       SRC_REPLAY: tx_payload = replay_flit_i[PayloadWidth-1:0];
       default: tx_payload[SlotWidth-1:0] = send_idle ? SlotWidth'(idle) : retry_slot_i;
     endcase
@@ -185,13 +265,44 @@ module jy_llctl_build
     .crc_o    (tx_crc_plain)
   );
 
+  // Mask the occupied slots of a protected flit, and all four of an all-data flit. The header
+  // half of slot 0 stays in clear, so the stream gives no CRC term for it, and an all-data flit
+  // forms that term here from the keystream register.
+  logic [SlotsPerFlit-1:0] enc_slot;
+  logic [PayloadWidth-1:0] ks_mask;
+  logic [    CrcWidth-1:0] ks_crc;
+  logic [    CrcWidth-1:0] ks_low_crc;
+  logic [    CrcWidth-1:0] ks_low_term;
+
+  localparam logic [CrcWidth-1:0] ZeroCrc = crc16('0);
+
+  jy_crc16 u_ks_low_crc (
+    .payload_i(PayloadWidth'(ide_ks_i[0][0][FlitHdrWidth-1:0])),
+    .crc_o    (ks_low_crc)
+  );
+
+  assign ks_low_term = ks_low_crc ^ ZeroCrc;
+
+  always_comb begin
+    ks_mask = '0;
+    ks_crc  = (protect && prot_all_data_i) ? ks_low_term : '0;
+    for (int i = 0; i < SlotsPerFlit; i++) begin
+      enc_slot[i] = protect && (prot_all_data_i || prot_hdr.fmt[i] != SF_EMPTY);
+      if (enc_slot[i]) begin
+        ks_mask[SlotWidth*i+:SlotWidth] = ide_ks_i[0][i];
+        ks_crc = ks_crc ^ ide_ks_crc_i[i];
+      end
+    end
+    if (!prot_all_data_i) ks_mask[FlitHdrWidth-1:0] = '0;
+  end
+
   // Replayed flits keep the CRC they were stored with
   always_comb begin
-    tx_crc = tx_crc_plain;
+    tx_crc = tx_crc_plain ^ ks_crc;
     if (source == SRC_RETRY) tx_crc = tx_crc_plain ^ RetryCrcMark;
     if (source == SRC_REPLAY) tx_crc = replay_flit_i[FlitWidth-1:PayloadWidth];
   end
-  assign tx_flit = {tx_crc, tx_payload};
+  assign tx_flit = {tx_crc, tx_payload ^ ks_mask};
 
   // Step the beats of 256-byte flits
   // A flit that the stream stops in the middle is finished at one beat per cycle with no take,
@@ -217,12 +328,16 @@ module jy_llctl_build
   logic                                        flit_open_q;
   tx_source_e                                  flit_source_q;
   logic                                        flit_idle_q;
+  logic                                        flit_init_q;
+  logic                                        flit_ide_idle_q;
   logic                                        flit_content_q;
   logic                                        flit_sz_q;
   logic                                        flit_be_q;
   slot_fmt_e  [Flit256Slots-SlotsLastBeat-1:0] flit_fmt_q;
   tx_source_e                                  first_source;
   logic                                        first_idle;
+  logic                                        first_init;
+  logic                                        beat_init;
   tx_source_e                                  beat_source;
   logic                                        beat_idle;
   logic                                        beat_protocol;
@@ -257,13 +372,15 @@ module jy_llctl_build
                      (beat_first ? (!ll_clear_i && (pack_go_q || sending)) : flit_open_q);
   assign beat_offer = beat_load && tx_take_i[1];
 
-  // Choose the source at the first beat
+  // Choose the source at the first beat. IDE.Start and IDE.Idle go as control flits like
+  // INIT.Param, and the packer begins no flit while one of them is due.
   always_comb begin
     first_idle = 1'b0;
+    first_init = init_want;
     if (pack_go_q) first_source = SRC_PROTOCOL;
     else if (retry_send_i) first_source = SRC_RETRY;
     else if (replay_valid_i) first_source = SRC_REPLAY;
-    else if (init_want) first_source = SRC_CONTROL;
+    else if (init_want || start_want || idle_want) first_source = SRC_CONTROL;
     else begin
       first_source = SRC_RETRY;
       first_idle   = 1'b1;
@@ -272,23 +389,49 @@ module jy_llctl_build
 
   assign beat_source = beat_first ? first_source : flit_source_q;
   assign beat_idle   = beat_first ? first_idle : flit_idle_q;
+  assign beat_init   = beat_first ? first_init : flit_init_q;
 
   // Decide the kind of a protocol flit at its last beat
   // A flit with only acknowledgments or credits takes an LLCRD entry of the reserve, so it is
-  // sent only when one is free and no chunk is owed, and goes as Retry.Idle otherwise.
+  // sent only when one is free and no chunk is owed, and goes as Retry.Idle otherwise. With no
+  // message or chunk a formed IDE.MAC takes the flit before the returns, and the returns wait
+  // while the transmit control holds the packer.
   logic flit_content;
   logic returns_due;
   logic returns_room;
+  logic returns_ok;
+  logic mac_now;
+  logic returns_now;
+  logic beat_protocol_flit;
   assign flit_content = flit_content_q || prot_valid_i;
   assign returns_due = (ack_count_i != '0 || credit_ret_pending_i) && (ack_force || flush_due) &&
                        tx_owed_zero_i && !ll_clear_i;
   assign returns_room = (ack_count_i != '0) ? (llr_free_i >= FreeForAckLlcrd) :
                                               (llr_free_i >= FreeForCreditLlcrd);
-  assign beat_retryable = flit_content || (returns_due && returns_room);
+  assign returns_ok = ide_returns_ok_i && !ide_pack_hold_i;
+  assign mac_now = !flit_content && ide_mac_req_i && tx_owed_zero_i && ide_room && !ll_clear_i;
+  assign returns_now = !flit_content && !mac_now && returns_due && returns_room && returns_ok;
+  assign beat_protocol_flit = flit_content || returns_now;
+  assign beat_retryable = beat_protocol_flit || mac_now;
+
+  // Mask the occupied slots of each beat of a protected flit. A flit that ends as a Retry.Idle
+  // or an IDE.MAC has no occupied slot, so none of its beats was masked.
+  logic [BeatWidth-1:0] beat_mask;
+
+  always_comb begin
+    beat_mask = '0;
+    for (int i = 0; i < SlotsPerBeat; i++) begin
+      if (ide_active_i && prot_valid_i && prot_fmt_i[i] != SF_EMPTY) begin
+        beat_mask[SlotWidth*i+:SlotWidth] = ide_ks_i[load_beat_q][i];
+      end
+    end
+  end
 
   // Build the beat of the chosen source
   always_comb begin
     flit256_hdr_t                 hdr;
+    logic         [SlotWidth-1:0] hdr_slot;
+    logic         [SlotWidth-1:0] control;
     logic         [SlotWidth-1:0] trailer;
 
     hdr = '0;
@@ -300,12 +443,22 @@ module jy_llctl_build
       hdr.fmt[Flit256Slots-SlotsLastBeat+i] = prot_valid_i ? prot_fmt_i[i] : SF_EMPTY;
     end
     hdr.crd = ll_clear_i ? '0 : credit_ret_llcrd_i;
+    hdr_slot = SlotWidth'(hdr);
+    hdr_slot[EpochStartBit256] = ide_active_i && ide_epoch_start_i;
+
+    if (beat_init) control = SlotWidth'(init256);
+    else if (flit_ide_idle_q) control = SlotWidth'(ide_idle);
+    else control = SlotWidth'(ide_start);
 
     // Finish a flit that the link layer left for down or error with no acknowledgment, credit,
     // INIT.Param or Retry message, because those belong to the session that has ended
     unique case (beat_source)
-      SRC_PROTOCOL: trailer = beat_retryable ? SlotWidth'(hdr) : SlotWidth'(idle);
-      SRC_CONTROL:  trailer = ll_clear_i ? SlotWidth'(idle) : SlotWidth'(init256);
+      SRC_PROTOCOL: begin
+        if (beat_protocol_flit) trailer = hdr_slot;
+        else if (mac_now) trailer = SlotWidth'(ide_mac);
+        else trailer = SlotWidth'(idle);
+      end
+      SRC_CONTROL: trailer = ll_clear_i ? SlotWidth'(idle) : control;
       default: begin
         trailer = (retry_send_i && !beat_idle && !ll_clear_i) ? retry_slot_i : SlotWidth'(idle);
       end
@@ -315,7 +468,7 @@ module jy_llctl_build
     beat_marked = 1'b0;
     unique case (beat_source)
       SRC_PROTOCOL: begin
-        if (prot_valid_i) beat_data = prot_payload_i[BeatWidth-1:0];
+        if (prot_valid_i) beat_data = prot_payload_i[BeatWidth-1:0] ^ beat_mask;
         beat_marked = !beat_retryable;
       end
       SRC_REPLAY: beat_data = replay_flit_i[BeatWidth-1:0];
@@ -334,8 +487,9 @@ module jy_llctl_build
   assign beat_write = beat_load && !ll_clear_i &&
                       (beat_source == SRC_PROTOCOL || beat_source == SRC_CONTROL);
   assign beat_commit = beat_write && beat_last && (beat_source == SRC_CONTROL || beat_retryable);
-  assign trailer_send = beat_write && beat_last && beat_source == SRC_PROTOCOL && beat_retryable;
-  assign beat_init_send = beat_write && beat_last && beat_source == SRC_CONTROL;
+  assign trailer_send = beat_write && beat_last && beat_source == SRC_PROTOCOL &&
+                        beat_protocol_flit;
+  assign beat_init_send = beat_write && beat_last && beat_source == SRC_CONTROL && beat_init;
   assign beat_retry_take = beat_load && !ll_clear_i && beat_last && beat_source == SRC_RETRY &&
                            !beat_idle && retry_send_i;
   assign beat_replay_take = beat_load && beat_source == SRC_REPLAY;
@@ -349,6 +503,9 @@ module jy_llctl_build
       flit_open_q <= 1'b0;
       flit_source_q <= SRC_RETRY;
       flit_idle_q <= 1'b1;
+      flit_init_q <= 1'b0;
+      flit_ide_idle_q <= 1'b0;
+      flit_start_slot_q <= 1'b0;
       flit_content_q <= 1'b0;
       flit_sz_q <= 1'b0;
       flit_be_q <= 1'b0;
@@ -370,6 +527,9 @@ module jy_llctl_build
         if (beat_first) begin
           flit_source_q <= first_source;
           flit_idle_q <= first_idle;
+          flit_init_q <= first_init;
+          flit_ide_idle_q <= !start_want;
+          flit_start_slot_q <= ide_start_slot_i;
           flit_content_q <= 1'b0;
           flit_sz_q <= 1'b0;
           flit_be_q <= 1'b0;
@@ -396,8 +556,16 @@ module jy_llctl_build
 
   logic init_send;
   logic llcrd_send;
-  assign init_send = load && (source == SRC_CONTROL) && init_want;
-  assign llcrd_send = load && (source == SRC_CONTROL) && !init_want;
+  logic mac_send;
+  logic start_send;
+  logic idle_send;
+  logic control_load;
+  assign control_load = load && (source == SRC_CONTROL);
+  assign init_send = control_load && init_want;
+  assign mac_send = control_load && !init_want && mac_want;
+  assign start_send = control_load && !init_want && !mac_want && start_want;
+  assign idle_send = control_load && !init_want && !mac_want && !start_want && idle_want;
+  assign llcrd_send = control_load && !init_want && !mac_want && !start_want && !idle_want;
 
   assign llr_wr_valid_o = flit256_i ? beat_write :
                           load && (source == SRC_PROTOCOL || source == SRC_CONTROL);
@@ -408,8 +576,12 @@ module jy_llctl_build
   assign credit_ret_hdr_take_o = load && (source == SRC_PROTOCOL) && !prot_all_data_i;
   assign credit_ret_llcrd_take_o = llcrd_send || trailer_send;
 
-  // Let the packer build for the next take
-  assign pack_go_first = phy_up_i && ll_active_i && !retry_send_i && !replay_valid_i;
+  // Let the packer build for the next take. While encryption is on it builds only with the
+  // keystream of its flit ready, and it stands back for a due IDE.Start or IDE.Idle.
+  logic ide_pack_ok;
+  assign ide_pack_ok = (!ide_active_i || ide_ks_ready_i) &&
+                       !((ide_start_req_i || ide_idle_req_i) && tx_owed_zero_i);
+  assign pack_go_first = phy_up_i && ll_active_i && !retry_send_i && !replay_valid_i && ide_pack_ok;
   assign pack_go_o = flit256_i ? beat_go : tx_take_i[2] && pack_go_first;
   assign pack_beat_o = step_beat;
 
@@ -433,6 +605,50 @@ module jy_llctl_build
   assign tx_flit_valid_o = tx_valid_q;
   assign tx_flit_o = tx_flit_q;
 
+  // Report the flits built from the packer and the IDE control flits, never a replay
+  logic ide_beat_write;
+  logic ide_flit_mac;
+  logic ide_flit_start;
+  logic ide_flit_idle;
+
+  assign ide_beat_write = beat_write && beat_source == SRC_PROTOCOL;
+  assign ide_flit_mac = beat_write && beat_last && beat_source == SRC_PROTOCOL && mac_now;
+  assign ide_flit_start = beat_write && beat_last && beat_source == SRC_CONTROL && !beat_init &&
+                          !flit_ide_idle_q;
+  assign ide_flit_idle = beat_write && beat_last && beat_source == SRC_CONTROL && !beat_init &&
+                         flit_ide_idle_q;
+
+  assign ide_sent_valid_o = flit256_i ? ide_beat_write : load && (source == SRC_PROTOCOL);
+  assign ide_sent_beat_o = flit256_i ? load_beat_q : '0;
+  assign ide_sent_last_o = flit256_i ? beat_last : 1'b1;
+  assign ide_sent_protected_o = flit256_i ? ide_beat_write && beat_last && beat_protocol_flit &&
+                                            ide_active_i : load && protect;
+  assign ide_sent_protocol_o = flit256_i ? beat_last && beat_protocol_flit : !prot_all_data_i;
+  assign ide_sent_data_o = flit256_i ? PayloadWidth'(beat_data) : tx_flit[PayloadWidth-1:0];
+  assign ide_sent_mac_o = flit256_i ? ide_flit_mac : mac_send;
+  assign ide_sent_start_o = flit256_i ? ide_flit_start : start_send;
+  assign ide_sent_idle_o = flit256_i ? ide_flit_idle : idle_send;
+
+  // Tell the transmit control when no chunk is owed. While it holds the packer, also wait until
+  // the packer has seen the hold and no flit that it began before can still gain a message,
+  // because the hold reaches the slot assignment through the ready registers a cycle late.
+  logic hold_seen_q;
+  logic content_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_seen_q  <= 1'b0;
+      start_sent_q <= 1'b0;
+    end else begin
+      hold_seen_q  <= ide_pack_hold_i;
+      start_sent_q <= ide_sent_start_o;
+    end
+  end
+
+  assign content_open = flit_open_q && (flit_source_q == SRC_PROTOCOL) && flit_content_q;
+  assign ide_owed_zero_o = tx_owed_zero_i && (!ide_pack_hold_i ||
+                                              (hold_seen_q && !prot_valid_i && !content_open));
+
   // Pass the sends to the acknowledgment count and the state
   assign load_o = load;
   assign ak_send_o = ak_send;
@@ -454,6 +670,23 @@ module jy_llctl_build
   `JY_ASSERT(credit_llcrd_reserve_a,
              (llcrd_send && ack_count_i == '0) |-> (llr_free_i >= FreeForCreditLlcrd))
   `JY_ASSERT(one_init_a, init_send |-> !init_sent_i)
+
+  // Check the encryption of sent flits
+  `JY_ASSERT(protect_ready_a, ide_sent_protected_o |-> ide_ks_ready_i)
+  `JY_ASSERT(mask_ready_a, (ide_sent_valid_o && ide_active_i && prot_valid_i) |-> ide_ks_ready_i)
+  `JY_ASSERT(
+    ide_control_owed_a,
+    (ide_sent_mac_o || ide_sent_start_o || ide_sent_idle_o) |-> tx_owed_zero_i && ll_active_i && (llr_free_i >= FreeForCreditLlcrd))
+  `JY_ASSERT(ide_control_one_a, $onehot0({ide_sent_mac_o, ide_sent_start_o, ide_sent_idle_o,
+                                          init_send, llcrd_send, beat_init_send}))
+  `JY_ASSERT(no_llcrd_in_gap_a, llcrd_send |-> !ide_idle_req_i && !start_sent_q)
+  `JY_ASSERT(start_once_a, ide_sent_start_o |=> !ide_start_req_i)
+  `JY_ASSERT(mac_sent_once_a, ide_sent_mac_o |=> !ide_mac_req_i)
+  `JY_ASSERT(
+    no_protocol_in_gap_a,
+    (ide_idle_req_i || start_sent_q) |-> !(ide_sent_valid_o && ide_sent_last_o && ide_sent_protocol_o && !ll_clear_i))
+  `JY_ASSERT(clear_stops_encryption_a, ll_clear_i |-> !ide_sent_protected_o)
+  `JY_ASSERT(quiet_under_hold_a, (ide_pack_hold_i && ide_owed_zero_o) |=> !prot_valid_i)
 
   // Check the beats of 256-byte flits
   logic [BeatIndexWidth-1:0] expect_beat_q;

@@ -2,6 +2,7 @@
 
 package jy_llctl_check_pkg;
   import jy_pkg::*;
+  import jy_ide_pkg::*;
 
   // Chunks that an all-data flit of the 528-bit mode carries
   localparam logic [OwedWidth-1:0] ChunksPerAllData = OwedWidth'(SlotsPerFlit);
@@ -10,6 +11,7 @@ package jy_llctl_check_pkg;
   typedef struct packed {
     logic is_init;
     logic is_llcrd;
+    logic is_ide;
     logic unknown;
     logic fields_ok;
   } control_check_t;
@@ -50,14 +52,17 @@ package jy_llctl_check_pkg;
     /* verilator lint_off UNUSEDSIGNAL */
     llcrd_slot_t    llcrd;
     init_slot_t     init;
+    ide_slot_t      ide;
     /* verilator lint_on UNUSEDSIGNAL */
     control_check_t check;
     llcrd = llcrd_slot_t'(slot);
     init = init_slot_t'(slot);
+    ide = ide_slot_t'(slot);
     check.fields_ok = rest_zero && (llcrd.rsvd_lo == '0) && (llcrd.rsvd_hi == '0) &&
                       (llcrd.marker == CtlMarker);
     check.is_init = 1'b0;
     check.is_llcrd = 1'b0;
+    check.is_ide = 1'b0;
     check.unknown = 1'b0;
     unique case (llcrd.ctype)
       CT_LLCRD: begin
@@ -69,6 +74,17 @@ package jy_llctl_check_pkg;
         check.is_init   = 1'b1;
         check.unknown   = (init.subtype != InitSubParam);
         check.fields_ok = check.fields_ok && (init.rsvd == '0) && !init.ak;
+      end
+      CT_IDE: begin
+        check.is_ide = 1'b1;
+        check.fields_ok = check.fields_ok && !ide.ak;
+        unique case (ide.subtype)
+          IDE_START:
+          check.fields_ok = check.fields_ok && ((ide.payload >> (IdeStartSlotBit + 1)) == '0);
+          IDE_IDLE: check.fields_ok = check.fields_ok && (ide.payload == '0);
+          IDE_MAC: ;
+          default: check.unknown = 1'b1;
+        endcase
       end
       CT_RETRY: check.unknown = !retry_known;
       default:  check.unknown = 1'b1;

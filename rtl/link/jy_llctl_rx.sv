@@ -4,6 +4,7 @@
 
 module jy_llctl_rx
   import jy_pkg::*;
+  import jy_ide_pkg::*;
   import jy_llctl_check_pkg::*;
 #(
   parameter role_e Role    = ROLE_DEVICE,
@@ -26,6 +27,7 @@ module jy_llctl_rx
   input  logic                                                        beat_slots_zero_i,
   input  logic                                                        beat_bad_i,
   input  logic          [Flit256Slots*SlotWidth-1:0]                  beat_slots_i,
+  input  logic          [Flit256Slots*SlotWidth-1:0]                  beat_cipher_i,
   input  logic                                                        discard_i,
   input  logic          [         SeqCountWidth-1:0]                  ack_room_i,
   output logic                                                        good_o,
@@ -51,9 +53,25 @@ module jy_llctl_rx
   output logic                                                        up_be_o,
   output logic                                                        class_absent_o,
   output logic                                                        crc_event_o,
-  output uncorr_event_t                                               uncorr_event_o
+  output uncorr_event_t                                               uncorr_event_o,
+
+  // Link encryption
+  input  logic                                          ide_active_i,
+  input  logic                                          ide_ks_ready_i,
+  input  logic       [ SlotsPerFlit-1:0][SlotWidth-1:0] ide_ks_i,
+  output logic                                          ide_acc_valid_o,
+  output logic                                          ide_acc_protocol_o,
+  output logic                                          ide_acc_all_data_o,
+  output logic                                          ide_acc_ide_o,
+  output ide_sub_e                                      ide_acc_ide_sub_o,
+  output logic                                          ide_acc_es_o,
+  output logic       [HashBlocks256-1:0][SlotWidth-1:0] ide_acc_units_o,
+  output logic                                          ide_acc_refused_o,
+  input  logic                                          ide_acc_malformed_i,
+  input  ide_error_t                                    ide_acc_error_i
 );
 
+  logic [PayloadWidth-1:0] payload_rx;
   logic [PayloadWidth-1:0] payload;
   logic [    CrcWidth-1:0] crc_rx;
   logic [    CrcWidth-1:0] crc_calc;
@@ -67,17 +85,18 @@ module jy_llctl_rx
   logic [   OwedWidth-1:0] owed_q;
   logic                    owed_be_q;
 
-  assign payload = flit_i[PayloadWidth-1:0];
+  // Slot 0 keeps the flit header and the control slots, which are never encrypted
+  assign payload_rx = flit_i[PayloadWidth-1:0];
   assign crc_rx = flit_i[FlitWidth-1:PayloadWidth];
-  assign slot0 = payload[SlotWidth-1:0];
-  assign upper_zero = (payload[PayloadWidth-1:SlotWidth] == '0);
+  assign slot0 = payload_rx[SlotWidth-1:0];
+  assign upper_zero = (payload_rx[PayloadWidth-1:SlotWidth] == '0);
 
   // Flits of the 528-bit mode
   logic flit_valid;
   assign flit_valid = flit_valid_i && !flit256_i;
 
   jy_crc16 u_crc (
-    .payload_i(payload),
+    .payload_i(payload_rx),
     .crc_o    (crc_calc)
   );
 
@@ -116,6 +135,31 @@ module jy_llctl_rx
   assign is_all_data = (owed_q >= ChunksPerAllData);
   assign is_control = !is_all_data && hdr.ftype;
 
+  // Decrypt beside the CRC, so the slot checks and the messages see the plaintext
+  // The flit may yet be discarded or refused, which the link encryption unit learns before it
+  // takes the keystream. Without a keystream the flit stays as received, and the unit refuses it.
+  logic                                   ks_on;
+  logic [SlotsPerFlit-1:0][SlotWidth-1:0] ks_protocol;
+  logic [SlotsPerFlit-1:0][SlotWidth-1:0] ks_all_data;
+  logic [PayloadWidth-1:0]                payload_all_data;
+  logic [PayloadWidth-1:0]                payload_up;
+  assign ks_on = ide_active_i && ide_ks_ready_i;
+
+  // Mask the keystream of a protocol flit by its clear header, slot 0 above the header only
+  // The owed count that tells an all-data flit apart is kept off this mask, because it is at the
+  // start of the owed count loop through the slot checks. The checks ignore an all-data flit.
+  always_comb begin
+    for (int i = 0; i < SlotsPerFlit; i++) begin
+      ks_protocol[i] = (ks_on && !hdr.ftype && hdr.fmt[i] != SF_EMPTY) ? ide_ks_i[i] : '0;
+      ks_all_data[i] = ks_on ? ide_ks_i[i] : '0;
+    end
+    ks_protocol[0][FlitHdrWidth-1:0] = '0;
+  end
+
+  assign payload = payload_rx ^ ks_protocol;
+  assign payload_all_data = payload_rx ^ ks_all_data;
+  assign payload_up = is_all_data ? payload_all_data : payload;
+
   // Check control flit fields
   control_check_t control;
   assign control  = check_control(slot0, upper_zero, 1'b0);
@@ -147,6 +191,7 @@ module jy_llctl_rx
     .all_data_i    (is_all_data),
     .owed_i        (owed_q),
     .owed_be_i     (owed_be_q),
+    .es_allowed_i  (ide_active_i),
     .malformed_o   (proto_malformed),
     .absent_o      (absent_seen),
     .owed_next_o   (owed_next),
@@ -187,6 +232,25 @@ module jy_llctl_rx
   assign flit_crc_error = enable_i && flit_valid && !crc_good && !(retry_crc_good && retry_fixed_ok);
   assign flit_accept = flit_retryable_good && !discard_i;
 
+  // Offer every accepted flit to the link encryption unit, as received
+  logic      flit_acc_protocol;
+  logic      flit_acc_ide;
+  logic      flit_acc_es;
+  ide_sub_e  flit_acc_ide_sub;
+  // Only the subtype is read from this view
+  /* verilator lint_off UNUSEDSIGNAL */
+  ide_slot_t ide_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign ide_slot = ide_slot_t'(slot0);
+  assign flit_acc_protocol = !is_control && !is_all_data;
+  assign flit_acc_ide = is_control && control.is_ide && !control.unknown;
+  assign flit_acc_ide_sub = ide_slot.subtype;
+  assign flit_acc_es = flit_acc_protocol && slot0[EpochStartBit528];
+
+  // Log an IDE error with its cause in bits 3:0
+  logic [31:0] ide_info;
+  assign ide_info = {ide_acc_error_i.info, ide_acc_error_i.cause};
+
   // Check the acknowledgment against the flits it may free. The room comes from registers, so
   // the compare runs beside the CRC tree.
   logic ack_over;
@@ -211,7 +275,7 @@ module jy_llctl_rx
       end else if (ctl_unknown) begin
         uncorr_d.valid = 1'b1;
         uncorr_d.cause = UE_UNKNOWN_CTL;
-      end else if (malformed) begin
+      end else if (malformed || ide_acc_malformed_i) begin
         uncorr_d.valid = 1'b1;
         uncorr_d.cause = UE_MALFORMED;
       end else if (is_control && is_init && wrap_low) begin
@@ -225,15 +289,21 @@ module jy_llctl_rx
         uncorr_d.valid = 1'b1;
         uncorr_d.cause = UE_ACK_RANGE;
         uncorr_d.info  = {15'd0, is_control, ack_count, ack_room_i[SeqWidth-1:0]};
+      end else if (ide_acc_error_i.valid) begin
+        uncorr_d.valid = 1'b1;
+        uncorr_d.cause = UE_IDE;
+        uncorr_d.info  = ide_info;
       end
     end
   end
 
   // Refuse the flit whatever its CRC, as the causes above do for an accepted one
   logic flit_refused;
-  assign flit_refused = (!init_rcvd_q && !init_flit) || (init_rcvd_q && is_control && is_init) ||
-                        ctl_unknown || malformed || (is_control && is_init && wrap_low) ||
-                        msg_field_bad || ack_over;
+  logic refused_ahead;
+  assign refused_ahead = (!init_rcvd_q && !init_flit) || (init_rcvd_q && is_control && is_init) ||
+                         ctl_unknown || malformed || ide_acc_malformed_i ||
+                         (is_control && is_init && wrap_low) || msg_field_bad || ack_over;
+  assign flit_refused = refused_ahead || ide_acc_error_i.valid;
 
   // Form the owed count ahead of the CRC, which then only picks it
   logic [OwedWidth-1:0] owed_pick;
@@ -249,7 +319,8 @@ module jy_llctl_rx
 
   // Take INIT.Param on the control fields alone, which decide every refusal of a control flit
   logic init_take;
-  assign init_take = flit_accept && init_flit && !init_rcvd_q && !wrap_low;
+  assign init_take = flit_accept && init_flit && !init_rcvd_q && !wrap_low &&
+                     !ide_acc_malformed_i && !ide_acc_error_i.valid;
 
   assign take_data = flit_accept && !is_control && init_rcvd_q;
   assign take_control = flit_accept && is_control && is_llcrd && init_rcvd_q;
@@ -274,6 +345,8 @@ module jy_llctl_rx
   logic          [            31:0]                  info_slot_q;
   logic          [            31:0]                  info_field_value_q;
   logic          [            31:0]                  info_ack_value_q;
+  logic                                              info_ide_q;
+  logic          [            31:0]                  info_ide_value_q;
   uncorr_event_t                                     uncorr_event;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -296,6 +369,8 @@ module jy_llctl_rx
       info_slot_q <= '0;
       info_field_value_q <= '0;
       info_ack_value_q <= '0;
+      info_ide_q <= 1'b0;
+      info_ide_value_q <= '0;
     end else begin
       wrap_valid_q <= 1'b0;
       ack_valid_q <= 1'b0;
@@ -310,6 +385,8 @@ module jy_llctl_rx
       info_slot_q <= slot0[31:0];
       info_field_value_q <= msg_field_info;
       info_ack_value_q <= {15'd0, is_control, ack_count, ack_room_i[SeqWidth-1:0]};
+      info_ide_q <= uncorr_d.valid && (uncorr_d.cause == UE_IDE);
+      info_ide_value_q <= ide_info;
       if (clear_i) begin
         init_rcvd_q <= 1'b0;
         owed_q <= '0;
@@ -363,6 +440,11 @@ module jy_llctl_rx
   logic                                                          beat_crc_event;
   uncorr_event_t                                                 beat_uncorr;
   logic          [Flit256Slots*MsgsPerSlot-1:0]                  flit_msg_allowed;
+  logic                                                          beat_acc_protocol;
+  logic                                                          beat_acc_ide;
+  ide_sub_e                                                      beat_acc_ide_sub;
+  logic                                                          beat_acc_es;
+  logic                                                          beat_acc_refused;
 
   // Check each message of the flit against its sz and be
   always_comb begin
@@ -421,7 +503,15 @@ module jy_llctl_rx
     .next_owed_o       (beat_owed),
     .class_absent_o    (beat_class_absent),
     .crc_event_o       (beat_crc_event),
-    .uncorr_event_o    (beat_uncorr)
+    .uncorr_event_o    (beat_uncorr),
+    .ide_active_i      (ide_active_i),
+    .acc_protocol_o    (beat_acc_protocol),
+    .acc_ide_o         (beat_acc_ide),
+    .acc_ide_sub_o     (beat_acc_ide_sub),
+    .acc_es_o          (beat_acc_es),
+    .acc_refused_o     (beat_acc_refused),
+    .acc_malformed_i   (ide_acc_malformed_i),
+    .acc_error_i       (ide_acc_error_i)
   );
 
   // Load the acknowledgment, credit and payload fields of every flit
@@ -453,7 +543,7 @@ module jy_llctl_rx
 
   // Payload register without reset
   always_ff @(posedge clk_i) begin
-    if (flit_valid) up_payload_q <= payload;
+    if (flit_valid) up_payload_q <= payload_up;
     if (beat_load) up_payload_q <= beat_payload;
   end
 
@@ -474,6 +564,7 @@ module jy_llctl_rx
     uncorr_event.cause = uncorr_cause_q;
     if (info_field_q) uncorr_event.info = info_field_value_q;
     else if (info_ack_q) uncorr_event.info = info_ack_value_q;
+    else if (info_ide_q) uncorr_event.info = info_ide_value_q;
     else uncorr_event.info = info_slot_q;
   end
 
@@ -526,6 +617,29 @@ module jy_llctl_rx
   assign crc_event_o = crc_event_q || beat_crc_event;
   assign uncorr_event_o = flit256_i ? beat_uncorr : uncorr_event;
 
+  // Offer the accepted flit of either mode, whole and as received
+  always_comb begin
+    ide_acc_units_o = '0;
+    if (flit256_i) begin
+      for (int k = 0; k < Flit256Slots; k++) begin
+        ide_acc_units_o[k] = beat_cipher_i[k*SlotWidth+:SlotWidth];
+      end
+      ide_acc_units_o[TrailerUnit] = beat_trailer_i;
+    end else begin
+      for (int k = 0; k < SlotsPerFlit; k++) begin
+        ide_acc_units_o[k] = payload_rx[k*SlotWidth+:SlotWidth];
+      end
+    end
+  end
+
+  assign ide_acc_valid_o = flit_accept || beat_accept;
+  assign ide_acc_protocol_o = flit256_i ? beat_acc_protocol : flit_acc_protocol;
+  assign ide_acc_all_data_o = !flit256_i && is_all_data;
+  assign ide_acc_ide_o = flit256_i ? beat_acc_ide : flit_acc_ide;
+  assign ide_acc_ide_sub_o = flit256_i ? beat_acc_ide_sub : flit_acc_ide_sub;
+  assign ide_acc_es_o = flit256_i ? beat_acc_es : flit_acc_es;
+  assign ide_acc_refused_o = (flit_accept && flit_refused) || beat_acc_refused;
+
   // Receive invariants
   `JY_ASSERT(one_kind_a, flit_valid |-> !(crc_good && retry_crc_good))
   `JY_ASSERT(protocol_owed_small_a,
@@ -561,7 +675,7 @@ module jy_llctl_rx
              init_take == (flit_accept && !uncorr_d.valid && is_control && is_init))
   `JY_ASSERT(up_fields_as_before_a,
              flit_up_valid |-> ({up_payload_q, up_all_data_q, up_owed_q} == $past
-             ({payload, is_all_data, owed_q})))
+             ({payload_up, is_all_data, owed_q})))
   `JY_ASSERT(init_flit_as_before_a,
              init_flit == (is_control && is_init && !malformed && !ctl_unknown))
 
@@ -575,6 +689,26 @@ module jy_llctl_rx
   `JY_ASSERT(ack_field_a, flit_ack_valid |-> (ack_count_q == $past(ack_count)))
   `JY_ASSERT_KNOWN(up_valid_known_a, flit_up_valid)
   `JY_ASSERT_KNOWN(rx_events_known_a, {flit_retryable_good, flit_crc_error, flit_retry_valid})
+
+  // Offer each accepted flit once, of one kind, and log every refusal
+  `JY_ASSERT(ide_acc_one_kind_a, ide_acc_valid_o |-> $onehot0({ide_acc_protocol_o,
+                                                               ide_acc_all_data_o, ide_acc_ide_o}))
+  `JY_ASSERT(ide_acc_not_discarded_a, ide_acc_valid_o |-> !discard_i)
+  `JY_ASSERT(ide_acc_refused_valid_a, ide_acc_refused_o |-> ide_acc_valid_o)
+  `JY_ASSERT(
+    ide_verdict_refuses_a,
+    (ide_acc_valid_o && (ide_acc_malformed_i || ide_acc_error_i.valid)) |-> ide_acc_refused_o)
+  `JY_ASSERT(ide_refused_logged_a, (ide_acc_refused_o && !flit256_i) |-> uncorr_d.valid)
+  logic ide_logged;
+  assign ide_logged = flit_accept && !refused_ahead && ide_acc_error_i.valid;
+  `JY_ASSERT(ide_error_logged_a,
+             ide_logged |=> (uncorr_event.valid && uncorr_event.cause == UE_IDE))
+  `JY_ASSERT(ide_info_logged_a, ide_logged |=> (uncorr_event.info == $past(ide_info)))
+
+  // Decrypt only the encrypted slots of protocol and all-data flits, never the header
+  `JY_ASSERT(ide_header_clear_a, payload[FlitHdrWidth-1:0] === payload_rx[FlitHdrWidth-1:0])
+  `JY_ASSERT(ide_off_clear_a, !ide_active_i |-> (payload_up === payload_rx))
+  `JY_ASSERT(ide_control_clear_a, (flit_valid && is_control) |-> (payload === payload_rx))
 
   // Keep the modes apart, and pass each beat in the cycle after its release
   `JY_ASSERT(modes_apart_a, !(flit_up_valid && beat_up_valid_q) && !(flit_good && beat_good))

@@ -4,6 +4,7 @@
 
 module jy_llctl_rx256
   import jy_pkg::*;
+  import jy_ide_pkg::*;
   import jy_llctl_check_pkg::*;
 #(
   parameter bit CacheEn = 1'b1
@@ -49,7 +50,17 @@ module jy_llctl_rx256
   output logic          [               OwedWidth-1:0]                  next_owed_o,
   output logic                                                          class_absent_o,
   output logic                                                          crc_event_o,
-  output uncorr_event_t                                                 uncorr_event_o
+  output uncorr_event_t                                                 uncorr_event_o,
+
+  // Link encryption
+  input  logic       ide_active_i,
+  output logic       acc_protocol_o,
+  output logic       acc_ide_o,
+  output ide_sub_e   acc_ide_sub_o,
+  output logic       acc_es_o,
+  output logic       acc_refused_o,
+  input  logic       acc_malformed_i,
+  input  ide_error_t acc_error_i
 );
 
   localparam int unsigned LastBeat = BeatsPerFlit256 - 1;
@@ -217,9 +228,12 @@ module jy_llctl_rx256
   end
 
   // Check the trailer of a protocol flit
+  // The lowest bit of rsvd_hi is the epoch-start bit while a key is in use
   logic proto_malformed;
-  assign proto_malformed = slots_malformed || class_over || hdr.rsvd_lo ||
-                           (hdr.rsvd_hi != '0) || (hdr.rsvd_fmt != '0) || (hdr.rsvd_top != '0);
+  logic rsvd_hi_bad;
+  assign rsvd_hi_bad = ((hdr.rsvd_hi >> 1) != '0) || (hdr.rsvd_hi[0] && !ide_active_i);
+  assign proto_malformed = slots_malformed || class_over || hdr.rsvd_lo || rsvd_hi_bad ||
+                           (hdr.rsvd_fmt != '0) || (hdr.rsvd_top != '0);
 
   // Check the fixed bits of a Retry flit in unit 14
   logic retry_fixed_ok;
@@ -228,9 +242,10 @@ module jy_llctl_rx256
   // Check the fields of a control flit
   // A Retry slot with the plain CRC is malformed, whatever its subtype.
   llcrd_slot_t    llcrd;
-  // Only the wrap and version of INIT.Param are read here
+  // Only the wrap and version of INIT.Param and the subtype of an IDE flit are read here
   /* verilator lint_off UNUSEDSIGNAL */
   init_slot_t     init;
+  ide_slot_t      ide;
   /* verilator lint_on UNUSEDSIGNAL */
   control_check_t control;
   logic           is_init;
@@ -239,6 +254,7 @@ module jy_llctl_rx256
   logic           ctl_malformed;
   assign llcrd = llcrd_slot_t'(beat_trailer_i);
   assign init = init_slot_t'(beat_trailer_i);
+  assign ide = ide_slot_t'(beat_trailer_i);
   assign control = check_control(beat_trailer_i, beat_slots_zero_i, 1'b1);
   assign is_init = control.is_init;
   assign is_llcrd = control.is_llcrd;
@@ -283,7 +299,7 @@ module jy_llctl_rx256
         uncorr_d.cause = UE_SECOND_INIT;
       end else if (ctl_unknown) begin
         uncorr_d.cause = UE_UNKNOWN_CTL;
-      end else if (malformed) begin
+      end else if (malformed || acc_malformed_i) begin
         uncorr_d.cause = UE_MALFORMED;
       end else if (is_control && is_init && wrap_bad) begin
         uncorr_d.cause = UE_WRAP_VALUE;
@@ -293,6 +309,9 @@ module jy_llctl_rx256
       end else if (ack_over) begin
         uncorr_d.cause = UE_ACK_RANGE;
         uncorr_d.info  = {15'd0, is_control, ack_count, ack_room_i[SeqWidth-1:0]};
+      end else if (acc_error_i.valid) begin
+        uncorr_d.cause = UE_IDE;
+        uncorr_d.info  = {acc_error_i.info, acc_error_i.cause};
       end else begin
         uncorr_d.valid = 1'b0;
       end
@@ -301,6 +320,13 @@ module jy_llctl_rx256
 
   assign flit_refused = uncorr_d.valid;
 
+  // Offer the flit to the link encryption unit at its check
+  assign acc_protocol_o = !is_control;
+  assign acc_ide_o = is_control && control.is_ide && !control.unknown;
+  assign acc_ide_sub_o = ide.subtype;
+  assign acc_es_o = !is_control && beat_trailer_i[EpochStartBit256];
+  assign acc_refused_o = flit_refused;
+
   logic take_data;
   logic take_control;
   logic pass;
@@ -308,7 +334,8 @@ module jy_llctl_rx256
   assign take_data = accept_o && !is_control && init_rcvd_q && !flit_refused;
   assign take_control = accept_o && is_control && is_llcrd && init_rcvd_q && !flit_refused;
   assign pass = verdict && take_data;
-  assign init_take = accept_o && init_flit && !init_rcvd_q && !wrap_bad;
+  assign init_take = accept_o && init_flit && !init_rcvd_q && !wrap_bad && !acc_malformed_i &&
+                     !acc_error_i.valid;
 
   // Pass the beats of a flit that passed as they are released
   // Beat 0 goes with the verdict, and beats 1 to 3 follow on consecutive cycles with the owed
@@ -463,6 +490,12 @@ module jy_llctl_rx256
     wrap_valid_o |-> ((wrap_q >= SeqWidth'(MinWrap)) && (wrap_q <= SeqWidth'(Flit256Wrap))))
   `JY_ASSERT(ack_within_room_a, ack_valid_o |-> $past(SeqCountWidth'(ack_count) <= ack_room_i))
   `JY_ASSERT(mode_quiet_a, !flit256_i |-> !(good_o || next_valid_o || uncorr_d.valid))
+
+  // Refuse a flit on the verdict of the link encryption unit, after the causes of the mode
+  `JY_ASSERT(ide_es_position_a, hdr.rsvd_hi[0] === beat_trailer_i[EpochStartBit256])
+  `JY_ASSERT(ide_refused_a, (accept_o && (acc_malformed_i || acc_error_i.valid)) |-> acc_refused_o)
+  `JY_ASSERT(ide_refused_accepted_a, acc_refused_o |-> accept_o)
+  `JY_ASSERT(ide_error_last_a, (uncorr_d.valid && uncorr_d.cause == UE_IDE) |-> acc_error_i.valid)
   `JY_ASSERT_KNOWN(beat_events_known_a, {retryable_good_o, crc_error_o, retry_valid_o, next_valid_o
                    })
 

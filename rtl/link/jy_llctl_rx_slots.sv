@@ -4,6 +4,7 @@
 
 module jy_llctl_rx_slots
   import jy_pkg::*;
+  import jy_ide_pkg::*;
   import jy_llctl_check_pkg::*;
 #(
   parameter role_e Role    = ROLE_DEVICE,
@@ -16,6 +17,7 @@ module jy_llctl_rx_slots
   input  logic                    all_data_i,
   input  logic [   OwedWidth-1:0] owed_i,
   input  logic                    owed_be_i,
+  input  logic                    es_allowed_i,
   output logic                    malformed_o,
   output logic                    absent_o,
   output logic [   OwedWidth-1:0] owed_next_o,
@@ -35,6 +37,10 @@ module jy_llctl_rx_slots
 
   assign slot0 = payload_i[SlotWidth-1:0];
   assign hdr   = flit_hdr_t'(slot0[FlitHdrWidth-1:0]);
+
+  // Free the lowest reserved bit, the epoch-start bit, while a key is in use
+  logic rsvd_bad;
+  assign rsvd_bad = ((hdr.rsvd >> 1) != '0) || (hdr.rsvd[0] && !es_allowed_i);
 
   // Count headers per class over every message slot
   // A slot that is owed data but whose code marks messages makes the flit malformed anyway, so the
@@ -76,7 +82,7 @@ module jy_llctl_rx_slots
     msg_t                      msg;
     slot_fmt_e                 expect_fmt;
 
-    malformed_o = (hdr.rsvd != '0) || class_over;
+    malformed_o = rsvd_bad || class_over;
     absent_o = 1'b0;
     msg_chunks = OwedWidth'(hdr.sz ? 4 : 2) + OwedWidth'(hdr.be);
     data_msgs = '0;
@@ -158,7 +164,7 @@ module jy_llctl_rx_slots
     msg_t                                             msg;
     slot_fmt_e                                        expect_fmt;
 
-    walk_malformed = (hdr.rsvd != '0);
+    walk_malformed = ((hdr.rsvd >> 1) != '0) || (hdr.rsvd[0] && !es_allowed_i);
     walk_absent = 1'b0;
     expect_fmt = SF_DATA;
     slot = '0;
@@ -227,6 +233,7 @@ module jy_llctl_rx_slots
   logic owed_checked;
   assign owed_checked = valid_i && !all_data_i && !walk_malformed;
   `JY_ASSERT(slot_checks_as_before_a, valid_i |-> (malformed_o == walk_malformed))
+  `JY_ASSERT(es_in_rsvd_a, hdr.rsvd[0] === slot0[EpochStartBit528])
   `JY_ASSERT(slot_owed_as_before_a,
              owed_checked |-> ((owed_next_o == walk_owed) && (absent_o == walk_absent)))
 

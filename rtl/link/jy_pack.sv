@@ -19,6 +19,9 @@ module jy_pack
     input  logic      [   NumClasses-1:0][3:0] credit_ge_i,
     output logic      [   NumClasses-1:0][2:0] credit_take_o,
     input  logic      [SeqCountWidth-1:0]      llr_free_i,
+    input  logic                               ide_hold_i,
+    input  logic                               ide_msg_ok_i,
+    input  logic                               ide_data_ok_i,
     input  logic                               go_i,
     input  logic                               flit256_i = 1'b0,
     input  logic      [BeatIndexWidth-1:0]     go_beat_i = '0,
@@ -92,7 +95,7 @@ module jy_pack
   logic [1:0][TxDepth-1:0] head_full;
   logic [1:0][TxDepth-1:0] head_be_en;
 
-  // Apply the replay reserve
+  // Apply the replay reserve and the IDE.MAC bound
   logic finish_ok;
   logic header_ok;
   logic data_ok;
@@ -104,6 +107,9 @@ module jy_pack
       .rst_ni       (rst_ni),
       .flit256_i    (flit256_q),
       .llr_free_i   (llr_free_i),
+      .ide_hold_i   (ide_hold_i),
+      .ide_msg_ok_i (ide_msg_ok_i),
+      .ide_data_ok_i(ide_data_ok_i),
       .finish_ok_o  (finish_ok),
       .header_ok_o  (header_ok),
       .data_ok_o    (data_ok),

@@ -9,6 +9,9 @@ module jy_pack_hold
     input  logic                     rst_ni,
     input  logic                     flit256_i,
     input  logic [SeqCountWidth-1:0] llr_free_i,
+    input  logic                     ide_hold_i,
+    input  logic                     ide_msg_ok_i,
+    input  logic                     ide_data_ok_i,
     output logic                     finish_ok_o,
     output logic                     header_ok_o,
     output logic                     data_ok_o,
@@ -47,10 +50,18 @@ module jy_pack_hold
   assign finish_ok_o = finish_ok;
   assign header_ok_o = header_ok;
   assign data_ok_o = data_ok;
-  assign header_open_o = flit256_i ? (llr_free_i >= SeqCountWidth'(BeatHeaderFree + 1)) :
-                                     (llr_free_i >= SeqCountWidth'(HeaderFree + 1));
-  assign data_open_o = flit256_i ? (llr_free_i >= SeqCountWidth'(BeatDataFree + 1)) :
-                                   (llr_free_i >= SeqCountWidth'(DataFree + 1));
+
+  // Apply the IDE.MAC bound and the encryption hold with the reserve. Their flags come from
+  // registers, so they add one gate before the ready registers.
+  logic header_room;
+  logic data_room;
+
+  assign header_room = flit256_i ? (llr_free_i >= SeqCountWidth'(BeatHeaderFree + 1)) :
+                                   (llr_free_i >= SeqCountWidth'(HeaderFree + 1));
+  assign data_room = flit256_i ? (llr_free_i >= SeqCountWidth'(BeatDataFree + 1)) :
+                                 (llr_free_i >= SeqCountWidth'(DataFree + 1));
+  assign header_open_o = header_room && ide_msg_ok_i && !ide_hold_i;
+  assign data_open_o = data_room && ide_data_ok_i;
 
   `JY_ASSERT(finish_reserve_a, finish_ok |-> llr_free_i >=
              SeqCountWidth'(flit256_i ? BeatFinishFree : FinishFree))
@@ -58,5 +69,9 @@ module jy_pack_hold
              SeqCountWidth'(flit256_i ? BeatHeaderFree : HeaderFree))
   `JY_ASSERT(data_reserve_a, data_ok |-> llr_free_i >=
              SeqCountWidth'(flit256_i ? BeatDataFree : DataFree))
+
+  // Check the encryption flags one cycle on
+  `JY_ASSERT(header_bound_a, header_ok |-> $past(ide_msg_ok_i && !ide_hold_i))
+  `JY_ASSERT(data_bound_a, data_ok |-> $past(ide_data_ok_i))
 
 endmodule

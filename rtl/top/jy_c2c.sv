@@ -119,7 +119,9 @@ module jy_c2c
   logic                      mem_drained;
   logic                      cache_drained;
   csr_ctrl_t                 csr_ctrl;
+  ide_ctrl_t                 ide_ctrl;
   ll_status_t                ll_status;
+  ide_status_t               ide_status;
   phy_status_t               phy_status;
   corr_events_t              corr_events;
   fec_event_t                fec_event;
@@ -162,7 +164,9 @@ module jy_c2c
     .link_down_o   (link_down),
     .drained_i     (mem_drained && cache_drained),
     .csr_ctrl_i    (csr_ctrl),
+    .ide_ctrl_i    (ide_ctrl),
     .ll_status_o   (ll_status),
+    .ide_status_o  (ide_status),
     .phy_status_o  (phy_status),
     .corr_events_o (corr_events),
     .fec_event_o   (fec_event),
@@ -321,6 +325,8 @@ module jy_c2c
     .uncorr_event_i   (uncorr_event),
     .proto_events_i   (proto_events),
     .fec_event_i      (fec_event),
+    .ide_ctrl_o       (ide_ctrl),
+    .ide_status_i     (ide_status),
     .irq_o            (irq_o)
   );
 

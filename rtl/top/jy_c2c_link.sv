@@ -5,6 +5,8 @@
 module jy_c2c_link
   import jy_pkg::*;
   import jy_reg_pkg::*;
+  import jy_crypto_pkg::*;
+  import jy_ide_pkg::*;
 #(
   parameter role_e       Role = ROLE_DEVICE,
   parameter bit          CacheEn = 1'b1,
@@ -41,7 +43,9 @@ module jy_c2c_link
 
   // Registers and events
   input  csr_ctrl_t                              csr_ctrl_i,
+  input  ide_ctrl_t                              ide_ctrl_i = '0,
   output ll_status_t                             ll_status_o,
+  output ide_status_t                            ide_status_o,
   output phy_status_t                            phy_status_o,
   output corr_events_t                           corr_events_o,
   output uncorr_event_t                          uncorr_event_o,
@@ -109,6 +113,7 @@ module jy_c2c_link
   logic                                   rx_beat_slots_zero;
   logic                                   rx_beat_bad;
   logic [Flit256Slots*SlotWidth-1:0]      rx_beat_slots;
+  logic [Flit256Slots*SlotWidth-1:0]      rx_beat_cipher;
   logic                                   fec_corrected;
   logic                                   prot_valid;
   logic [PayloadWidth-1:0]                prot_payload;
@@ -163,6 +168,66 @@ module jy_c2c_link
   corr_events_t                           llctl_corr_events;
   uncorr_event_t                          llctl_uncorr_event;
   logic [SeqWidth-1:0]                    llr_consumed;
+
+  // Link encryption
+  logic                                   ll_active;
+  logic                                   ll_clear_start;
+  logic [KeySlots-1:0]                    ide_tx_fresh;
+  logic [KeySlots-1:0]                    ide_rx_fresh;
+  logic [KeySlots-1:0]                    ide_tx_busy;
+  logic [KeySlots-1:0]                    ide_rx_busy;
+  logic                                   ide_tx_use;
+  logic                                   ide_tx_use_slot;
+  logic                                   ide_tx_select;
+  logic                                   ide_rx_use;
+  logic                                   ide_rx_use_slot;
+  logic                                   ide_rx_select;
+  round_keys_t                            ide_tx_round_keys;
+  h_powers_t                              ide_tx_h_powers;
+  round_keys_t                            ide_rx_round_keys;
+  h_powers_t                              ide_rx_h_powers;
+  logic                                   ide_tx_active;
+  logic                                   ide_pack_hold;
+  logic                                   ide_pack_msg_ok;
+  logic                                   ide_pack_data_ok;
+  logic                                   ide_returns_ok;
+  logic                                   ide_tx_ks_ready;
+  block_t [GroupsPerFlit256-1:0][GroupBlocks-1:0] ide_tx_ks;
+  logic [SlotsPerFlit-1:0][CrcWidth-1:0]  ide_tx_ks_crc;
+  logic                                   ide_epoch_start;
+  logic                                   ide_mac_req;
+  mac_t                                   ide_mac;
+  logic                                   ide_start_flit_req;
+  logic                                   ide_start_flit_slot;
+  logic                                   ide_idle_flit_req;
+  logic                                   ide_owed_zero;
+  logic                                   ide_sent_valid;
+  logic [BeatIndexWidth-1:0]              ide_sent_beat;
+  logic                                   ide_sent_last;
+  logic                                   ide_sent_protected;
+  logic                                   ide_sent_protocol;
+  logic [PayloadWidth-1:0]                ide_sent_data;
+  logic                                   ide_sent_mac;
+  logic                                   ide_sent_start;
+  logic                                   ide_sent_idle;
+  logic                                   ide_rx_unverified;
+  uncorr_event_t                          ide_late_event;
+
+  // Link encryption of received flits, at the receive decode
+  logic                                   ide_rx_active;
+  logic                                   ide_rx_ks_ready;
+  block_t [GroupsPerFlit256-1:0][GroupBlocks-1:0] ide_rx_ks;
+  logic                                   ide_acc_valid;
+  logic                                   ide_acc_protocol;
+  logic                                   ide_acc_all_data;
+  logic                                   ide_acc_ide;
+  ide_sub_e                               ide_acc_ide_sub;
+  logic                                   ide_acc_es;
+  logic [HashBlocks256-1:0][SlotWidth-1:0] ide_acc_units;
+  logic                                   ide_acc_refused;
+  logic                                   ide_acc_malformed;
+  ide_error_t                             ide_acc_error;
+  ide_error_t                             ide_rx_error;
 
   jy_lphy_rx #(
     .SpareLanes(SpareLanes)
@@ -264,6 +329,7 @@ module jy_c2c_link
     .rx_beat_slots_zero_i   (rx_beat_slots_zero),
     .rx_beat_bad_i          (rx_beat_bad),
     .rx_beat_slots_i        (rx_beat_slots),
+    .rx_beat_cipher_i       (rx_beat_cipher),
     .tx_flit_valid_o        (tx_flit_valid),
     .tx_flit_o              (tx_flit),
     .tx_beat_o              (tx_beat),
@@ -279,6 +345,29 @@ module jy_c2c_link
     .prot_sz_i              (prot_sz),
     .prot_be_i              (prot_be),
     .tx_owed_zero_i         (tx_owed_zero),
+    .ide_tx_active_i        (ide_tx_active),
+    .ide_ks_ready_i         (ide_tx_ks_ready),
+    .ide_ks_i               (ide_tx_ks),
+    .ide_ks_crc_i           (ide_tx_ks_crc),
+    .ide_epoch_start_i      (ide_epoch_start),
+    .ide_pack_hold_i        (ide_pack_hold),
+    .ide_returns_ok_i       (ide_returns_ok),
+    .ide_mac_req_i          (ide_mac_req),
+    .ide_mac_i              (ide_mac),
+    .ide_start_req_i        (ide_start_flit_req),
+    .ide_start_slot_i       (ide_start_flit_slot),
+    .ide_idle_req_i         (ide_idle_flit_req),
+    .ide_owed_zero_o        (ide_owed_zero),
+    .ide_sent_valid_o       (ide_sent_valid),
+    .ide_sent_beat_o        (ide_sent_beat),
+    .ide_sent_last_o        (ide_sent_last),
+    .ide_sent_protected_o   (ide_sent_protected),
+    .ide_sent_protocol_o    (ide_sent_protocol),
+    .ide_sent_data_o        (ide_sent_data),
+    .ide_sent_mac_o         (ide_sent_mac),
+    .ide_sent_start_o       (ide_sent_start),
+    .ide_sent_idle_o        (ide_sent_idle),
+    .ll_clear_start_o       (ll_clear_start),
     .up_valid_o             (up_valid),
     .up_payload_o           (up_payload),
     .up_all_data_o          (up_all_data),
@@ -317,17 +406,31 @@ module jy_c2c_link
     .ack_owed_o             (ack_owed),
     .llr_normal_i           (llr_normal),
     .rx_overflow_i          (rx_overflow),
-    .uncorr_other_i         (llr_uncorr_event.valid || phy_uncorr_event.valid),
+    .uncorr_other_i         (llr_uncorr_event.valid || phy_uncorr_event.valid ||
+                             ide_late_event.valid),
     .csr_ctrl_i             (csr_ctrl_i),
     .init_state_o           (ll_status_o.init_state),
     .version_rcvd_o         (ll_status_o.version_rcvd),
     .wrap_rcvd_o            (ll_status_o.wrap_rcvd),
     .ll_reset_busy_o        (ll_status_o.ll_reset_busy),
-    .ll_active_o            (ll_status_o.ll_active),
+    .ll_active_o            (ll_active),
     .drain_busy_o           (ll_status_o.drain_busy),
     .class_absent_o         (class_absent_o),
     .corr_events_o          (llctl_corr_events),
-    .uncorr_event_o         (llctl_uncorr_event)
+    .uncorr_event_o         (llctl_uncorr_event),
+    .ide_rx_active_i        (ide_rx_active),
+    .ide_rx_ks_ready_i      (ide_rx_ks_ready),
+    .ide_rx_ks_i            (ide_rx_ks[0]),
+    .ide_acc_valid_o        (ide_acc_valid),
+    .ide_acc_protocol_o     (ide_acc_protocol),
+    .ide_acc_all_data_o     (ide_acc_all_data),
+    .ide_acc_ide_o          (ide_acc_ide),
+    .ide_acc_ide_sub_o      (ide_acc_ide_sub),
+    .ide_acc_es_o           (ide_acc_es),
+    .ide_acc_units_o        (ide_acc_units),
+    .ide_acc_refused_o      (ide_acc_refused),
+    .ide_acc_malformed_i    (ide_acc_malformed),
+    .ide_acc_error_i        (ide_acc_error)
   );
 
   jy_llr #(
@@ -408,6 +511,9 @@ module jy_c2c_link
     .credit_ge_i    (pack_credit_ge),
     .credit_take_o  (tx_credit_take),
     .llr_free_i     (llr_free),
+    .ide_hold_i     (ide_pack_hold),
+    .ide_msg_ok_i   (ide_pack_msg_ok),
+    .ide_data_ok_i  (ide_pack_data_ok),
     .go_i           (pack_go),
     .flit_valid_o   (prot_valid),
     .flit_payload_o (prot_payload),
@@ -472,6 +578,8 @@ module jy_c2c_link
     .beat_valid_i    (rx_flit_valid && flit256),
     .beat_i          (rx_beat),
     .data_i          (rx_flit[BeatWidth-1:0]),
+    .ks_en_i         (ide_rx_active && ide_rx_ks_ready),
+    .ks_i            (ide_rx_ks),
     .out_valid_o     (rx_beat_valid),
     .out_beat_o      (rx_beat_index),
     .out_last_o      (rx_beat_last),
@@ -480,16 +588,157 @@ module jy_c2c_link
     .out_retry_o     (rx_beat_retry),
     .out_slots_zero_o(rx_beat_slots_zero),
     .out_slots_o     (rx_beat_slots),
+    .out_cipher_o    (rx_beat_cipher),
     .bad_o           (rx_beat_bad),
     .fec_event_o     (fec_event_o),
     .corrected_o     (fec_corrected)
   );
+
+  // Hold the key slots. They are cleared in the first cycle of each link layer clear only, so
+  // that a key written while the link layer is down is kept for the next session.
+  jy_ide_key u_ide_key (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .clear_i        (ll_clear_start),
+    .wr_valid_i     (ide_ctrl_i.key_wr_valid),
+    .wr_bank_i      (key_bank_e'(ide_ctrl_i.key_wr_bank)),
+    .wr_slot_i      (ide_ctrl_i.key_wr_slot),
+    .wr_word_i      (ide_ctrl_i.key_wr_word),
+    .wr_data_i      (ide_ctrl_i.key_wr_data),
+    .wr_full_i      (ide_ctrl_i.key_wr_full),
+    .wr_refused_o   (ide_status_o.write_refused),
+    .tx_busy_i      (ide_tx_busy),
+    .tx_use_i       (ide_tx_use),
+    .tx_use_slot_i  (ide_tx_use_slot),
+    .tx_fresh_o     (ide_tx_fresh),
+    .rx_busy_i      (ide_rx_busy),
+    .rx_use_i       (ide_rx_use),
+    .rx_use_slot_i  (ide_rx_use_slot),
+    .rx_fresh_o     (ide_rx_fresh),
+    .tx_select_i    (ide_tx_select),
+    .tx_round_keys_o(ide_tx_round_keys),
+    .tx_h_powers_o  (ide_tx_h_powers),
+    .rx_select_i    (ide_rx_select),
+    .rx_round_keys_o(ide_rx_round_keys),
+    .rx_h_powers_o  (ide_rx_h_powers)
+  );
+
+  // Encrypt the sent flits, held clear for the whole of every link layer clear
+  jy_ide_tx #(
+    .Role(Role)
+  ) u_ide_tx (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .clear_i          (ll_clear),
+    .flit256_i        (flit256),
+    .phy_up_i         (phy_up),
+    .ll_active_i      (ll_active),
+    .retry_busy_i     (retry_send || replay_valid),
+    .owed_zero_i      (ide_owed_zero),
+    .start_req_i      (ide_ctrl_i.tx_start),
+    .start_slot_i     (ide_ctrl_i.tx_slot),
+    .required_i       (ide_ctrl_i.required),
+    .epoch_len_i      (ide_ctrl_i.epoch_len),
+    .idle_close_i     (ide_ctrl_i.idle_close),
+    .start_refused_o  (ide_status_o.start_refused),
+    .active_o         (ide_tx_active),
+    .key_slot_o       (ide_status_o.tx_key_slot),
+    .starting_o       (ide_status_o.tx_starting),
+    .key_busy_o       (ide_tx_busy),
+    .key_use_o        (ide_tx_use),
+    .key_use_slot_o   (ide_tx_use_slot),
+    .key_select_o     (ide_tx_select),
+    .key_fresh_i      (ide_tx_fresh),
+    .round_keys_i     (ide_tx_round_keys),
+    .h_powers_i       (ide_tx_h_powers),
+    .pack_hold_o      (ide_pack_hold),
+    .pack_msg_ok_o    (ide_pack_msg_ok),
+    .pack_data_ok_o   (ide_pack_data_ok),
+    .returns_ok_o     (ide_returns_ok),
+    .ks_ready_o       (ide_tx_ks_ready),
+    .ks_o             (ide_tx_ks),
+    .ks_crc_o         (ide_tx_ks_crc),
+    .epoch_start_o    (ide_epoch_start),
+    .mac_req_o        (ide_mac_req),
+    .mac_o            (ide_mac),
+    .start_flit_req_o (ide_start_flit_req),
+    .start_flit_slot_o(ide_start_flit_slot),
+    .idle_flit_req_o  (ide_idle_flit_req),
+    .sent_valid_i     (ide_sent_valid),
+    .sent_beat_i      (ide_sent_beat),
+    .sent_last_i      (ide_sent_last),
+    .sent_protected_i (ide_sent_protected),
+    .sent_protocol_i  (ide_sent_protocol),
+    .sent_data_i      (ide_sent_data),
+    .sent_mac_i       (ide_sent_mac),
+    .sent_start_i     (ide_sent_start),
+    .sent_idle_i      (ide_sent_idle)
+  );
+
+  // Decrypt and check the received flits, held clear for the whole of every link layer clear
+  jy_ide_rx #(
+    .Role(Role)
+  ) u_ide_rx (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .clear_i        (ll_clear),
+    .flit256_i      (flit256),
+    .required_i     (ide_ctrl_i.required),
+    .active_o       (ide_rx_active),
+    .key_slot_o     (ide_status_o.rx_key_slot),
+    .unverified_o   (ide_rx_unverified),
+    .tag_match_o    (ide_status_o.tag_match),
+    .key_busy_o     (ide_rx_busy),
+    .key_use_o      (ide_rx_use),
+    .key_use_slot_o (ide_rx_use_slot),
+    .key_select_o   (ide_rx_select),
+    .key_fresh_i    (ide_rx_fresh),
+    .round_keys_i   (ide_rx_round_keys),
+    .h_powers_i     (ide_rx_h_powers),
+    .ks_ready_o     (ide_rx_ks_ready),
+    .ks_o           (ide_rx_ks),
+    .acc_valid_i    (ide_acc_valid),
+    .acc_protocol_i (ide_acc_protocol),
+    .acc_all_data_i (ide_acc_all_data),
+    .acc_ide_i      (ide_acc_ide),
+    .acc_ide_sub_i  (ide_acc_ide_sub),
+    .acc_es_i       (ide_acc_es),
+    .acc_units_i    (ide_acc_units),
+    .acc_refused_i  (ide_acc_refused),
+    .acc_malformed_o(ide_acc_malformed),
+    .acc_error_o    (ide_acc_error),
+    .error_o        (ide_rx_error)
+  );
+
+  // Report encryption status
+  assign ide_status_o.tx_active = ide_tx_active;
+  assign ide_status_o.rx_active = ide_rx_active;
+  assign ide_status_o.tx_fresh = ide_tx_fresh;
+  assign ide_status_o.rx_fresh = ide_rx_fresh;
+  assign ide_status_o.unverified = ll_clear_start && ide_rx_unverified;
+
+  // Clear the key slots only inside a link layer clear
+  `JY_ASSERT(key_clear_in_clear_a, ll_clear_start |-> ll_clear)
+
+  // Accept a protected flit only with its keystream at the head
+  `JY_ASSERT(rx_keystream_ready_a,
+             (ide_acc_valid && !ide_acc_refused && ide_rx_active &&
+              (ide_acc_protocol || ide_acc_all_data)) |-> ide_rx_ks_ready)
+
+  // Log a tag mismatch found after its flit was accepted as an IDE event
+  always_comb begin
+    ide_late_event = '0;
+    ide_late_event.valid = ide_rx_error.valid;
+    ide_late_event.cause = UE_IDE;
+    ide_late_event.info = {ide_rx_error.info, ide_rx_error.cause};
+  end
 
   // Status gathering
   assign ll_status_o.retry_buffer_consumed = llr_consumed;
   assign ll_status_o.rx_credit_return = rx_credit_return;
   assign ll_status_o.tx_credit = tx_credit_count;
   assign ll_status_o.link_up = phy_up;
+  assign ll_status_o.ll_active = ll_active;
 
   always_comb begin
     corr_events_o = phy_corr_events | llr_corr_events | llctl_corr_events;
@@ -499,8 +748,11 @@ module jy_c2c_link
   // Pick one uncorrectable event per cycle, link layer first
   always_comb begin
     uncorr_event_o = llctl_uncorr_event;
-    if (!llctl_uncorr_event.valid && llr_uncorr_event.valid) uncorr_event_o = llr_uncorr_event;
-    if (!llctl_uncorr_event.valid && !llr_uncorr_event.valid) uncorr_event_o = phy_uncorr_event;
+    if (!llctl_uncorr_event.valid) begin
+      if (ide_late_event.valid) uncorr_event_o = ide_late_event;
+      else if (llr_uncorr_event.valid) uncorr_event_o = llr_uncorr_event;
+      else uncorr_event_o = phy_uncorr_event;
+    end
   end
 
 endmodule

@@ -37,6 +37,8 @@ module tb_csr
   uncorr_event_t             uncorr_event;
   proto_events_t             proto_events;
   fec_event_t                fec_event;
+  ide_ctrl_t                 ide_ctrl;
+  ide_status_t               ide_status;
   logic                      irq;
 
   logic [31:0] read_data;
@@ -76,6 +78,8 @@ module tb_csr
     .uncorr_event_i(uncorr_event),
     .proto_events_i(proto_events),
     .fec_event_i   (fec_event),
+    .ide_ctrl_o    (ide_ctrl),
+    .ide_status_i  (ide_status),
     .irq_o         (irq)
   );
 
@@ -194,6 +198,7 @@ module tb_csr
     expect_reg(CntFecCorrOffset, 32'h0, "corrected flit counter");
     expect_reg(CntFecUncorrOffset, 32'h0, "uncorrectable flit counter");
     expect_reg(FecLogOffset, 32'h0, "FEC log");
+    check_ide_reset_values(when);
     if (ctrl.flit256_en) fail("flit mode enable at reset");
     if (ctrl.rx_credits[CiMemData] != CrdMemDataDefault) fail("ctrl credits at reset");
     if (ctrl.ack_force_threshold != 8'h10 || ctrl.flush_timer != 10'h20) fail("ctrl timers");
@@ -264,7 +269,7 @@ module tb_csr
 
     // RW registers
     write_reg(RegIrqEnable, 32'hFFFF_FFFF);
-    expect_reg(RegIrqEnable, 32'h0000_001F, "interrupt enable");
+    expect_reg(RegIrqEnable, 32'h0000_003F, "interrupt enable");
     write_reg(RegTrainCtrl, 32'hFFFF_FF00);
     expect_reg(RegTrainCtrl, 32'h03FF_FF00, "lane disable");
     if (ctrl.lane_disable != 18'h3FFFF) fail("lane disable control");
@@ -465,6 +470,302 @@ module tb_csr
     write_reg(FlitModeOffset, 32'h0);
   endtask
 
+
+  // Link encryption registers as the specification lays them out
+  localparam logic [11:0] IdeCtrlOffset = 12'h100;
+  localparam logic [11:0] IdeEpochOffset = 12'h104;
+  localparam logic [11:0] IdeStatusOffset = 12'h108;
+  localparam logic [11:0] IdeLogOffset = 12'h10C;
+  localparam logic [11:0] CntIdeTagsOffset = 12'h110;
+  localparam logic [11:0] KeyBaseOffset = 12'h120;
+  localparam int unsigned KeySlotOffsets = 32;
+  localparam logic [31:0] IdeEpochReset = 32'h0040_0020;
+  localparam logic [31:0] IdeWriteRefused = 32'h0001_0000;
+  localparam logic [31:0] IdeStartRefused = 32'h0002_0000;
+  localparam logic [31:0] IrqIdeBit = 32'h0000_0020;
+  localparam logic [3:0] UeCauseIde = 4'd14;
+
+  // Start and key write pulses as the key and transmit units see them
+  typedef struct {
+    longint cycle;
+    logic   slot;
+  } start_seen_t;
+
+  typedef struct {
+    longint      cycle;
+    logic        bank;
+    logic        slot;
+    logic [2:0]  word;
+    logic [31:0] data;
+    logic        full;
+  } key_seen_t;
+
+  start_seen_t starts_seen[$];
+  key_seen_t   keys_seen[$];
+
+  always @(posedge clk) begin
+    if (ide_ctrl.tx_start) starts_seen.push_back('{cycle, ide_ctrl.tx_slot});
+    if (ide_ctrl.key_wr_valid) begin
+      keys_seen.push_back('{cycle, ide_ctrl.key_wr_bank, ide_ctrl.key_wr_slot,
+                            ide_ctrl.key_wr_word, ide_ctrl.key_wr_data, ide_ctrl.key_wr_full});
+    end
+  end
+
+  task automatic check_ide_reset_values(string when);
+    expect_reg(IdeCtrlOffset, 32'h0, "IDE_CTRL");
+    expect_reg(IdeEpochOffset, IdeEpochReset, "IDE_EPOCH");
+    expect_reg(IdeStatusOffset, 32'h0, "IDE_STATUS");
+    expect_reg(IdeLogOffset, 32'h0, "IDE_LOG");
+    expect_reg(CntIdeTagsOffset, 32'h0, "CNT_IDE_TAGS");
+    if (ide_ctrl.required || ide_ctrl.tx_slot || ide_ctrl.epoch_len != 8'h20 ||
+        ide_ctrl.idle_close != 10'h040) begin
+      fail($sformatf("IDE controls after %s: required %0b slot %0b epoch %h idle %h", when,
+                     ide_ctrl.required, ide_ctrl.tx_slot, ide_ctrl.epoch_len,
+                     ide_ctrl.idle_close));
+    end
+  endtask
+
+  // Hardware status pulses of the link encryption units
+  task automatic pulse_ide(ide_status_t value);
+    @(negedge clk);
+    ide_status = value;
+    @(negedge clk);
+    ide_status = '0;
+  endtask
+
+  function automatic ide_status_t ide_pulse(bit write_refused, bit start_refused, bit unverified,
+                                            bit tag_match);
+    ide_status_t value;
+    value = '0;
+    value.write_refused = write_refused;
+    value.start_refused = start_refused;
+    value.unverified = unverified;
+    value.tag_match = tag_match;
+    return value;
+  endfunction
+
+  // Write IDE_CTRL and check the start pulse that follows, or its absence
+  task automatic check_start(logic [31:0] data, logic [3:0] strb, bit expect_start,
+                             logic expect_slot);
+    starts_seen.delete();
+    apb(1'b1, IdeCtrlOffset, data, strb);
+    if (read_err) fail("IDE_CTRL write: PSLVERR");
+    repeat (3) @(posedge clk);
+    if (starts_seen.size() != (expect_start ? 1 : 0)) begin
+      fail($sformatf("IDE_CTRL write %h strobes %b: %0d start pulses, expected %0d", data, strb,
+                     starts_seen.size(), expect_start));
+    end else if (expect_start && starts_seen[0].slot !== expect_slot) begin
+      fail($sformatf("start pulse with slot %0b, expected %0b", starts_seen[0].slot,
+                     expect_slot));
+    end
+  endtask
+
+  // Write one key word and check the write passed to the key unit
+  task automatic check_key_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    int unsigned index;
+    index = (addr - KeyBaseOffset) / 4;
+    keys_seen.delete();
+    apb(1'b1, addr, data, strb);
+    if (read_err) fail($sformatf("key write %h: PSLVERR", addr));
+    repeat (3) @(posedge clk);
+    if (keys_seen.size() != 1) begin
+      fail($sformatf("key write %h: %0d writes passed on", addr, keys_seen.size()));
+    end else if (keys_seen[0].bank !== 1'(index / 16) || keys_seen[0].slot !== 1'((index / 8) % 2)
+                 || keys_seen[0].word !== 3'(index % 8) || keys_seen[0].data !== data ||
+                 keys_seen[0].full !== (strb == 4'hF)) begin
+      fail($sformatf("key write %h strobes %b: bank %0b slot %0b word %0d data %h full %0b",
+                     addr, strb, keys_seen[0].bank, keys_seen[0].slot, keys_seen[0].word,
+                     keys_seen[0].data, keys_seen[0].full));
+    end
+  endtask
+
+  // Clear IDE_STATUS bits with a refused write pulse in the access cycle of the clear
+  task automatic clear_status_with_event(logic [31:0] data, ide_status_t value);
+    fork
+      apb(1'b1, IdeStatusOffset, data, 4'hF);
+      begin
+        repeat (2) @(negedge clk);
+        ide_status = value;
+        @(negedge clk);
+        ide_status = '0;
+      end
+    join
+    if (read_err) fail("IDE_STATUS clear: PSLVERR");
+  endtask
+
+  task automatic test_ide();
+    logic [31:0] data;
+    logic [11:0] ide_unmapped[6] = '{12'h114, 12'h118, 12'h11C, 12'h122, 12'h1A0, 12'h1FC};
+
+    $display("[%0d] IDE_CTRL: start pulses, slot and REQUIRED", cycle);
+    check_start(32'h0000_0007, 4'hF, 1'b1, 1'b1);
+    expect_reg(IdeCtrlOffset, 32'h0000_0006, "TX_START reads 0, TX_SLOT and REQUIRED set");
+    if (!ide_ctrl.required || !ide_ctrl.tx_slot) fail("IDE controls after IDE_CTRL write");
+    check_start(32'h0000_0001, 4'hF, 1'b1, 1'b0);
+    expect_reg(IdeCtrlOffset, 32'h0000_0000, "TX_SLOT and REQUIRED cleared by the start write");
+    check_start(32'h0000_0002, 4'hF, 1'b0, 1'b0);
+    expect_reg(IdeCtrlOffset, 32'h0000_0002, "TX_SLOT set without a start");
+    check_start(32'h0000_0005, 4'b1110, 1'b0, 1'b0);
+    expect_reg(IdeCtrlOffset, 32'h0000_0002, "IDE_CTRL unchanged outside the strobes");
+    check_start(32'hFFFF_FFF8, 4'hF, 1'b0, 1'b0);
+    expect_reg(IdeCtrlOffset, 32'h0000_0000, "IDE_CTRL bits not listed read as zero");
+
+    $display("[%0d] IDE_EPOCH: fields, strobes and controls", cycle);
+    write_reg(IdeEpochOffset, 32'hFFFF_FFFF);
+    expect_reg(IdeEpochOffset, 32'h03FF_00FF, "IDE_EPOCH all ones");
+    if (ide_ctrl.epoch_len != 8'hFF || ide_ctrl.idle_close != 10'h3FF) fail("epoch controls");
+    apb(1'b1, IdeEpochOffset, 32'h0012_0000, 4'b0100);
+    expect_reg(IdeEpochOffset, 32'h0312_00FF, "IDLE_CLOSE low byte");
+    apb(1'b1, IdeEpochOffset, 32'h0000_0003, 4'b0001);
+    expect_reg(IdeEpochOffset, 32'h0312_0003, "EPOCH_LEN below 8 reads as written");
+    if (ide_ctrl.epoch_len != 8'h03 || ide_ctrl.idle_close != 10'h312) fail("epoch controls");
+    write_reg(IdeEpochOffset, IdeEpochReset);
+
+    $display("[%0d] IDE_STATUS: status of the units", cycle);
+    ide_status = '0;
+    ide_status.tx_active = 1'b1;
+    expect_reg(IdeStatusOffset, 32'h0000_0001, "TX_ACTIVE");
+    ide_status.tx_key_slot = 1'b1;
+    ide_status.tx_starting = 1'b1;
+    expect_reg(IdeStatusOffset, 32'h0000_0007, "TX_KEY_SLOT and TX_STARTING");
+    ide_status.rx_active = 1'b1;
+    ide_status.rx_key_slot = 1'b1;
+    expect_reg(IdeStatusOffset, 32'h0000_0037, "RX_ACTIVE and RX_KEY_SLOT");
+    ide_status.tx_fresh = 2'b10;
+    ide_status.rx_fresh = 2'b01;
+    expect_reg(IdeStatusOffset, 32'h0000_0637, "fresh slots");
+    write_reg(IdeStatusOffset, 32'hFFFF_FFFF);
+    expect_reg(IdeStatusOffset, 32'h0000_0637, "RO status ignores writes");
+    ide_status = '0;
+    expect_reg(IdeStatusOffset, 32'h0, "status follows the units");
+
+    $display("[%0d] IDE_STATUS: refused writes and starts, interrupt", cycle);
+    write_reg(RegIrqEnable, IrqIdeBit);
+    pulse_ide(ide_pulse(1'b1, 1'b0, 1'b0, 1'b0));
+    expect_reg(IdeStatusOffset, IdeWriteRefused, "WRITE_REFUSED");
+    expect_reg(RegIrqStatus, IrqIdeBit, "IDE interrupt source from WRITE_REFUSED");
+    if (!irq) fail("IDE interrupt not raised by WRITE_REFUSED");
+    pulse_ide(ide_pulse(1'b0, 1'b1, 1'b0, 1'b0));
+    expect_reg(IdeStatusOffset, IdeWriteRefused | IdeStartRefused, "START_REFUSED");
+    apb(1'b1, IdeStatusOffset, 32'h0003_0000, 4'b1011);
+    expect_reg(IdeStatusOffset, IdeWriteRefused | IdeStartRefused, "W1C outside the strobes");
+    write_reg(IdeStatusOffset, IdeWriteRefused);
+    expect_reg(IdeStatusOffset, IdeStartRefused, "WRITE_REFUSED cleared alone");
+    write_reg(IdeStatusOffset, IdeStartRefused);
+    expect_reg(IdeStatusOffset, 32'h0, "START_REFUSED cleared");
+    expect_reg(RegIrqStatus, 32'h0, "IDE interrupt source cleared");
+    repeat (2) @(posedge clk);
+    if (irq) fail("IDE interrupt still raised");
+    pulse_ide(ide_pulse(1'b1, 1'b1, 1'b0, 1'b0));
+    clear_status_with_event(IdeWriteRefused | IdeStartRefused, ide_pulse(1'b1, 1'b0, 1'b0, 1'b0));
+    expect_reg(IdeStatusOffset, IdeWriteRefused, "refused write in the cycle of its clear wins");
+    write_reg(IdeStatusOffset, IdeWriteRefused);
+
+    $display("[%0d] IDE_LOG: unverified epoch", cycle);
+    pulse_ide(ide_pulse(1'b0, 1'b0, 1'b1, 1'b0));
+    expect_reg(IdeLogOffset, 32'h1, "UNVERIFIED");
+    expect_reg(RegIrqStatus, IrqIdeBit, "IDE interrupt source from UNVERIFIED");
+    write_reg(IdeLogOffset, 32'h0);
+    expect_reg(IdeLogOffset, 32'h1, "UNVERIFIED kept by a write of 0");
+    write_reg(IdeLogOffset, 32'h1);
+    expect_reg(IdeLogOffset, 32'h0, "UNVERIFIED cleared");
+    write_reg(RegIrqEnable, 32'h0);
+
+    $display("[%0d] CNT_IDE_TAGS", cycle);
+    repeat (3) pulse_ide(ide_pulse(1'b0, 1'b0, 1'b0, 1'b1));
+    expect_reg(CntIdeTagsOffset, 32'h3, "matched tags counted");
+    write_reg(CntIdeTagsOffset, 32'hFFFF_FFFE);
+    repeat (2) pulse_ide(ide_pulse(1'b0, 1'b0, 1'b0, 1'b1));
+    expect_reg(CntIdeTagsOffset, 32'hFFFF_FFFF, "tag counter saturates");
+    write_reg(CntIdeTagsOffset, 32'h0);
+
+    $display("[%0d] key words: write-only, passed on with their strobes", cycle);
+    for (int w = 0; w < 4 * 8; w++) begin
+      logic [11:0] addr;
+      addr = KeyBaseOffset + 12'(4 * w);
+      data = $urandom;
+      check_key_write(addr, data, 4'hF);
+      expect_reg(addr, 32'h0, "key word reads zero");
+    end
+    for (int trial = 0; trial < 16; trial++) begin
+      logic [3:0] strb;
+      strb = 4'($urandom_range(14));
+      check_key_write(KeyBaseOffset + 12'(4 * $urandom_range(31)), $urandom, strb);
+    end
+    keys_seen.delete();
+    foreach (ide_unmapped[i]) begin
+      apb(1'b1, ide_unmapped[i], 32'hFFFF_FFFF, 4'hF);
+      if (!read_err) fail($sformatf("write %h: no PSLVERR", ide_unmapped[i]));
+      apb(1'b0, ide_unmapped[i], '0, 4'h0);
+      if (!read_err) fail($sformatf("read %h: no PSLVERR", ide_unmapped[i]));
+    end
+    repeat (2) @(posedge clk);
+    if (keys_seen.size() != 0) fail("a refused access passed a key write on");
+
+    $display("[%0d] UE_CAUSE 14", cycle);
+    write_reg(RegErrStatus, 32'h3);
+    pulse_uncorr(uncorr_cause_e'(UeCauseIde), 32'h0012_3453);
+    expect_reg(RegErrStatus, {24'h0, UeCauseIde, 4'h1}, "IDE error logged");
+    expect_reg(RegErrInfo, 32'h0012_3453, "IDE error info");
+    write_reg(RegErrStatus, 32'h1);
+  endtask
+
+  // IDE fields across resets, and accesses in the first cycle after the warm reset
+  task automatic test_ide_resets();
+    $display("[%0d] IDE fields across the warm reset", cycle);
+    write_reg(IdeCtrlOffset, 32'h0000_0006);
+    write_reg(IdeEpochOffset, 32'h0155_0009);
+    pulse_ide(ide_pulse(1'b1, 1'b1, 1'b1, 1'b1));
+    expect_reg(IdeStatusOffset, IdeWriteRefused | IdeStartRefused, "refused bits before reset");
+    expect_reg(IdeLogOffset, 32'h1, "UNVERIFIED before reset");
+    expect_reg(CntIdeTagsOffset, 32'h1, "tag counter before reset");
+
+    // Clear UNVERIFIED, then pulse it while the registers are in reset, which must not log it
+    write_reg(IdeLogOffset, 32'h1);
+    @(negedge clk);
+    raw_rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    ide_status = ide_pulse(1'b1, 1'b1, 1'b1, 1'b1);
+    @(negedge clk);
+    ide_status = '0;
+    repeat (2) @(negedge clk);
+    raw_rst_n = 1'b1;
+    @(posedge rst_n);
+    expect_reg(IdeCtrlOffset, 32'h0000_0004, "REQUIRED kept and TX_SLOT reset by rst_ni");
+    expect_reg(IdeEpochOffset, 32'h0155_0009, "IDE_EPOCH kept over rst_ni");
+    expect_reg(IdeStatusOffset, 32'h0, "refused bits reset by rst_ni");
+    expect_reg(IdeLogOffset, 32'h0, "UNVERIFIED not set in reset");
+    expect_reg(CntIdeTagsOffset, 32'h0, "tag counter reset by rst_ni");
+    if (!ide_ctrl.required || ide_ctrl.epoch_len != 8'h09 || ide_ctrl.idle_close != 10'h155) begin
+      fail("sticky IDE controls after rst_ni");
+    end
+    pulse_ide(ide_pulse(1'b0, 1'b0, 1'b1, 1'b0));
+    pulse_rst();
+    expect_reg(IdeLogOffset, 32'h1, "UNVERIFIED kept over rst_ni");
+
+    $display("[%0d] key write and start in the first cycle after the warm reset", cycle);
+    keys_seen.delete();
+    apb_after_reset(1'b1, KeyBaseOffset + 12'h044, 32'hA5A5_5A5A);
+    if (read_err) fail("key write in the first cycle after reset: PSLVERR");
+    repeat (3) @(posedge clk);
+    if (keys_seen.size() != 1 || keys_seen[0].data !== 32'hA5A5_5A5A || !keys_seen[0].full ||
+        keys_seen[0].bank !== 1'b1 || keys_seen[0].slot !== 1'b0 || keys_seen[0].word !== 3'd1) begin
+      fail("key write in the first cycle after reset not passed on");
+    end
+    starts_seen.delete();
+    apb_after_reset(1'b1, IdeCtrlOffset, 32'h0000_0003);
+    if (read_err) fail("start in the first cycle after reset: PSLVERR");
+    repeat (3) @(posedge clk);
+    if (starts_seen.size() != 1 || starts_seen[0].slot !== 1'b1) begin
+      fail("start in the first cycle after reset not passed on");
+    end
+
+    $display("[%0d] IDE fields after the power-on reset", cycle);
+    ll_status = '0;
+    pulse_por();
+    check_ide_reset_values("por_rst_ni after IDE writes");
+  endtask
+
   task automatic test_slverr();
     logic [11:0] bad[5] = '{12'h038, 12'h03C, 12'h0A4, 12'h002, 12'hFFC};
     $display("[%0d] PSLVERR on unmapped offsets", cycle);
@@ -660,12 +961,20 @@ module tb_csr
     uncorr_event = '0;
     proto_events = '0;
     fec_event = '0;
+    ide_status = '0;
     $display("tb_csr: CacheEn %0d", CacheEn);
     repeat (3) @(negedge clk);
     raw_por_n = 1'b1;
     raw_rst_n = 1'b1;
     @(posedge rst_n);
     check_reset_values("power-on");
+    if ($test$plusargs("ide_only")) begin
+      test_ide();
+      test_ide_resets();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
     if ($test$plusargs("flit256_only")) begin
       test_flit256();
       if (errors == 0) $display("TEST PASSED");
@@ -678,6 +987,8 @@ module tb_csr
     test_counters();
     test_setup_cycle();
     test_flit256();
+    test_ide();
+    test_ide_resets();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

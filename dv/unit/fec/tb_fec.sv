@@ -112,6 +112,8 @@ module tb_fec;
     .beat_valid_i    (beat_valid),
     .beat_i          (beat),
     .data_i          (rx_data),
+    .ks_en_i         (1'b0),
+    .ks_i            ('0),
     .out_valid_o     (out_valid),
     .out_beat_o      (out_beat),
     .out_last_o      (out_last),
@@ -120,6 +122,7 @@ module tb_fec;
     .out_retry_o     (out_retry),
     .out_slots_zero_o(out_slots_zero),
     .out_slots_o     (out_slots),
+    .out_cipher_o    (),
     .bad_o           (bad),
     .fec_event_o     (fec_event),
     .corrected_o     (corrected)

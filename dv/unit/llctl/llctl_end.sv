@@ -51,6 +51,30 @@ module llctl_end
     logic [1:0]  k;
   } chunk_t;
 
+  // Transmit encryption, off unless the test asks for it
+  logic                                                  ide_active;
+  logic                                                  ide_ks_ready;
+  jy_crypto_pkg::block_t [jy_ide_pkg::GroupsPerFlit256-1:0][jy_ide_pkg::GroupBlocks-1:0] ide_ks;
+  logic          [  SlotsPerFlit-1:0][     CrcWidth-1:0] ide_ks_crc;
+  logic                                                  ide_epoch_start;
+  logic                                                  ide_hold;
+  logic                                                  ide_returns_ok;
+  logic                                                  ide_mac_req;
+  jy_ide_pkg::mac_t                                      ide_mac;
+  logic                                                  ide_start_req;
+  logic                                                  ide_start_slot;
+  logic                                                  ide_idle_req;
+  logic                                                  ide_owed_zero;
+  logic                                                  ide_sent_valid;
+  logic          [BeatIndexWidth-1:0]                    ide_sent_beat;
+  logic                                                  ide_sent_last;
+  logic                                                  ide_sent_protected;
+  logic                                                  ide_sent_protocol;
+  logic          [  PayloadWidth-1:0]                    ide_sent_data;
+  logic                                                  ide_sent_mac;
+  logic                                                  ide_sent_start;
+  logic                                                  ide_sent_idle;
+
   // Link layer under test
   logic                                                  ll_clear;
   logic                                                  llr_clear;
@@ -145,6 +169,7 @@ module llctl_end
     .rx_beat_slots_zero_i   (rx_beat_slots_zero_i),
     .rx_beat_bad_i          (rx_beat_bad_i),
     .rx_beat_slots_i        (rx_beat_slots_i),
+    .rx_beat_cipher_i       (rx_beat_slots_i),
     .tx_flit_valid_o        (tx_valid_o),
     .tx_flit_o              (tx_flit_o),
     .tx_beat_o              (tx_beat_o),
@@ -160,6 +185,29 @@ module llctl_end
     .prot_sz_i              (prot_sz),
     .prot_be_i              (prot_be),
     .tx_owed_zero_i         (owed_zero),
+    .ide_tx_active_i        (ide_active),
+    .ide_ks_ready_i         (ide_ks_ready),
+    .ide_ks_i               (ide_ks),
+    .ide_ks_crc_i           (ide_ks_crc),
+    .ide_epoch_start_i      (ide_epoch_start),
+    .ide_pack_hold_i        (ide_hold),
+    .ide_returns_ok_i       (ide_returns_ok),
+    .ide_mac_req_i          (ide_mac_req),
+    .ide_mac_i              (ide_mac),
+    .ide_start_req_i        (ide_start_req),
+    .ide_start_slot_i       (ide_start_slot),
+    .ide_idle_req_i         (ide_idle_req),
+    .ide_owed_zero_o        (ide_owed_zero),
+    .ide_sent_valid_o       (ide_sent_valid),
+    .ide_sent_beat_o        (ide_sent_beat),
+    .ide_sent_last_o        (ide_sent_last),
+    .ide_sent_protected_o   (ide_sent_protected),
+    .ide_sent_protocol_o    (ide_sent_protocol),
+    .ide_sent_data_o        (ide_sent_data),
+    .ide_sent_mac_o         (ide_sent_mac),
+    .ide_sent_start_o       (ide_sent_start),
+    .ide_sent_idle_o        (ide_sent_idle),
+    .ll_clear_start_o       (),
     .up_valid_o             (up_valid),
     .up_payload_o           (up_payload),
     .up_all_data_o          (up_all_data),
@@ -208,7 +256,20 @@ module llctl_end
     .drain_busy_o           (status.drain_busy),
     .class_absent_o         (class_absent),
     .corr_events_o          (llctl_corr),
-    .uncorr_event_o         (llctl_uncorr)
+    .uncorr_event_o         (llctl_uncorr),
+    .ide_rx_active_i        (1'b0),
+    .ide_rx_ks_ready_i      (1'b0),
+    .ide_rx_ks_i            ('0),
+    .ide_acc_valid_o        (),
+    .ide_acc_protocol_o     (),
+    .ide_acc_all_data_o     (),
+    .ide_acc_ide_o          (),
+    .ide_acc_ide_sub_o      (),
+    .ide_acc_es_o           (),
+    .ide_acc_units_o        (),
+    .ide_acc_refused_o      (),
+    .ide_acc_malformed_i    (1'b0),
+    .ide_acc_error_i        ('0)
   );
 
   jy_llr #(
@@ -272,6 +333,44 @@ module llctl_end
     .ret_llcrd_take_i(ret_llcrd_take),
     .tx_count_o      (tx_count),
     .rx_return_o     (rx_return)
+  );
+
+  llctl_ide_tx #(
+    .EndId  (EndId),
+    .Flit256(Flit256)
+  ) u_ide (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ll_clear_i      (ll_clear),
+    .ll_active_i     (status.ll_active),
+    .active_o        (ide_active),
+    .ks_ready_o      (ide_ks_ready),
+    .ks_o            (ide_ks),
+    .ks_crc_o        (ide_ks_crc),
+    .epoch_start_o   (ide_epoch_start),
+    .pack_hold_o     (ide_hold),
+    .returns_ok_o    (ide_returns_ok),
+    .mac_req_o       (ide_mac_req),
+    .mac_o           (ide_mac),
+    .start_req_o     (ide_start_req),
+    .start_slot_o    (ide_start_slot),
+    .idle_req_o      (ide_idle_req),
+    .owed_zero_i     (ide_owed_zero),
+    .sent_valid_i    (ide_sent_valid),
+    .sent_beat_i     (ide_sent_beat),
+    .sent_last_i     (ide_sent_last),
+    .sent_protected_i(ide_sent_protected),
+    .sent_protocol_i (ide_sent_protocol),
+    .sent_data_i     (ide_sent_data),
+    .sent_mac_i      (ide_sent_mac),
+    .sent_start_i    (ide_sent_start),
+    .sent_idle_i     (ide_sent_idle),
+    .llr_wr_valid_i  (llr_wr_valid),
+    .llr_wr_commit_i (llr_wr_commit),
+    .llr_wr_flit_i   (llr_wr_flit),
+    .prot_valid_i    (prot_valid),
+    .prot_payload_i  (prot_payload),
+    .prot_fmt_i      (prot_fmt)
   );
 
   // Traffic settings and results, set and read by the testbench
@@ -422,7 +521,8 @@ module llctl_end
         continue;
       end
       for (int h = 0; h < MsgsPerSlot; h++) begin
-        if ($urandom_range(3) != 0 && llr_free >= 4 && pick_class(taken, avail, flit_sz, c)) begin
+        if ($urandom_range(3) != 0 && llr_free >= 4 && !ide_hold &&
+            pick_class(taken, avail, flit_sz, c)) begin
           if (index_has_data(c) && llr_free < 5) continue;
           build_fmt[s] = SF_MSG;
           payload[s*SlotWidth+h*MsgWidth+:MsgWidth] = make_msg(c, sent[c] + taken[c], EndId, flit_be);
@@ -481,7 +581,7 @@ module llctl_end
       payload = '0;
       carried = 1'b0;
       new_hdr = 1'b0;
-      if (attempt == 1 && pick_class(taken, avail, sz, c)) begin
+      if (attempt == 1 && !ide_hold && pick_class(taken, avail, sz, c)) begin
         hdr.fmt[0] = SF_MSG;
         payload[SlotWidth-1:FlitHdrWidth] = make_msg(c, sent[c] + taken[c], EndId, be);
         add_header(c, sent[c] + taken[c], sz, be, q);
@@ -495,7 +595,7 @@ module llctl_end
           hdr.fmt[s] = ch.is_be ? SF_BE : SF_DATA;
           payload[s*SlotWidth+:SlotWidth] = chunk_value(ch, EndId);
           carried = 1'b1;
-        end else if (attempt == 1) begin
+        end else if (attempt == 1 && !ide_hold) begin
           for (int h = 0; h < MsgsPerSlot; h++) begin
             if ($urandom_range(3) != 0 && pick_class(taken, avail, sz, c)) begin
               hdr.fmt[s] = SF_MSG;

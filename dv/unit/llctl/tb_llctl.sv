@@ -115,6 +115,7 @@ module tb_llctl
   } wire_flit_t;
 
   wire_flit_t channel[2][$];
+  int unsigned decrypted = 0;
   int unsigned last_due[2];
   int unsigned retryable_count[2];
   int unsigned ack_count[2];
@@ -159,6 +160,9 @@ module tb_llctl
                                      "late_ack", "retrain", "retry_ack_crc", "late_retry_ack",
                                      "replay_freed_entry"} && retryable_count[e] == 30) begin
         corrupted_payload = payload;
+        w.flit = corrupt(w.flit);
+      end
+      if (e == 0 && scenario == "ide_tx_corrupt" && retryable_count[e] % 89 == 50) begin
         w.flit = corrupt(w.flit);
       end
       if (e == 1 && scenario == "retry_ack_stale" && retryable_count[e] == 30) begin
@@ -206,6 +210,12 @@ module tb_llctl
       end
       if (tx_valid[e] && phy_up) begin
         w.flit = tx_flit[e];
+
+        // Decrypt the flits of end a that the far end could not read
+        if (e == 0 && end_a.u_ide.plain528.exists(w.flit)) begin
+          w.flit = end_a.u_ide.plain528[w.flit];
+          decrypted++;
+        end
         inject(e, w);
         w.due = cycle + WireCycles + extra_delay[e];
         if (w.due <= last_due[e]) w.due = last_due[e] + 1;
@@ -371,6 +381,8 @@ module tb_llctl
       end_b.held[c] = 0;
     end
 
+    end_a.u_ide.enable = scenario inside {"ide_tx", "ide_tx_corrupt"};
+
     rst_n = 1'b0;
     phy_up = 1'b0;
     noisy = 1'b0;
@@ -412,6 +424,7 @@ module tb_llctl
     if (wait_cycles >= WatchdogCycles)
       $fatal(1, "tb_llctl: watchdog after %0d cycles", WatchdogCycles);
     $display("tb_llctl: traffic complete at cycle %0d, settling", cycle);
+    end_a.u_ide.quiesce = 1'b1;
     repeat (SettleCycles) @(negedge clk);
     failures = 0;
     check_results(failures);
@@ -420,6 +433,7 @@ module tb_llctl
                          "retry_ack_stale"}) begin
       check_wire_error(failures);
     end
+    if (end_a.u_ide.enable) check_ide(failures);
     if (failures == 0) $display("TEST PASSED");
     else $error("tb_llctl: %0d failures", failures);
     $finish;
@@ -438,6 +452,28 @@ module tb_llctl
     end
     return 1'b1;
   endfunction
+
+  // Check the encrypted direction
+  task automatic check_ide(ref int unsigned failures);
+    $display(
+      "tb_llctl: %0d starts, %0d protected flits, %0d decrypted on the wire, %0d IDE.MAC, closes by length %0d, idle %0d, start %0d",
+      end_a.u_ide.starts, end_a.u_ide.protected_flits, decrypted, end_a.u_ide.macs,
+      end_a.u_ide.length_closes, end_a.u_ide.idle_closes, end_a.u_ide.start_closes);
+    failures += end_a.u_ide.errors;
+    if (end_a.u_ide.starts < 2 || end_a.u_ide.macs == 0 || end_a.u_ide.length_closes == 0 ||
+        end_a.u_ide.idle_closes == 0 || end_a.u_ide.start_closes == 0) begin
+      failures++;
+      $error("tb_llctl: expected two starts and epochs closed by length, idle and start");
+    end
+    if (decrypted < end_a.u_ide.protected_flits) begin
+      failures++;
+      $error("tb_llctl: protected flits missing on the wire");
+    end
+    if (scenario == "ide_tx_corrupt" && replayed == 0) begin
+      failures++;
+      $error("tb_llctl: expected replays of protected flits");
+    end
+  endtask
 
   // Checks of the model counterexample cases
   task automatic check_model_case(ref int unsigned failures);
@@ -500,7 +536,7 @@ module tb_llctl
              end_b.u_llr.unacked_q);
     end
     if (!(scenario inside {"basic", "late_drain", "ll_reset", "data_owed_reserve", "ack_range",
-                           "ak_range", "retry_ack_echo", "retry_ack_free"}) &&
+                           "ak_range", "retry_ack_echo", "retry_ack_free", "ide_tx"}) &&
         ((scenario == "retry_ack_stale" ? end_a.retry_reqs : end_b.retry_reqs) == 0 ||
          corrupted == 0)) begin
       failures++;

@@ -143,6 +143,8 @@ module tb_llctl256
       .beat_valid_i    (chan_valid[e]),
       .beat_i          (chan_index[e]),
       .data_i          (chan_data[e]),
+      .ks_en_i         (1'b0),
+      .ks_i            ('0),
       .out_valid_o     (rx_beat[1-e].valid),
       .out_beat_o      (rx_beat[1-e].index),
       .out_last_o      (rx_beat[1-e].last),
@@ -151,6 +153,7 @@ module tb_llctl256
       .out_retry_o     (rx_beat[1-e].retry),
       .out_slots_zero_o(rx_beat[1-e].slots_zero),
       .out_slots_o     (rx_beat[1-e].slots),
+      .out_cipher_o    (),
       .bad_o           (rx_beat[1-e].bad),
       .fec_event_o     (),
       .corrected_o     ()
@@ -211,6 +214,8 @@ module tb_llctl256
   int unsigned corrupted = 0;
   int unsigned error_every = 0;
   logic [BeatWidth-1:0] flit_beats[2][Beats];
+  localparam int unsigned IdeUnitsBits = jy_ide_pkg::HashBlocks256 * SlotWidth;
+  int unsigned decrypted = 0;
 
   // Break two bytes of one codeword, which no correction can repair
   function automatic logic [BeatWidth-1:0] break_beat(logic [BeatWidth-1:0] beat);
@@ -270,6 +275,14 @@ module tb_llctl256
           bit bad;
           logic [Flit256Width-1:0] flit;
           for (int m = 0; m < Beats; m++) flit[m*BeatWidth+:BeatWidth] = flit_beats[e][m];
+
+          // Decrypt the flits of end a that the far end could not read, and seal them again
+          if (e == 0 && end_a.u_ide.plain256.exists(flit[IdeUnitsBits-1:0])) begin
+            flit = flit_seal({flit[Flit256Width-1:IdeUnitsBits],
+                              end_a.u_ide.plain256[flit[IdeUnitsBits-1:0]]}, 1'b0);
+            for (int m = 0; m < Beats; m++) flit_beats[e][m] = flit[m*BeatWidth+:BeatWidth];
+            decrypted++;
+          end
           inject(e, flit, bad);
           if (bad) flit_beats[e][1] = break_beat(flit_beats[e][1]);
 
@@ -469,6 +482,8 @@ module tb_llctl256
       end_b.held[c] = 0;
     end
 
+    end_a.u_ide.enable = (scenario == "ide_tx");
+
     // Free receive entries slowly, so that credit returns build up while the far end holds
     if (scenario == "fr4") end_a.free_percent = 2;
 
@@ -505,6 +520,7 @@ module tb_llctl256
     if (wait_cycles >= WatchdogCycles)
       $fatal(1, "tb_llctl256: watchdog after %0d cycles", WatchdogCycles);
     $display("tb_llctl256: traffic complete at cycle %0d, settling", cycle);
+    end_a.u_ide.quiesce = 1'b1;
     repeat (SettleCycles) @(negedge clk);
     failures = 0;
     check_results(failures);
@@ -543,6 +559,19 @@ module tb_llctl256
              held_restarts, normal_restarts);
     $display("tb_llctl256: %0d stops, %0d finished beats with chunks owed", retrains, owed_finishes);
     failures += end_a.errors + end_b.errors + end_a.uncorr_seen + end_b.uncorr_seen + seal_errors;
+    if (end_a.u_ide.enable) begin
+      $display(
+        "tb_llctl256: %0d starts, %0d protected flits, %0d decrypted on the wire, %0d IDE.MAC, closes by length %0d, idle %0d, start %0d",
+        end_a.u_ide.starts, end_a.u_ide.protected_flits, decrypted, end_a.u_ide.macs,
+        end_a.u_ide.length_closes, end_a.u_ide.idle_closes, end_a.u_ide.start_closes);
+      failures += end_a.u_ide.errors;
+      if (end_a.u_ide.starts < 2 || end_a.u_ide.macs == 0 || end_a.u_ide.length_closes == 0 ||
+          end_a.u_ide.idle_closes == 0 || end_a.u_ide.start_closes == 0 ||
+          decrypted < end_a.u_ide.protected_flits) begin
+        failures++;
+        $error("tb_llctl256: expected two starts, closes by length, idle and start, every flit decrypted");
+      end
+    end
     if (!end_a.u_llctl.ll_active_o || !end_b.u_llctl.ll_active_o) begin
       failures++;
       $error("tb_llctl256: link not active at the end");

@@ -77,6 +77,7 @@ module tb_llctl_fields
     .beat_slots_zero_i(1'b0),
     .beat_bad_i       (1'b0),
     .beat_slots_i     ('0),
+    .beat_cipher_i    ('0),
     .discard_i        (1'b0),
     .ack_room_i       (SeqCountWidth'(255)),
     .good_o           (good),
@@ -101,8 +102,21 @@ module tb_llctl_fields
     .up_sz_o          (up_sz),
     .up_be_o          (up_be),
     .class_absent_o   (class_absent),
-    .crc_event_o      (crc_event),
-    .uncorr_event_o   (uncorr)
+    .crc_event_o        (crc_event),
+    .uncorr_event_o     (uncorr),
+    .ide_active_i       (1'b0),
+    .ide_ks_ready_i     (1'b0),
+    .ide_ks_i           ('0),
+    .ide_acc_valid_o    (),
+    .ide_acc_protocol_o (),
+    .ide_acc_all_data_o (),
+    .ide_acc_ide_o      (),
+    .ide_acc_ide_sub_o  (),
+    .ide_acc_es_o       (),
+    .ide_acc_units_o    (),
+    .ide_acc_refused_o  (),
+    .ide_acc_malformed_i(1'b0),
+    .ide_acc_error_i    ('0)
   );
 
   // Stop a run that hangs

@@ -104,6 +104,7 @@ module tb_llctl_rx256
     .beat_slots_zero_i(beat_slots_zero),
     .beat_bad_i       (beat_bad),
     .beat_slots_i     (beat_slots),
+    .beat_cipher_i    (beat_slots),
     .discard_i        (discard),
     .ack_room_i       (ack_room),
     .good_o           (good),
@@ -128,8 +129,21 @@ module tb_llctl_rx256
     .up_sz_o          (up_sz),
     .up_be_o          (up_be),
     .class_absent_o   (class_absent),
-    .crc_event_o      (crc_event),
-    .uncorr_event_o   (uncorr)
+    .crc_event_o        (crc_event),
+    .uncorr_event_o     (uncorr),
+    .ide_active_i       (1'b0),
+    .ide_ks_ready_i     (1'b0),
+    .ide_ks_i           ('0),
+    .ide_acc_valid_o    (),
+    .ide_acc_protocol_o (),
+    .ide_acc_all_data_o (),
+    .ide_acc_ide_o      (),
+    .ide_acc_ide_sub_o  (),
+    .ide_acc_es_o       (),
+    .ide_acc_units_o    (),
+    .ide_acc_refused_o  (),
+    .ide_acc_malformed_i(1'b0),
+    .ide_acc_error_i    ('0)
   );
 
   // Stop a run that hangs

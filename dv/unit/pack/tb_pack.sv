@@ -41,6 +41,7 @@ module tb_pack
     bit          clear;
     bit          x8;
     int unsigned flit_low_pct;
+    int unsigned ide_pct;
   } phase_t;
 
   // Build-cycle snapshot
@@ -70,6 +71,8 @@ module tb_pack
     int unsigned flit_data;
     bit          placeable[NumClasses];
     bit          fresh[NumClasses];
+    bit          ide_msg;
+    bit          ide_data;
   } snap_t;
 
   logic clk = 1'b0;
@@ -82,6 +85,9 @@ module tb_pack
   logic [NumClasses-1:0][3:0] credit_ge;
   logic [NumClasses-1:0][2:0] credit_take;
   logic [SeqCountWidth-1:0] llr_free;
+  logic ide_hold;
+  logic ide_msg_ok;
+  logic ide_data_ok;
   logic go;
   logic flit_valid;
   logic [PayloadWidth-1:0] flit_payload;
@@ -113,6 +119,9 @@ module tb_pack
       .credit_ge_i    (credit_ge),
       .credit_take_o  (credit_take),
       .llr_free_i     (llr_free),
+      .ide_hold_i     (ide_hold),
+      .ide_msg_ok_i   (ide_msg_ok),
+      .ide_data_ok_i  (ide_data_ok),
       .go_i           (go),
       .flit256_i      (flit256),
       .go_beat_i      (go_beat),
@@ -139,6 +148,10 @@ module tb_pack
   int unsigned errors;
   snap_t       snap;
   int unsigned llr_view;
+  bit          ide_run;
+  bit          ide_msg_view;
+  bit          ide_data_view;
+  int unsigned stat_ide_blocks;
   phase_t      phase;
   int unsigned phase_index;
 
@@ -251,6 +264,7 @@ module tb_pack
     p.clear = 1'b0;
     p.x8 = 1'b0;
     p.flit_low_pct = 0;
+    p.ide_pct = 0;
     case (index)
       1: begin
         p.name = "one class, four headers per flit";
@@ -440,6 +454,16 @@ module tb_pack
     return best;
   endfunction
 
+  // Place no message against the encryption hold or the IDE.MAC bound
+  function automatic void check_ide_flags(snap_t s, int unsigned c, int count);
+    if (count != 0 && !s.ide_msg) begin
+      fail($sformatf("class %0d placed while the hold or the bound refuses messages", c));
+    end
+    if (count != 0 && index_has_data(c) && !s.ide_data) begin
+      fail($sformatf("data class %0d placed while the bound refuses data headers", c));
+    end
+  endfunction
+
   // Decode and check a flit built in the snapshot cycle
   function automatic void check_flit(snap_t s);
     flit_hdr_t hdr;
@@ -540,6 +564,7 @@ module tb_pack
       end
       if (count[c] > s.credit[c]) fail($sformatf("class %0d sent beyond its credits", c));
       if (count[c] == MaxHdrPerClass) stat_full_class_flits++;
+      check_ide_flags(s, c, count[c]);
     end
     if (s.mdh && data_headers > 1) fail("several data headers with multiple data headers off");
 
@@ -739,6 +764,7 @@ module tb_pack
       end
       if (count[c] > s.credit[c]) fail($sformatf("class %0d sent beyond its credits", c));
       if (count[c] == MaxHdrPerClass) stat_full_class_flits++;
+      check_ide_flags(s, c, count[c]);
       if (completed[c] > 2) fail($sformatf("%0d data messages of class %0d completed in a beat", completed[c], c));
       if (completed[c] == 2) stat_two_done++;
     end
@@ -832,6 +858,8 @@ module tb_pack
     s.mdh = mdh_disable;
     s.llr_free = llr_free;
     s.llr_view = llr_view;
+    s.ide_msg = ide_msg_view;
+    s.ide_data = ide_data_view;
     s.owed = owed;
     for (int c = 0; c < NumClasses; c++) begin
       s.credit[c] = credit[c];
@@ -849,6 +877,7 @@ module tb_pack
         s.eligible[c] = (s.queued[c] != 0) && (credit[c] != 0) && (llr_view >= HeaderFree) &&
                         (!index_has_data(c) || llr_view >= DataFree);
       end
+      s.eligible[c] = s.eligible[c] && ide_msg_view && (!index_has_data(c) || ide_data_view);
       s.fresh[c] = (s.queued[c] == 1) && (expect_cycle[c][0] + 1 == cycle);
       for (int f = 0; f < 2; f++) begin
         for (int b = 0; b < 2; b++) begin
@@ -983,7 +1012,21 @@ module tb_pack
       snap = take_snapshot();
       snap.pending = commit_now;
       llr_view = (llr_free > 0) ? llr_free - 1 : 0;
+      ide_msg_view = ide_msg_ok && !ide_hold;
+      ide_data_view = ide_data_ok;
       if (ll_clear) flush_model();
+
+      // Encryption flags, each turning now and then
+      if (phase.ide_pct != 0) begin
+        if ($urandom_range(99, 0) < phase.ide_pct) ide_hold <= !ide_hold;
+        if ($urandom_range(99, 0) < phase.ide_pct) ide_msg_ok <= !ide_msg_ok;
+        if ($urandom_range(99, 0) < phase.ide_pct) ide_data_ok <= !ide_data_ok;
+        if (!ide_msg_view || !ide_data_view) stat_ide_blocks++;
+      end else begin
+        ide_hold <= 1'b0;
+        ide_msg_ok <= 1'b1;
+        ide_data_ok <= 1'b1;
+      end
 
       // Credits, replay buffer and go
       for (int c = 0; c < NumClasses; c++) begin
@@ -1083,6 +1126,13 @@ module tb_pack
     cycle = 0;
     owed = 0;
     llr_view = 0;
+    ide_run = $test$plusargs("ide");
+    ide_msg_view = 1'b1;
+    ide_data_view = 1'b1;
+    ide_hold = 1'b0;
+    ide_msg_ok = 1'b1;
+    ide_data_ok = 1'b1;
+    stat_ide_blocks = 0;
     stream_sent = 0;
     gearbox_count = 0;
     clear_count = 0;
@@ -1144,6 +1194,7 @@ module tb_pack
     if (flit256) $display("256-byte flits, one beat per build");
     for (int p = 0; p < (flit256 ? BeatPhases : Phases); p++) begin
       phase = flit256 ? beat_phase_setting(p) : phase_setting(p);
+      if (ide_run) phase.ide_pct = 20;
       phase_index = p;
       $display("phase %0d: %s", p, phase.name);
       repeat (PhaseCycles) @(posedge clk);
@@ -1158,14 +1209,14 @@ module tb_pack
                  stat_lines, stat_line_beats, stat_line_cycles, stat_lines / stat_line_beats,
                  (stat_lines * 1000 / stat_line_beats) % 1000, stat_lines / stat_line_cycles,
                  (stat_lines * 1000 / stat_line_cycles) % 1000);
-        if (stat_lines * 1000 < stat_line_cycles * 684) begin
+        if (!ide_run && stat_lines * 1000 < stat_line_cycles * 684) begin
           fail("64-byte reads below 0.684 lines per cycle");
         end
       end else if (p == 2) begin
         $display("  64-byte lines %0d in %0d cycles: %0d.%03d lines per cycle", stat_lines,
                  stat_line_cycles, stat_lines / stat_line_cycles,
                  (stat_lines * 1000 / stat_line_cycles) % 1000);
-        if (stat_lines * 1000 < stat_line_cycles * 684) begin
+        if (!ide_run && stat_lines * 1000 < stat_line_cycles * 684) begin
           fail("64-byte reads below 0.684 lines per cycle");
         end
       end
@@ -1184,6 +1235,7 @@ module tb_pack
     phase.clear = 1'b0;
     phase.x8 = 1'b0;
     phase.flit_low_pct = 0;
+    phase.ide_pct = 0;
     phase_index = flit256 ? BeatPhases : Phases;
     repeat (DrainCycles) @(posedge clk);
     for (int c = 0; c < NumClasses; c++) begin
@@ -1240,6 +1292,11 @@ module tb_pack
     // other over long enough to starve in these phases
     if (CacheEn && stat_starved_headers == 0) fail("starvation bound never exercised");
     if (errors != 0) $fatal(1, "%0d errors", errors);
+    if (ide_run) begin
+      $display("cycles with messages or data headers refused by the encryption flags %0d",
+               stat_ide_blocks);
+      if (stat_ide_blocks == 0) fail("encryption flags never refused a message");
+    end
     $display("TEST PASSED");
     $finish;
   end
