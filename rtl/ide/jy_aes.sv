@@ -21,45 +21,6 @@ module jy_aes
   `include "jy_assert.svh"
 
   localparam int unsigned Stages = RoundKeys;
-  localparam int unsigned Columns = 4;
-
-  // Multiply by x in GF(2^8)
-  function automatic byte_t xtime(byte_t value);
-    return {value[6:0], 1'b0} ^ (value[7] ? 8'h1b : 8'h00);
-  endfunction
-
-  // ShiftRows: row r of column c takes the byte of column c + r
-  function automatic block_t shift_rows(block_t block);
-    block_t result;
-    for (int c = 0; c < Columns; c++) begin
-      for (int r = 0; r < 4; r++) begin
-        result[BlockWidth-8-8*(4*c+r)+:8] = block_byte(block, 4 * ((c + r) % Columns) + r);
-      end
-    end
-    return result;
-  endfunction
-
-  // MixColumns
-  function automatic block_t mix_columns(block_t block);
-    block_t result;
-    byte_t  column [4];
-    byte_t  doubled[4];
-    byte_t  sum;
-    for (int c = 0; c < Columns; c++) begin
-      for (int r = 0; r < 4; r++) begin
-        column[r]  = block_byte(block, 4 * c + r);
-        doubled[r] = xtime(column[r]);
-      end
-      sum = column[0] ^ column[1] ^ column[2] ^ column[3];
-
-      // Each byte is 2a ^ 3b ^ c ^ d, written as sum ^ 2(a ^ b) ^ a
-      for (int r = 0; r < 4; r++) begin
-        result[BlockWidth-8-8*(4*c+r)+:8] = sum ^ column[r] ^ doubled[r] ^ doubled[(r+1)%4];
-      end
-    end
-    return result;
-  endfunction
-
   logic   [Stages-1:0]               valid_q;
   logic   [Stages-1:0][TagWidth-1:0] tag_q;
   block_t [Stages-1:0][  Blocks-1:0] state_q;

@@ -9,6 +9,7 @@ package jy_crypto_pkg;
   localparam int unsigned AesRounds = 14;
   localparam int unsigned RoundKeys = AesRounds + 1;
   localparam int unsigned MacWidth = 96;
+  localparam int unsigned AesColumns = 4;
 
   typedef logic [BlockWidth-1:0] block_t;
   typedef logic [7:0] byte_t;
@@ -94,6 +95,43 @@ package jy_crypto_pkg;
     block_t result;
     for (int i = 0; i < BlockBytes; i++) begin
       result[BlockWidth-8-8*i+:8] = sbox(block_byte(block, i));
+    end
+    return result;
+  endfunction
+
+  // Multiply by x in GF(2^8)
+  function automatic byte_t xtime(byte_t value);
+    return {value[6:0], 1'b0} ^ (value[7] ? 8'h1b : 8'h00);
+  endfunction
+
+  // ShiftRows: row r of column c takes the byte of column c + r
+  function automatic block_t shift_rows(block_t block);
+    block_t result;
+    for (int c = 0; c < AesColumns; c++) begin
+      for (int r = 0; r < 4; r++) begin
+        result[BlockWidth-8-8*(4*c+r)+:8] = block_byte(block, 4 * ((c + r) % AesColumns) + r);
+      end
+    end
+    return result;
+  endfunction
+
+  // MixColumns
+  function automatic block_t mix_columns(block_t block);
+    block_t result;
+    byte_t  column [4];
+    byte_t  doubled[4];
+    byte_t  sum;
+    for (int c = 0; c < AesColumns; c++) begin
+      for (int r = 0; r < 4; r++) begin
+        column[r]  = block_byte(block, 4 * c + r);
+        doubled[r] = xtime(column[r]);
+      end
+      sum = column[0] ^ column[1] ^ column[2] ^ column[3];
+
+      // Each byte is 2a ^ 3b ^ c ^ d, written as sum ^ 2(a ^ b) ^ a
+      for (int r = 0; r < 4; r++) begin
+        result[BlockWidth-8-8*(4*c+r)+:8] = sum ^ column[r] ^ doubled[r] ^ doubled[(r+1)%4];
+      end
     end
     return result;
   endfunction

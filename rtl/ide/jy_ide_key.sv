@@ -45,7 +45,6 @@ module jy_ide_key
   localparam int unsigned FirstPrepared = KeyWords / WordsPerBlock;
   localparam int unsigned RoundWidth = $clog2(RoundKeys);
   localparam int unsigned PowerIndexWidth = $clog2(HPowers);
-  localparam int unsigned Columns = 4;
 
   typedef logic [SlotIndexWidth-1:0] slot_index_t;
   typedef logic [RoundWidth-1:0] round_t;
@@ -62,38 +61,6 @@ module jy_ide_key
   localparam round_t FirstRound = round_t'(FirstPrepared);
   localparam round_t LastRound = round_t'(AesRounds);
   localparam power_index_t LastPower = power_index_t'(HPowers - 1);
-
-  // Multiply by x in GF(2^8)
-  function automatic byte_t double_byte(byte_t value);
-    return {value[6:0], 1'b0} ^ (value[7] ? 8'h1b : 8'h00);
-  endfunction
-
-  // ShiftRows: byte r of column c comes from column c + r
-  function automatic block_t shift_rows(block_t block);
-    block_t result;
-    for (int c = 0; c < Columns; c++) begin
-      for (int r = 0; r < 4; r++) begin
-        result[BlockWidth-8-8*(4*c+r)+:8] = block_byte(block, 4 * ((c + r) % Columns) + r);
-      end
-    end
-    return result;
-  endfunction
-
-  // MixColumns, each byte as 2a ^ 3b ^ c ^ d
-  function automatic block_t mix_columns(block_t block);
-    block_t result;
-    byte_t  column [4];
-    byte_t  total;
-    for (int c = 0; c < Columns; c++) begin
-      for (int r = 0; r < 4; r++) column[r] = block_byte(block, 4 * c + r);
-      total = column[0] ^ column[1] ^ column[2] ^ column[3];
-      for (int r = 0; r < 4; r++) begin
-        result[BlockWidth-8-8*(4*c+r)+:8] = total ^ column[r] ^
-          double_byte(column[r] ^ column[(r+1)%4]);
-      end
-    end
-    return result;
-  endfunction
 
   // Rcon of round key 2i is x^(i-1)
   function automatic byte_t round_constant(logic [RoundWidth-2:0] half_round);
