@@ -495,3 +495,17 @@ its RTL was written. The feature is not built yet, so no test below has run.
        the constant ``0xA5`` in byte 0.
      - ``ide_counter_nonzero``, ``ide_key_stale_start``
      - Planned, not run: the feature is not built
+   * - ER6
+     - 256-byte mode, found while the C host end was written: an end sends a
+       flit of returns alone, which opened an epoch. The idle-close timer
+       closed it and an IDE.MAC followed, so the far end owed two
+       acknowledgments and its flush sent another flit of returns alone, which
+       opened the next epoch. An idle link never fell silent (47 IDE.MAC flits
+       in 5,000 idle cycles in the model's loopback).
+     - medium
+     - A 256-byte protocol flit whose slots are all empty is sent in clear
+       like LLCRD: no indices, no epoch, no hash, no bound. Both ends tell it
+       by its clear format codes.
+     - ``ide_model_s1`` (idle link in the 256-byte mode goes silent),
+       ``c2c256_ide_idle_close``
+     - Specified, not run at the top level

@@ -56,10 +56,14 @@ What is protected
 -----------------
 
 Once a transmitter has sent IDE.Start, every protocol flit and every all-data
-flit that it builds is a protected flit. Control flits (LLCRD, INIT.Param,
-IDE.Start, IDE.Idle and IDE.MAC) and Retry flits are sent in clear and are not
-authenticated. A forged acknowledgment or credit can therefore cost a link-down,
-but it can neither read nor inject a message.
+flit that it builds is a protected flit, with one exception. In the 256-byte
+mode a protocol flit whose 14 slots are all empty carries only acknowledgments
+or credit returns, and it does the job of LLCRD in that mode. It is sent in
+clear like LLCRD: it takes no keystream indices, belongs to no epoch and is not
+hashed. Control flits (LLCRD, INIT.Param, IDE.Start, IDE.Idle and IDE.MAC) and
+Retry flits are sent in clear and are not authenticated either. A forged
+acknowledgment or credit can therefore cost a link-down, but it can neither
+read nor inject a message.
 
 Byte ``j`` of slot ``i`` is ``flit[128i+8j+7:128i+8j]`` in both modes, so the
 slot becomes a block with byte ``j`` of the slot as byte ``j`` of the block.
@@ -92,10 +96,14 @@ bits ``127-8j:120-8j`` of the block.
 The receiver checks the format codes, the owed-count rules and the empty slots
 as received, because they are in clear. It checks what lies inside an
 encrypted slot (empty halves, bits 127:64 of a byte-enable chunk, the message
-fields of :ref:`values-from-far-end`) after decryption. A protected protocol
-flit whose slots are all empty (in the 256-byte mode, a flit that carries only
-acknowledgments or credit returns) uses no keystream bytes, but it is still a
-protected flit: it takes its indices, belongs to an epoch and is hashed.
+fields of :ref:`values-from-far-end`) after decryption. Both ends tell a
+256-byte flit of returns alone from a protected flit by its format codes, which
+are in clear.
+
+Returns alone are kept out of the epochs because both ends send them on their
+own. A flit of returns that opened an epoch would be closed by the idle-close
+timer and followed by an IDE.MAC, whose acknowledgment the far end would send
+in another flit of returns, so an idle link would never fall silent.
 
 Keystream
 ---------
@@ -246,8 +254,7 @@ it keeps the replay reserve:
   IDE.MAC, so the rule applies to it with ``n`` = 0.
 * A flit that only finishes owed chunks, and an all-data flit, always go.
 * In the 256-byte mode, a flit that carries only acknowledgments or credit
-  returns needs ``n + 1 ≤ B``. Otherwise it goes as a Retry.Idle with both left
-  pending.
+  returns is not protected and does not count.
 
 As with the reserve, the packer applies the rule as two thresholds on ``n``.
 
@@ -397,9 +404,9 @@ Encryption required
 ~~~~~~~~~~~~~~~~~~~
 
 While IDE_CTRL.REQUIRED is set and this end has sent no IDE.Start in the link
-layer session, the packer places no message, and in the 256-byte mode a flit
-that would carry only acknowledgments or credit returns goes as a Retry.Idle.
-LLCRD and INIT.Param still go. While REQUIRED is set, a protocol or all-data
+layer session, the packer places no message. LLCRD, INIT.Param and, in the
+256-byte mode, flits that carry only acknowledgments or credit returns still
+go. While REQUIRED is set, a protocol flit with a non-empty slot or an all-data
 flit that the receiver accepts with no key in use is ``UE_IDE_CLEAR``.
 
 Refused writes
@@ -450,7 +457,9 @@ this order: a flit that the packer built, a Retry flit, a replayed flit,
 INIT.Param, IDE.MAC, IDE.Start or IDE.Idle, LLCRD and Retry.Idle. In the
 256-byte mode the source chosen at beat 0 is, in this order: a flit that the
 packer began, a Retry flit, a replayed flit, INIT.Param, IDE.Start or IDE.Idle,
-and Retry.Idle. A flit that the packer began decides its kind at its last beat:
+and Retry.Idle. The packer begins no flit while IDE.Start or IDE.Idle is due
+and no chunks are owed, because IDE.Start and IDE.Idle could otherwise never
+be chosen. A flit that the packer began decides its kind at its last beat:
 a message or chunk makes it a protocol flit, otherwise a pending IDE.MAC whose
 tag is formed makes it the IDE.MAC, otherwise due acknowledgments or credit
 returns make it a protocol flit, and otherwise it is a Retry.Idle.
@@ -494,8 +503,8 @@ IDE cause.
      - Bit 4 the slot named.
    * - 5
      - ``UE_IDE_CLEAR``
-     - A protocol or all-data flit accepted with no key in use while
-       IDE_CTRL.REQUIRED is set.
+     - A protocol flit with a non-empty slot or an all-data flit accepted
+       with no key in use while IDE_CTRL.REQUIRED is set.
      - Bits 31:16 bits 15:0 of the flit header.
 
 A flit that fails several checks is logged with the first cause in the order
