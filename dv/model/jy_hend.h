@@ -98,6 +98,39 @@ void hlink_plan(const char *text);
 int hlink_final(void);
 
 /*
+ * Link encryption of the host end's link layer (jy_ide.c, which needs the crypto library, l:crypto). It is off
+ * until a test calls hlink_ide_enable, which fails in a test that does not link jy_ide.c. The host role sends
+ * with direction byte 1; the device role, for a second instance in a loopback, sends with 0. Bank 0 holds the
+ * transmit key slots and bank 1 the receive key slots. Writes and starts return 0 where the registers would
+ * refuse them. hlink_ide_set takes the IDE_CTRL and IDE_EPOCH fields "epoch_len", "idle_close" and
+ * "required", "clear_status" (1 write refused, 2 start refused, 4 unverified) and the hooks below.
+ * hlink_ide_get, also reached as hlink_get("ide.NAME"), gives the status and counts.
+ */
+int hlink_ide_enable(int device_role);
+int hlink_ide_key_write(int bank, int slot, int word, uint32_t value, unsigned strobes);
+int hlink_ide_key_load(int bank, int slot, const uint8_t *key);
+int hlink_ide_start(int slot);
+void hlink_ide_set(const char *name, int64_t value);
+int64_t hlink_ide_get(const char *name);
+
+/*
+ * Test hooks of hlink_ide_set, all off by default:
+ *   hold_mac     1 holds every IDE.MAC until it is set to 0
+ *   mac_ahead    N holds the next IDE.MAC until N protected flits are ahead of it, and lets the packer go on
+ *                to N flits (9 breaks the bound)
+ *   bad_tag      1 sends the next IDE.MAC with tag bit 0 flipped
+ *   empty_mac    1 sends one IDE.MAC where no tag is pending and the open epoch is empty
+ *   gap          N sends N IDE.Idle flits after the next IDE.Start in place of 32 or 8
+ *   stale_start  1 lets the next start use a transmit slot that is not fresh, with the key it still holds
+ *   hold_acks    1 sends no acknowledgment to the far end until it is set to 0, so that the far end's replay
+ *                buffer fills and its IDE.MAC waits for room
+ *   attack       N flips bit 0 of the first data chunk of the Nth protected flit with a data chunk on the wire,
+ *                with the CRC (and in the 256-byte mode the FEC) corrected, while the replay buffer keeps the
+ *                flit as sent
+ * A flit of kind idestart, ideidle or idemac can also be corrupted through hlink_plan ("idemac.2.crc").
+ */
+
+/*
  * Host end as a whole (jy_hend.c): starts, resets and ticks the PHY, the link
  * layer and the host agent of jy_host.c, and gives the testbench its DPI entry
  * points. Status names: link_down, link_up, phy_up, phy_state, phy_width,
@@ -115,6 +148,11 @@ void jy_hend_tick(int64_t cycle, const svBitVecVal *rx_words, int rx_lock, int s
 int jy_hend_link_down(void);
 int64_t jy_hend_get(const char *name);
 void jy_hlink_plan(const char *text);
+int jy_hlink_ide_enable(int device_role);
+int jy_hlink_ide_key(int bank, int slot, const svBitVecVal *key);
+int jy_hlink_ide_start(int slot);
+void jy_hlink_ide_set(const char *name, int64_t value);
+int64_t jy_hlink_ide_get(const char *name);
 #ifdef __cplusplus
 }
 #endif

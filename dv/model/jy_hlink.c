@@ -7,6 +7,24 @@
 #include "jy_hend.h"
 #include "jy_flit.h"
 #include "jy_fec.h"
+#define IDE_WEAK
+#include "jy_ide.h"
+
+/* A paired test builds a second copy of this file with its entry points renamed, so rename the encryption ones
+   with them */
+#ifdef hlink_start
+#define hlink_ide_enable far_hlink_ide_enable
+#define hlink_ide_key_write far_hlink_ide_key_write
+#define hlink_ide_key_load far_hlink_ide_key_load
+#define hlink_ide_start far_hlink_ide_start
+#define hlink_ide_set far_hlink_ide_set
+#define hlink_ide_get far_hlink_ide_get
+#define jy_hlink_ide_enable far_jy_hlink_ide_enable
+#define jy_hlink_ide_key far_jy_hlink_ide_key
+#define jy_hlink_ide_start far_jy_hlink_ide_start
+#define jy_hlink_ide_set far_jy_hlink_ide_set
+#define jy_hlink_ide_get far_jy_hlink_ide_get
+#endif
 
 #define LLRB_MAX 256
 #define RETRY_FRAMES 4
@@ -57,9 +75,12 @@ enum {
 };
 
 /* Kinds of flit a planned fault waits for, counted at this end's transmitter */
-enum { HK_INIT, HK_PROTO, HK_ALLDATA, HK_LLCRD, HK_FRAME, HK_REQ, HK_ACK, HK_IDLE, HK_REPLAY, NUM_HKINDS };
-static const char *const hkind_names[NUM_HKINDS] = {"init", "proto", "alldata", "llcrd", "frame",
-                                                    "req",  "ack",   "idle",    "replay"};
+enum {
+  HK_INIT, HK_PROTO, HK_ALLDATA, HK_LLCRD, HK_FRAME, HK_REQ, HK_ACK, HK_IDLE, HK_REPLAY, HK_IDESTART, HK_IDEIDLE,
+  HK_IDEMAC, NUM_HKINDS
+};
+static const char *const hkind_names[NUM_HKINDS] = {"init", "proto", "alldata", "llcrd", "frame", "req", "ack", "idle",
+                                                    "replay", "idestart", "ideidle", "idemac"};
 enum { HA_CRC, HA_ACK, HA_ECHO, HA_FREEBUF, HA_WRPTR, HA_WRAP, HA_DROP, HA_RESET };
 static const char *const haction_names[] = {"crc", "ack", "echo", "freebuf", "wrptr", "wrap", "drop", "reset"};
 
@@ -270,6 +291,52 @@ static hlink_t *hl = &hlink_states[0];
 
 void hlink_select(int end) { hl = &hlink_states[end & 1]; }
 
+/* Link encryption of each instance. It sits beside the link layer state, so that a start of the link layer keeps
+   what a test set before it. */
+typedef struct {
+  int enabled;
+  ide_tx_t tx;
+  ide_rx_t rx;
+  int cause;
+  uint32_t info;
+  int64_t errors;
+  ide_verdict_t held;
+  int hold_acks;
+
+  /* Wire attacker */
+  int64_t attack;
+  int64_t attack_seen;
+  int attack_now;
+  int attack_bit;
+  int64_t attacks;
+  uint64_t attack_epoch;
+  uint64_t attack_flit;
+} hide_t;
+
+static hide_t hide_states[2];
+
+static hide_t *hide(void) { return &hide_states[hl - hlink_states]; }
+
+static void ide_clear(int link_clear);
+static int ide_rx_keyed(void);
+static unsigned acks_to_send(void);
+static int ide_place(int data_header);
+static int ide_returns_ok(void);
+static void ide_protect528(hflit_t *flit, int all_data);
+static void ide_attack528(hflit_t *flit, int all_data);
+static int ide_control528(hflit_t *flit);
+static int ide_fixed256(void);
+static int ide_mac256(void);
+static void ide_encrypt_beat(unsigned first, unsigned last);
+static void ide_protect256(void);
+static void ide_attack_beat(uint32_t *beat, unsigned index);
+static void ide_tick(void);
+static const uint32_t *ide_receive(const uint32_t *words, int all_data, uint32_t *plain, int *clear);
+static void ide_receive_clear(int clear);
+static void ide_receive_control(const uint32_t *words, int check_slots);
+static int ide_gap_allows(const uint32_t *words);
+static int ide_final(void);
+
 static const char *const class_names[NUM_CLASSES] = {"Cache Req", "Cache Rsp", "Cache Data", "Mem Req_Rsp",
                                                      "Mem Data"};
 
@@ -295,6 +362,7 @@ static void go_error(int cause, const char *rule) {
   if (!hl->ue_cause) hl->ue_cause = cause;
   model_error("hlink: uncorrectable event %d, %s", cause, rule);
   hl->state = LL_ERROR;
+  ide_clear(1);
 }
 
 /* Clear everything a link-layer session holds */
@@ -408,6 +476,7 @@ void hlink_reset(void) {
   hl->wrap = hl->wrap528;
   hl->ue_cause = UE_NONE;
   enter_down();
+  ide_clear(0);
 }
 
 static int action_fits(int action, int kind) {
@@ -569,7 +638,7 @@ static void send_init(hflit_t *flit) {
 
 /* LLCRD with every pending acknowledgment and credit */
 static void send_llcrd(hflit_t *flit) {
-  unsigned full_ack = hl->ack_pending > 255 ? 255 : hl->ack_pending;
+  unsigned full_ack = acks_to_send() > 255 ? 255 : acks_to_send();
   hfault_t *fault;
   control_header(flit, CT_LLCRD, 0);
   fault = fault_for(HK_LLCRD);
@@ -676,8 +745,8 @@ static int build_protocol(hflit_t *flit) {
   int blocked[NUM_CLASSES] = {0};
   int data_set = 0, sz = 0, be = 0, messages = 0;
   unsigned free = free_entries();
-  int room_messages = free >= 4;
-  int room_data = free >= 7;
+  int room_messages = free >= 4 && ide_place(0);
+  int room_data = free >= 7 && ide_place(1);
   int owed = hl->tx_owed_chunks;
   int chunks_at_start = hl->tx_owed_chunks;
   unsigned slot = 0;
@@ -690,9 +759,11 @@ static int build_protocol(hflit_t *flit) {
   if (hl->tx_owed_chunks >= 4) {
     if (free < 2) return 0;
     for (unsigned s = 0; s < 4; s++) take_chunk(flit, s, 1);
+    ide_protect528(flit, 1);
     (void)fault_for(HK_ALLDATA);
     seal(flit, 0);
     store(flit);
+    ide_attack528(flit, 1);
     return 1;
   }
 
@@ -754,7 +825,7 @@ static int build_protocol(hflit_t *flit) {
   /* Header fields, acknowledgment and credits */
   flit_set_bits(flit->w, 2, 1, (uint64_t)be);
   flit_set_bits(flit->w, 3, 1, (uint64_t)sz);
-  if (hl->ack_pending >= 8) {
+  if (acks_to_send() >= 8) {
     flit_set_bits(flit->w, 1, 1, 1);
     hl->ack_pending -= 8;
   }
@@ -769,9 +840,11 @@ static int build_protocol(hflit_t *flit) {
     hl->tx_credit[c] -= placed[c];
     hl->messages_sent[c] += placed[c];
   }
+  ide_protect528(flit, 0);
   (void)fault_for(HK_PROTO);
   seal(flit, 0);
   store(flit);
+  ide_attack528(flit, 0);
   hl->flush_count = 0;
   return 1;
 }
@@ -857,12 +930,13 @@ void hlink_tx_flit(hflit_t *flit) {
     default: return;
   }
 
-  /* Active: the packer first, then LLCRD on its two triggers */
+  /* Active: the packer first, then IDE flits, then LLCRD on its two triggers */
   if (build_protocol(flit)) return;
+  if (ide_control528(flit)) return;
   if (hl->tx_owed_chunks == 0) {
-    int force = hl->ack_pending >= hl->ack_threshold && hl->ack_pending > 0;
+    int force = acks_to_send() >= hl->ack_threshold && acks_to_send() > 0;
     int flush = hl->flush_count >= hl->flush_time;
-    unsigned need = hl->ack_pending ? 2 : 4;
+    unsigned need = acks_to_send() ? 2 : 4;
     if ((force || flush) && free_entries() >= need) {
       send_llcrd(flit);
       return;
@@ -913,8 +987,8 @@ static void pack_beat(unsigned beat, int messages_allowed) {
     }
 
     /* Two messages to a slot, oldest class first */
-    for (unsigned half = 0; half < 2 && messages_allowed && free >= 4; half++) {
-      int c = pick_class(ready_by, placed, hl->tx_data_set, hl->tx_sz, hl->tx_be, blocked, free >= 5);
+    for (unsigned half = 0; half < 2 && messages_allowed && free >= 4 && ide_place(0); half++) {
+      int c = pick_class(ready_by, placed, hl->tx_data_set, hl->tx_sz, hl->tx_be, blocked, free >= 5 && ide_place(1));
       tx_entry_t *entry;
       if (c < 0) break;
       entry = tx_at(c, placed[c]);
@@ -942,15 +1016,19 @@ static void pack_beat(unsigned beat, int messages_allowed) {
     hl->tx_credit[c] -= placed[c];
     hl->messages_sent[c] += placed[c];
   }
+  ide_encrypt_beat(first, last);
 }
 
 /* Decide the kind of a packer flit at its last beat, form the trailer, and commit a retryable flit */
 static void close_flit(void) {
   uint32_t *trailer = &hl->tx_flit.w[4 * TRAILER_UNIT];
   unsigned free = free_entries();
-  int due = (hl->ack_pending >= hl->ack_threshold && hl->ack_pending > 0) || hl->flush_count >= hl->flush_time;
-  int returns = hl->ack_pending > 0 || credits_pending();
-  int ack_only = !hl->tx_content && due && returns && free >= (hl->ack_pending ? 2u : 4u);
+  int due = (acks_to_send() >= hl->ack_threshold && acks_to_send() > 0) || hl->flush_count >= hl->flush_time;
+  int returns = acks_to_send() > 0 || credits_pending();
+  int ack_only = !hl->tx_content && due && returns && free >= (acks_to_send() ? 2u : 4u) && ide_returns_ok();
+
+  /* No message or chunk: a pending IDE.MAC first */
+  if (!hl->tx_content && ide_mac256()) return;
 
   /* Nothing to carry: Retry.Idle, whose rows are not committed */
   if (!hl->tx_content && !ack_only) {
@@ -962,7 +1040,7 @@ static void close_flit(void) {
 
   /* Every acknowledgment owed and every pending credit return */
   {
-    unsigned ack = hl->ack_pending > TRAILER_ACK_MAX ? TRAILER_ACK_MAX : hl->ack_pending;
+    unsigned ack = acks_to_send() > TRAILER_ACK_MAX ? TRAILER_ACK_MAX : acks_to_send();
     hl->ack_pending -= ack;
     flit_set_bits(trailer, HDR256_ACK, 8, ack);
   }
@@ -982,6 +1060,7 @@ static void close_flit(void) {
     model_error("hlink: flit with new messages and %d chunks owed after it sent with %u flit entries free",
                 hl->tx_owed_chunks, free);
   }
+  ide_protect256();
   (void)fault_for(HK_PROTO);
   flit256_seal(&hl->tx_flit, 0);
   hl->replay256[take_seq()] = hl->tx_flit;
@@ -1004,6 +1083,7 @@ static void start_flit256(void) {
     case SRC_PACK: break;
     default: control256(&hl->tx_flit, &control, 1); return;
   }
+  if (ide_fixed256()) return;
   hl->tx256 = TX256_PACK;
   memset(&hl->tx_flit, 0, sizeof hl->tx_flit);
   hl->tx_content = 0;
@@ -1066,6 +1146,7 @@ void hlink_tx_beat(uint32_t *beat, unsigned index) {
     if (index == BEATS_PER_FLIT256 - 1) close_flit();
   }
   memcpy(beat, &hl->tx_flit.w[BEAT_WORDS * index], BEAT_WORDS * sizeof(uint32_t));
+  if (hl->tx256 == TX256_PACK) ide_attack_beat(beat, index);
   hl->tx_beat = (index + 1) % BEATS_PER_FLIT256;
   if (hl->tx_beat == 0) {
     hl->tx256 = TX256_NONE;
@@ -1361,7 +1442,7 @@ static void rx_protocol(const uint32_t *w) {
     go_error(UE_EARLY_PROTO, "protocol flit before INIT.Param (link layer Initialization)");
     return;
   }
-  if (flit_bits(w, 36, 28)) {
+  if (flit_bits(w, 36, 28) & ~(unsigned)ide_rx_keyed()) {
     go_error(UE_MALFORMED, "flit header reserved bits 63:36 set (Flits and messages, Protocol flits)");
     return;
   }
@@ -1475,18 +1556,29 @@ static void rx_flit(const hflit_t *flit) {
   hl->eseq = seq_next(hl->eseq, hl->far_wrap);
   hl->ack_pending++;
   if (hl->rx_owed_chunks >= 4) {
+    hflit_t plain;
+    int clear = 0;
     if (!hl->init_received) {
       go_error(UE_EARLY_PROTO, "all-data flit before INIT.Param (link layer Initialization)");
       return;
     }
+    w = ide_receive(w, 1, plain.w, &clear);
+    if (w == NULL) return;
     for (unsigned slot = 0; slot < 4; slot++) {
       rx_owed_t *oldest = &hl->rx_owed[hl->rx_owed_head];
       rx_chunk(&w[4 * slot], oldest->got >= oldest->data_chunks);
     }
+    ide_receive_clear(clear);
   } else if (flit_bits(w, 0, 1)) {
-    rx_control(w);
+    if (hide()->enabled && ctl_type(w) == IDE_CTL_TYPE) ide_receive_control(w, 1);
+    else if (ide_gap_allows(w)) rx_control(w);
   } else {
+    hflit_t plain;
+    int clear = 0;
+    w = ide_receive(w, 0, plain.w, &clear);
+    if (w == NULL) return;
     rx_protocol(w);
+    ide_receive_clear(clear);
   }
   if (hl->ack_pending > hl->far_wrap) {
     model_error("hlink: %u acknowledgments pending, above the device's wrap value %u", hl->ack_pending, hl->far_wrap);
@@ -1506,7 +1598,8 @@ static void rx_protocol256(const flit256_t *flit) {
     go_error(UE_EARLY_PROTO, "protocol flit before INIT.Param (link layer Initialization)");
     return;
   }
-  if (flit_bits(trailer, 1, 1) || flit_bits(trailer, 4, 4) || flit_bits(trailer, 58, 6) || flit_bits(trailer, 114, 14)) {
+  if (flit_bits(trailer, 1, 1) || (flit_bits(trailer, 4, 4) & ~(unsigned)ide_rx_keyed()) || flit_bits(trailer, 58, 6) ||
+      flit_bits(trailer, 114, 14)) {
     go_error(UE_MALFORMED, "flit header reserved bits set (256-byte flits, Layout)");
     return;
   }
@@ -1629,9 +1722,14 @@ static void rx_flit256(const flit256_t *flit, const fec_result_t *result) {
   hl->ack_pending++;
   if (control) {
     if (!slots256_zero(flit)) go_error(UE_MALFORMED, "control flit with slots 0 to 13 not zero (256-byte flits, Layout)");
-    else rx_control(view.w);
+    else if (hide()->enabled && ctl_type(view.w) == IDE_CTL_TYPE) ide_receive_control(view.w, 0);
+    else if (ide_gap_allows(view.w)) rx_control(view.w);
   } else {
-    rx_protocol256(flit);
+    flit256_t plain;
+    int clear = 0;
+    if (ide_receive(flit->w, 0, plain.w, &clear) == NULL) return;
+    rx_protocol256(&plain);
+    ide_receive_clear(clear);
   }
   if (hl->ack_pending > hl->far_wrap) {
     model_error("hlink: %u acknowledgments pending, above the device's wrap value %u", hl->ack_pending, hl->far_wrap);
@@ -1745,6 +1843,7 @@ void hlink_far_fresh(void) {
   hl->last_cause = UE_FAR_RESET;
   if (!hl->ue_cause) hl->ue_cause = UE_FAR_RESET;
   enter_down();
+  ide_clear(1);
 }
 
 /* Pull every message from the host agent that has a credit and room, so a flit can carry four of a class */
@@ -1798,6 +1897,7 @@ void hlink_tick(int64_t cycle) {
     hl->reset_due = 0;
     model_note("hlink: link layer reset at cycle %lld as planned", (long long)cycle);
     enter_down();
+    ide_clear(1);
 
     /* Stay down, as a device draining its trackers would, so that the far end's flits are dropped unseen. The
        far end sees the rise within two frame times and its own rise takes two more to come back here. */
@@ -1818,11 +1918,13 @@ void hlink_tick(int64_t cycle) {
       break;
     case LL_ACTIVE:
       take_messages();
-      if ((hl->ack_pending > 1 || credits_pending()) && hl->tx_owed_chunks == 0) hl->flush_count++;
+      if ((acks_to_send() > 1 || credits_pending()) && hl->tx_owed_chunks == 0) hl->flush_count++;
       else hl->flush_count = 0;
       break;
     default: break;
   }
+
+  ide_tick();
 
   /* Retry timeout and escalation, counted only while the PHY is up */
   if (hl->local == LR_WAIT && hl->phy_up && hl->state != LL_ERROR && ++hl->timer >= RETRY_TIMEOUT) {
@@ -1843,6 +1945,447 @@ void hlink_tick(int64_t cycle) {
     }
   }
 }
+
+/* Link encryption */
+
+static int ide_tx_keyed(void) { return hide()->enabled && hide()->tx.slot >= 0; }
+
+/* Acknowledgments this end may return now; the hold_acks hook keeps them back so the far end runs out of room */
+static unsigned acks_to_send(void) { return hide()->enabled && hide()->hold_acks ? 0 : hl->ack_pending; }
+
+static int ide_rx_keyed(void) { return hide()->enabled && hide()->rx.slot >= 0; }
+
+/* Every reset and link layer clear turns encryption off and clears the keys. A link layer clear also marks an
+   epoch that was still unverified. */
+static void ide_clear(int link_clear) {
+  hide_t *h = hide();
+  if (!h->enabled) return;
+  ide_rx_clear(&h->rx, link_clear);
+  ide_tx_clear(&h->tx);
+  if (!link_clear) {
+    h->cause = 0;
+    h->info = 0;
+    h->tx.start_refused = 0;
+    h->tx.bank.write_refused = 0;
+    h->rx.bank.write_refused = 0;
+  }
+  h->attack_now = 0;
+  h->attack_bit = -1;
+}
+
+static int ide_place(int data_header) {
+  hide_t *h = hide();
+  if (!h->enabled) return 1;
+  h->tx.flit256 = hl->flit256;
+  return ide_tx_place(&h->tx, data_header);
+}
+
+static int ide_returns_ok(void) {
+  hide_t *h = hide();
+  if (!h->enabled) return 1;
+  h->tx.flit256 = hl->flit256;
+  return ide_tx_returns(&h->tx);
+}
+
+static void ide_protect528(hflit_t *flit, int all_data) {
+  hide_t *h = hide();
+  if (!ide_tx_keyed()) return;
+  h->tx.flit256 = 0;
+  ide_tx_encrypt(&h->tx, flit->w, all_data, 0, IDE_POSITIONS_528 - 1);
+  ide_tx_flit(&h->tx, flit->w, all_data);
+}
+
+/* First slot of a protected flit that carries a data chunk, or -1 */
+static int data_slot528(const hflit_t *flit, int all_data) {
+  if (all_data) return 0;
+  for (unsigned slot = 1; slot < 4; slot++) {
+    if (flit_bits(flit->w, 4 + 3 * slot, 3) == SF_DATA) return (int)slot;
+  }
+  return -1;
+}
+
+static void ide_attacked(const char *where) {
+  hide_t *h = hide();
+  h->attack_epoch = h->tx.epoch;
+  h->attack_flit = h->tx.flits - 1;
+  h->attacks++;
+  h->attack = 0;
+  model_note("hlink: wire attacker flipped bit %d of protected flit %llu of epoch %llu (%s) at cycle %lld",
+             h->attack_bit, (unsigned long long)h->attack_flit, (unsigned long long)h->attack_epoch, where,
+             (long long)hl->cycle);
+}
+
+/* The wire attacker flips the first bit of the first data chunk of the flit it waits for and corrects the CRC, so
+   only the flit on the wire changes and its replays go out as stored */
+static void ide_attack528(hflit_t *flit, int all_data) {
+  hide_t *h = hide();
+  int slot = data_slot528(flit, all_data);
+  if (!h->attack || !ide_tx_keyed() || slot < 0) return;
+  if (++h->attack_seen < h->attack) return;
+  h->attack_bit = 128 * slot;
+  flit->w[h->attack_bit / 32] ^= 1u << (h->attack_bit % 32);
+  seal(flit, 0);
+  ide_attacked(all_data ? "all-data flit" : "protocol flit");
+  h->attack_bit = -1;
+}
+
+static void ide_send(hflit_t *flit, int subtype) {
+  static const int kinds[IDE_SUBTYPES] = {HK_IDESTART, HK_IDEIDLE, HK_IDEMAC};
+  hide_t *h = hide();
+  control_header(flit, IDE_CTL_TYPE, (unsigned)subtype);
+  ide_tx_sent(&h->tx, subtype, flit->w);
+  (void)fault_for(kinds[subtype]);
+  if (subtype == IDE_START) {
+    model_note("hlink: IDE.Start on transmit slot %d at cycle %lld", h->tx.slot, (long long)hl->cycle);
+  }
+}
+
+/* IDE.MAC, IDE.Start or IDE.Idle in a slot that the packer left empty, with the room of an LLCRD of credits */
+static int ide_control528(hflit_t *flit) {
+  hide_t *h = hide();
+  int subtype;
+  if (!h->enabled || free_entries() < 4) return 0;
+  h->tx.flit256 = 0;
+  subtype = ide_tx_due(&h->tx, hl->tx_owed_chunks == 0);
+  if (subtype == IDE_NO_FLIT) return 0;
+  ide_send(flit, subtype);
+  seal(flit, 0);
+  store(flit);
+  return 1;
+}
+
+/* IDE.Start and IDE.Idle take beat 0 in place of a packer flit */
+static int ide_fixed256(void) {
+  hide_t *h = hide();
+  hflit_t control;
+  int subtype;
+  if (!h->enabled || free_entries() < 4) return 0;
+  h->tx.flit256 = 1;
+  subtype = ide_tx_due(&h->tx, hl->tx_owed_chunks == 0);
+  if (subtype != IDE_START && subtype != IDE_IDLE) return 0;
+  ide_send(&control, subtype);
+  control256(&hl->tx_flit, &control, 0);
+  hl->replay256[take_seq()] = hl->tx_flit;
+  return 1;
+}
+
+/* A packer flit with nothing in it at its last beat goes as the pending IDE.MAC */
+static int ide_mac256(void) {
+  hide_t *h = hide();
+  hflit_t control;
+  if (!h->enabled || hl->state != LL_ACTIVE || free_entries() < 4) return 0;
+  h->tx.flit256 = 1;
+  if (ide_tx_due(&h->tx, hl->tx_owed_chunks == 0) != IDE_MAC) return 0;
+  ide_send(&control, IDE_MAC);
+  control256(&hl->tx_flit, &control, 0);
+  hl->replay256[take_seq()] = hl->tx_flit;
+  return 1;
+}
+
+static void ide_encrypt_beat(unsigned first, unsigned last) {
+  hide_t *h = hide();
+  if (!ide_tx_keyed()) return;
+  h->tx.flit256 = 1;
+  ide_tx_encrypt(&h->tx, hl->tx_flit.w, 0, first, last);
+}
+
+static int data_slot256(const flit256_t *flit, unsigned first, unsigned last) {
+  const uint32_t *trailer = flit256_unit(flit, TRAILER_UNIT);
+  if (flit_bits(trailer, 0, 1)) return -1;
+  for (unsigned slot = first; slot <= last; slot++) {
+    if (flit_bits(trailer, HDR256_FMT + 3 * slot, 3) == SF_DATA) return (int)slot;
+  }
+  return -1;
+}
+
+static void ide_protect256(void) {
+  hide_t *h = hide();
+  if (!ide_tx_keyed()) return;
+  h->tx.flit256 = 1;
+  ide_tx_flit(&h->tx, hl->tx_flit.w, 0);
+  if (h->attack && data_slot256(&hl->tx_flit, 0, FLIT256_SLOTS - 1) >= 0) h->attack_seen++;
+}
+
+/* The beats of a flit leave before its trailer is formed, so the attacker flips a bit in the beat that carries
+   the first data chunk and seals a copy of the flit with that bit for the last beat */
+static void ide_attack_beat(uint32_t *beat, unsigned index) {
+  hide_t *h = hide();
+  unsigned first = 4 * index;
+  unsigned last = index == BEATS_PER_FLIT256 - 1 ? FLIT256_SLOTS - 1 : first + 3;
+  int slot;
+  if (index == 0) {
+    h->attack_now = h->attack && ide_tx_keyed() && h->attack_seen == h->attack - 1;
+    h->attack_bit = -1;
+  }
+  if (!h->attack_now) return;
+  slot = h->attack_bit < 0 ? data_slot256(&hl->tx_flit, first, last) : -1;
+  if (slot >= 0) {
+    h->attack_bit = 128 * slot;
+    beat[(h->attack_bit - 512 * (int)index) / 32] ^= 1u << (h->attack_bit % 32);
+  }
+  if (index == BEATS_PER_FLIT256 - 1 && h->attack_bit >= 0) {
+    flit256_t wire = hl->tx_flit;
+    wire.w[h->attack_bit / 32] ^= 1u << (h->attack_bit % 32);
+    flit256_seal(&wire, 0);
+    memcpy(beat, &wire.w[BEAT_WORDS * index], BEAT_WORDS * sizeof(uint32_t));
+    ide_attacked("256-byte flit");
+    h->attack_now = 0;
+    h->attack_bit = -1;
+  }
+}
+
+/* The idle-close timer runs while the link layer is active, the PHY is up, no Retry.Ack is due or replay runs and
+   no chunks are owed on transmit */
+static void ide_tick(void) {
+  hide_t *h = hide();
+  if (!h->enabled) return;
+  ide_tx_tick(&h->tx, hl->state == LL_ACTIVE && hl->phy_up && !hl->ack_due && !hl->replaying &&
+                          hl->tx_owed_chunks == 0);
+}
+
+/* A rule of link encryption broken at this end's receiver */
+static void ide_refuse(ide_verdict_t verdict) {
+  hide_t *h = hide();
+  char rule[192];
+  if (verdict.cause == IDE_UE_CAUSE) {
+    h->errors++;
+    if (!h->cause) {
+      h->cause = verdict.ide;
+      h->info = verdict.info;
+    }
+    snprintf(rule, sizeof rule, "%s, IDE cause %d with ERR_INFO %08x (Link encryption and integrity)", verdict.rule,
+             verdict.ide, (unsigned)verdict.info);
+  } else {
+    snprintf(rule, sizeof rule, "%s (Link encryption and integrity)", verdict.rule);
+  }
+  go_error(verdict.cause, rule);
+}
+
+/* Check and decrypt a protocol or all-data flit accepted in sequence, into plain. A flit in clear where encryption
+   is required is refused only after the link layer checks, which come first in the order of causes. */
+static const uint32_t *ide_receive(const uint32_t *words, int all_data, uint32_t *plain, int *clear) {
+  hide_t *h = hide();
+  ide_verdict_t verdict;
+  if (!h->enabled) {
+    memcpy(plain, words, (hl->flit256 ? FLIT256_WORDS : HEND_FLIT_WORDS) * sizeof(uint32_t));
+    return plain;
+  }
+  h->rx.flit256 = hl->flit256;
+  verdict = ide_rx_flit(&h->rx, words, all_data, plain);
+  if (verdict.cause && verdict.ide == IDE_ERR_CLEAR) {
+    h->held = verdict;
+    *clear = 1;
+  } else if (verdict.cause) {
+    ide_refuse(verdict);
+    return NULL;
+  }
+  return plain;
+}
+
+static void ide_receive_clear(int clear) {
+  if (clear && hl->state != LL_ERROR) ide_refuse(hide()->held);
+}
+
+/* An accepted flit of control type 3 */
+static void ide_receive_control(const uint32_t *words, int check_slots) {
+  hide_t *h = hide();
+  ide_verdict_t verdict;
+  if (!hl->init_received) {
+    go_error(UE_EARLY_PROTO, "IDE flit before INIT.Param (link layer Initialization)");
+    return;
+  }
+  if (check_slots && (!slot_is_zero(words, 1) || !slot_is_zero(words, 2) || !slot_is_zero(words, 3))) {
+    go_error(UE_MALFORMED, "control flit slots 1 to 3 not zero (Flits and messages, Control flits)");
+    return;
+  }
+  h->rx.flit256 = hl->flit256;
+  verdict = ide_rx_control(&h->rx, words, hl->rx_owed_chunks);
+  if (verdict.cause) {
+    ide_refuse(verdict);
+    return;
+  }
+  if (ctl_subtype(words) == IDE_START) {
+    model_note("hlink: IDE.Start on receive slot %d accepted at cycle %lld", h->rx.slot, (long long)hl->cycle);
+  }
+}
+
+/* LLCRD and Retry.Idle flits in the IDE.Idle gap; a second INIT.Param keeps its own cause */
+static int ide_gap_allows(const uint32_t *words) {
+  ide_verdict_t verdict;
+  if (!hide()->enabled || ctl_type(words) == CT_INIT) return 1;
+  verdict = ide_rx_other(&hide()->rx);
+  if (!verdict.cause) return 1;
+  ide_refuse(verdict);
+  return 0;
+}
+
+static int ide_final(void) {
+  hide_t *h = hide();
+  if (!h->enabled) return 0;
+  model_note("hlink: encryption sent %lld protected flits in %lld epochs with %lld IDE.MAC and %lld IDE.Start, "
+             "received %lld protected flits, %lld tags checked and %u matched",
+             (long long)h->tx.protected_flits, (long long)h->tx.epoch, (long long)h->tx.macs, (long long)h->tx.starts,
+             (long long)h->rx.protected_flits, (long long)h->rx.tags_checked, (unsigned)h->rx.tags_matched);
+  if (h->attack) {
+    model_error("hlink: the wire attacker waited for protected flit %lld with a data chunk and saw %lld",
+                (long long)h->attack, (long long)h->attack_seen);
+    return 1;
+  }
+  return 0;
+}
+
+int hlink_ide_enable(int device_role) {
+  hide_t *h = hide();
+  if (ide_tx_init == NULL) {
+    model_error("hlink: link encryption asked for, but the test links neither jy_ide.c nor the crypto library");
+    return 0;
+  }
+  if (h->enabled) {
+    ide_tx_clear(&h->tx);
+    ide_rx_clear(&h->rx, 0);
+  }
+  memset(h, 0, sizeof *h);
+  ide_tx_init(&h->tx, device_role ? IDE_DEVICE_SENDS : IDE_HOST_SENDS);
+  ide_rx_init(&h->rx, device_role ? IDE_HOST_SENDS : IDE_DEVICE_SENDS);
+  h->attack_bit = -1;
+  h->enabled = 1;
+  model_note("hlink: link encryption enabled in the %s role", device_role ? "device" : "host");
+  return 1;
+}
+
+static ide_bank_t *ide_bank(int bank) { return bank ? &hide()->rx.bank : &hide()->tx.bank; }
+
+int hlink_ide_key_write(int bank, int slot, int word, uint32_t value, unsigned strobes) {
+  if (!hide()->enabled) {
+    model_error("hlink: key write with link encryption not enabled");
+    return 0;
+  }
+  return ide_bank_write(ide_bank(bank), (unsigned)slot, (unsigned)word, value, strobes);
+}
+
+int hlink_ide_key_load(int bank, int slot, const uint8_t *key) {
+  int taken = 1;
+  for (int w = 0; w < IDE_KEY_WORDS; w++) {
+    uint32_t value = (uint32_t)key[4 * w] | (uint32_t)key[4 * w + 1] << 8 | (uint32_t)key[4 * w + 2] << 16 |
+                     (uint32_t)key[4 * w + 3] << 24;
+    taken &= hlink_ide_key_write(bank, slot, w, value, 0xf);
+  }
+  return taken;
+}
+
+int hlink_ide_start(int slot) {
+  hide_t *h = hide();
+  if (!h->enabled) {
+    model_error("hlink: start with link encryption not enabled");
+    return 0;
+  }
+  h->tx.flit256 = hl->flit256;
+  return ide_tx_request(&h->tx, (unsigned)slot, hl->state == LL_ACTIVE);
+}
+
+void hlink_ide_set(const char *name, int64_t value) {
+  hide_t *h = hide();
+  if (!h->enabled) {
+    model_error("hlink: encryption setting %s with link encryption not enabled", name);
+    return;
+  }
+  if (strcmp(name, "epoch_len") == 0) h->tx.epoch_len = (unsigned)value & 0xff;
+  else if (strcmp(name, "idle_close") == 0) h->tx.idle_close = (unsigned)value & 0x3ff;
+  else if (strcmp(name, "required") == 0) h->tx.required = h->rx.required = value != 0;
+  else if (strcmp(name, "hold_mac") == 0) h->tx.hold_mac = value != 0;
+  else if (strcmp(name, "mac_ahead") == 0) h->tx.mac_ahead = (unsigned)value;
+  else if (strcmp(name, "bad_tag") == 0) h->tx.bad_tag = value != 0;
+  else if (strcmp(name, "empty_mac") == 0) h->tx.empty_mac = value != 0;
+  else if (strcmp(name, "gap") == 0) h->tx.gap_once = (unsigned)value;
+  else if (strcmp(name, "stale_start") == 0) h->tx.stale_start = value != 0;
+  else if (strcmp(name, "hold_acks") == 0) h->hold_acks = value != 0;
+  else if (strcmp(name, "attack") == 0) {
+    h->attack = value;
+    h->attack_seen = 0;
+  } else if (strcmp(name, "clear_status") == 0) {
+    if (value & 1) h->tx.bank.write_refused = h->rx.bank.write_refused = 0;
+    if (value & 2) h->tx.start_refused = 0;
+    if (value & 4) h->rx.unverified = 0;
+  } else {
+    model_error("hlink: no encryption setting named %s", name);
+  }
+}
+
+int64_t hlink_ide_get(const char *name) {
+  static const char *const closes[IDE_CLOSES] = {"length", "idle", "start", "mac", "flag"};
+  hide_t *h = hide();
+  const ide_tx_t *tx = &h->tx;
+  const ide_rx_t *rx = &h->rx;
+  char what[32];
+  if (strcmp(name, "enabled") == 0) return h->enabled;
+  if (!h->enabled) return 0;
+  if (strcmp(name, "tx_active") == 0) return tx->active;
+  if (strcmp(name, "tx_slot") == 0) return tx->slot;
+  if (strcmp(name, "tx_starting") == 0) return tx->step != IDE_STEP_NONE;
+  if (strcmp(name, "tx_fresh") == 0) return tx->bank.fresh[0] | tx->bank.fresh[1] << 1;
+  if (strcmp(name, "rx_active") == 0) return rx->active;
+  if (strcmp(name, "rx_slot") == 0) return rx->slot;
+  if (strcmp(name, "rx_fresh") == 0) return rx->bank.fresh[0] | rx->bank.fresh[1] << 1;
+  if (strcmp(name, "write_refused") == 0) return tx->bank.write_refused || rx->bank.write_refused;
+  if (strcmp(name, "start_refused") == 0) return tx->start_refused;
+  if (strcmp(name, "unverified") == 0) return rx->unverified;
+  if (strcmp(name, "tags") == 0) return rx->tags_matched;
+  if (strcmp(name, "tags_checked") == 0) return rx->tags_checked;
+  if (strcmp(name, "mismatches") == 0) return rx->mismatches;
+  if (strcmp(name, "cause") == 0) return h->cause;
+  if (strcmp(name, "info") == 0) return h->info;
+  if (strcmp(name, "errors") == 0) return h->errors;
+  if (strcmp(name, "tx_flits") == 0) return tx->protected_flits;
+  if (strcmp(name, "rx_flits") == 0) return rx->protected_flits;
+  if (strcmp(name, "tx_index") == 0) return (int64_t)tx->flits;
+  if (strcmp(name, "rx_index") == 0) return (int64_t)rx->flits;
+  if (strcmp(name, "tx_epoch") == 0) return (int64_t)tx->epoch;
+  if (strcmp(name, "rx_epoch") == 0) return (int64_t)rx->epoch;
+  if (strcmp(name, "tx_pending") == 0) return tx->pending;
+  if (strcmp(name, "rx_pending") == 0) return rx->pending;
+  if (strcmp(name, "tx_open") == 0) return tx->open.flits;
+  if (strcmp(name, "rx_open") == 0) return rx->open.flits;
+  if (strcmp(name, "macs") == 0) return tx->macs;
+  if (strcmp(name, "empty_macs") == 0) return tx->empty_macs;
+  if (strcmp(name, "starts") == 0) return tx->starts;
+  if (strcmp(name, "refused_starts") == 0) return tx->refused_starts;
+  if (strcmp(name, "refused_writes") == 0) return tx->bank.refused_writes + rx->bank.refused_writes;
+  if (strcmp(name, "idles") == 0) return tx->idles;
+  if (strcmp(name, "rx_starts") == 0) return rx->starts;
+  if (strcmp(name, "tx_longest") == 0) return tx->longest;
+  if (strcmp(name, "rx_longest") == 0) return rx->longest;
+  if (strcmp(name, "tx_most_ahead") == 0) return tx->most_ahead;
+  if (strcmp(name, "rx_most_ahead") == 0) return rx->most_ahead;
+  if (strcmp(name, "attacks") == 0) return h->attacks;
+  if (strcmp(name, "attack_epoch") == 0) return (int64_t)h->attack_epoch;
+  if (strcmp(name, "attack_flit") == 0) return (int64_t)h->attack_flit;
+  for (int c = 0; c < IDE_CLOSES; c++) {
+    snprintf(what, sizeof what, "tx_closes_%s", closes[c]);
+    if (strcmp(name, what) == 0) return tx->closes[c];
+    snprintf(what, sizeof what, "rx_closes_%s", closes[c]);
+    if (strcmp(name, what) == 0) return rx->closes[c];
+  }
+  model_error("hlink: no encryption status named %s", name);
+  return -1;
+}
+
+/* DPI entry points; a key is a 256-bit vector with key byte 0 in its top bits, as FIPS-197 writes it */
+int jy_hlink_ide_enable(int device_role) { return hlink_ide_enable(device_role); }
+
+int jy_hlink_ide_key(int bank, int slot, const svBitVecVal *key) {
+  uint8_t bytes[IDE_KEY_BYTES];
+  for (int i = 0; i < IDE_KEY_BYTES; i++) {
+    int low = 8 * (IDE_KEY_BYTES - 1 - i);
+    bytes[i] = (uint8_t)(key[low / 32] >> (low % 32));
+  }
+  return hlink_ide_key_load(bank, slot, bytes);
+}
+
+int jy_hlink_ide_start(int slot) { return hlink_ide_start(slot); }
+
+void jy_hlink_ide_set(const char *name, int64_t value) { hlink_ide_set(name, value); }
+
+int64_t jy_hlink_ide_get(const char *name) { return hlink_ide_get(name); }
 
 int hlink_up(void) { return hl->state == LL_ACTIVE; }
 
@@ -1890,6 +2433,7 @@ int64_t hlink_get(const char *name) {
   for (size_t i = 0; i < sizeof counters / sizeof counters[0]; i++) {
     if (strcmp(name, counters[i].name) == 0) return *(const int64_t *)((const char *)hl + counters[i].offset);
   }
+  if (strncmp(name, "ide.", 4) == 0) return hlink_ide_get(name + 4);
   model_error("hlink: no status named %s", name);
   return -1;
 }
@@ -1910,6 +2454,7 @@ int hlink_final(void) {
                 (long long)hl->phy_reinits, (long long)model_setting("expect_host_reinit", 0));
     failed = 1;
   }
+  failed |= ide_final();
   for (int i = 0; i < hl->fault_count; i++) {
     if (hl->faults[i].fired_cycle < 0) {
       model_error("hlink: planned fault %s at host %s %lld never fired (%lld seen)",

@@ -1,0 +1,4 @@
+${JY_ROOT}/rtl/pkg/jy_pkg.sv
+${JY_ROOT}/rtl/ide/jy_crypto_pkg.sv
+${JY_ROOT}/rtl/ide/jy_ide_pkg.sv
+${JY_ROOT}/dv/unit/ide_model/tb_ide_model.sv
