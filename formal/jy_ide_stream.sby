@@ -1,0 +1,27 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 32
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -I . -G Groups=8 -G IndexBits=7 --top jy_ide_stream_formal jy_pkg.sv jy_crypto_pkg.sv jy_ide_pkg.sv jy_aes.sv jy_crc16.sv jy_ide_stream.sv jy_ide_stream_props.sv jy_ide_stream_formal.sv
+prep -top jy_ide_stream_formal
+
+[files]
+../rtl/common/jy_assert.svh
+../rtl/pkg/jy_pkg.sv
+../rtl/ide/jy_crypto_pkg.sv
+../rtl/ide/jy_ide_pkg.sv
+../rtl/ide/jy_aes.sv
+../rtl/link/jy_crc16.sv
+../rtl/ide/jy_ide_stream.sv
+jy_ide_stream_props.sv
+jy_ide_stream_formal.sv
