@@ -17,6 +17,7 @@ PREFERRED_TESTS = {"llr": "llctl_crc_on_ack", "fec_tx": "fec_seal_s1", "fec_rx":
 PREFERRED_FILE_TESTS = {
     "rtl/link/jy_pack_beat.sv": "pack256_s1",
     "rtl/link/jy_llctl_rx256.sv": "llctl256_fields",
+    "rtl/ide/jy_ide_stream.sv": "ide_stream_s1",
 }
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status", "note"]
 HEADER = [
