@@ -394,8 +394,8 @@ module jy_llctl_build
   // Decide the kind of a protocol flit at its last beat
   // A flit with only acknowledgments or credits takes an LLCRD entry of the reserve, so it is
   // sent only when one is free and no chunk is owed, and goes as Retry.Idle otherwise. With no
-  // message or chunk a formed IDE.MAC takes the flit before the returns, and the returns wait
-  // while the transmit control holds the packer.
+  // message or chunk a formed IDE.MAC takes the flit before the returns. The returns go in
+  // clear, so only the start sequence stops them.
   logic flit_content;
   logic returns_due;
   logic returns_room;
@@ -408,11 +408,29 @@ module jy_llctl_build
                        tx_owed_zero_i && !ll_clear_i;
   assign returns_room = (ack_count_i != '0) ? (llr_free_i >= FreeForAckLlcrd) :
                                               (llr_free_i >= FreeForCreditLlcrd);
-  assign returns_ok = ide_returns_ok_i && !ide_pack_hold_i;
+  assign returns_ok = ide_returns_ok_i;
   assign mac_now = !flit_content && ide_mac_req_i && tx_owed_zero_i && ide_room && !ll_clear_i;
   assign returns_now = !flit_content && !mac_now && returns_due && returns_room && returns_ok;
   assign beat_protocol_flit = flit_content || returns_now;
   assign beat_retryable = beat_protocol_flit || mac_now;
+
+  // Tell a flit of returns alone by its format codes, as the far end does
+  // Such a flit goes in clear like LLCRD, with no epoch-start bit, and is reported as neither
+  // protected nor protocol.
+  logic flit_slots_empty;
+  logic flit_protected;
+
+  always_comb begin
+    flit_slots_empty = 1'b1;
+    for (int i = 0; i < Flit256Slots - SlotsLastBeat; i++) begin
+      if (flit_fmt_q[i] != SF_EMPTY) flit_slots_empty = 1'b0;
+    end
+    for (int i = 0; i < SlotsLastBeat; i++) begin
+      if (prot_valid_i && prot_fmt_i[i] != SF_EMPTY) flit_slots_empty = 1'b0;
+    end
+  end
+
+  assign flit_protected = beat_protocol_flit && !flit_slots_empty;
 
   // Mask the occupied slots of each beat of a protected flit. A flit that ends as a Retry.Idle
   // or an IDE.MAC has no occupied slot, so none of its beats was masked.
@@ -444,7 +462,7 @@ module jy_llctl_build
     end
     hdr.crd = ll_clear_i ? '0 : credit_ret_llcrd_i;
     hdr_slot = SlotWidth'(hdr);
-    hdr_slot[EpochStartBit256] = ide_active_i && ide_epoch_start_i;
+    hdr_slot[EpochStartBit256] = ide_active_i && ide_epoch_start_i && !flit_slots_empty;
 
     if (beat_init) control = SlotWidth'(init256);
     else if (flit_ide_idle_q) control = SlotWidth'(ide_idle);
@@ -621,9 +639,9 @@ module jy_llctl_build
   assign ide_sent_valid_o = flit256_i ? ide_beat_write : load && (source == SRC_PROTOCOL);
   assign ide_sent_beat_o = flit256_i ? load_beat_q : '0;
   assign ide_sent_last_o = flit256_i ? beat_last : 1'b1;
-  assign ide_sent_protected_o = flit256_i ? ide_beat_write && beat_last && beat_protocol_flit &&
+  assign ide_sent_protected_o = flit256_i ? ide_beat_write && beat_last && flit_protected &&
                                             ide_active_i : load && protect;
-  assign ide_sent_protocol_o = flit256_i ? beat_last && beat_protocol_flit : !prot_all_data_i;
+  assign ide_sent_protocol_o = flit256_i ? beat_last && flit_protected : !prot_all_data_i;
   assign ide_sent_data_o = flit256_i ? PayloadWidth'(beat_data) : tx_flit[PayloadWidth-1:0];
   assign ide_sent_mac_o = flit256_i ? ide_flit_mac : mac_send;
   assign ide_sent_start_o = flit256_i ? ide_flit_start : start_send;
@@ -685,6 +703,8 @@ module jy_llctl_build
   `JY_ASSERT(
     no_protocol_in_gap_a,
     (ide_idle_req_i || start_sent_q) |-> !(ide_sent_valid_o && ide_sent_last_o && ide_sent_protocol_o && !ll_clear_i))
+  `JY_ASSERT(no_returns_in_gap_a, (ide_idle_req_i || start_sent_q) |-> !trailer_send)
+  `JY_ASSERT(returns_alone_clear_a, (trailer_send && flit_slots_empty) |-> !ide_sent_protected_o)
   `JY_ASSERT(clear_stops_encryption_a, ll_clear_i |-> !ide_sent_protected_o)
   `JY_ASSERT(quiet_under_hold_a, (ide_pack_hold_i && ide_owed_zero_o) |=> !prot_valid_i)
 

@@ -227,11 +227,22 @@ module jy_llctl_rx256
     field_bad = !is_control && (msg_refused != '0);
   end
 
+  // Tell a flit of returns alone by its format codes, which are in clear
+  logic returns_alone;
+  always_comb begin
+    returns_alone = !is_control;
+    for (int k = 0; k < Flit256Slots; k++) begin
+      if (hdr.fmt[k] != SF_EMPTY) returns_alone = 1'b0;
+    end
+  end
+
   // Check the trailer of a protocol flit
-  // The lowest bit of rsvd_hi is the epoch-start bit while a key is in use
+  // The lowest bit of rsvd_hi is the epoch-start bit while a key is in use, and stays reserved
+  // on a flit of returns alone, which is sent in clear.
   logic proto_malformed;
   logic rsvd_hi_bad;
-  assign rsvd_hi_bad = ((hdr.rsvd_hi >> 1) != '0) || (hdr.rsvd_hi[0] && !ide_active_i);
+  assign rsvd_hi_bad = ((hdr.rsvd_hi >> 1) != '0) ||
+                       (hdr.rsvd_hi[0] && (!ide_active_i || returns_alone));
   assign proto_malformed = slots_malformed || class_over || hdr.rsvd_lo || rsvd_hi_bad ||
                            (hdr.rsvd_fmt != '0) || (hdr.rsvd_top != '0);
 
@@ -321,10 +332,10 @@ module jy_llctl_rx256
   assign flit_refused = uncorr_d.valid;
 
   // Offer the flit to the link encryption unit at its check
-  assign acc_protocol_o = !is_control;
+  assign acc_protocol_o = !is_control && !returns_alone;
   assign acc_ide_o = is_control && control.is_ide && !control.unknown;
   assign acc_ide_sub_o = ide.subtype;
-  assign acc_es_o = !is_control && beat_trailer_i[EpochStartBit256];
+  assign acc_es_o = acc_protocol_o && beat_trailer_i[EpochStartBit256];
   assign acc_refused_o = flit_refused;
 
   logic take_data;
