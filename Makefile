@@ -9,6 +9,8 @@ export BUILD_DIR
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
+# Verilator builds of the benches with the link encryption units take up to about 20 minutes on a loaded machine
+COVERAGE_BUILD_TIMEOUT ?= 3600
 TESTS ?=
 
 include $(JY_ROOT)/tools/tools.mk
@@ -176,6 +178,7 @@ coverage:
 	  --build $(BUILD_DIR)/coverage \
 	  --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) \
+	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) \
 	  --verilator $(VERILATOR) \
 	  $(if $(TESTS),--only '$(TESTS)')
 
