@@ -229,6 +229,34 @@ void device_refuse_line(uint64_t line) {
   fifo_push(&dev.refused_lines, &line);
 }
 
+/* A bit of a data chunk flipped on the wire: key is the tag of a memory write, or the line of a read completion */
+void device_flip_expected(int index, uint64_t key, unsigned chunk, unsigned bit) {
+  unsigned line_bit = 128 * chunk + bit;
+  if (index == CI_MEM_DATA) {
+    fifo_t *queues[3] = {&dev.aw_taken, &dev.aw, &dev.stale_aw};
+    for (int q = 0; q < 3; q++) {
+      for (size_t i = 0; i < queues[q]->count; i++) {
+        axi_expect_t *expect = (axi_expect_t *)fifo_at(queues[q], i);
+        if (expect->id != key) continue;
+        expect->data.w[line_bit / 32] ^= 1u << (line_bit % 32);
+        return;
+      }
+    }
+    model_error("device: wire attack on write tag %u, which has no write expected", (unsigned)key);
+    return;
+  }
+  for (size_t i = 0; i < dev.completions.count; i++) {
+    cmp_expect_t *expect = (cmp_expect_t *)fifo_at(&dev.completions, i);
+    if (expect->kind != CK_READ || expect->line != key) continue;
+    expect->data.w[line_bit / 32] ^= 1u << (line_bit % 32);
+    return;
+  }
+  if (!dev.down) {
+    model_error("device: wire attack on data for line %llx, which has no read completion expected",
+                (unsigned long long)key);
+  }
+}
+
 /* Expectations from the host's requests */
 void device_expect_ar(unsigned id, uint64_t addr) {
   axi_expect_t expect;

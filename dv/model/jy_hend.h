@@ -126,7 +126,8 @@ int64_t hlink_ide_get(const char *name);
  *                buffer fills and its IDE.MAC waits for room
  *   attack       N flips bit 0 of the first data chunk of the Nth protected flit with a data chunk on the wire,
  *                with the CRC (and in the 256-byte mode the FEC) corrected, while the replay buffer keeps the
- *                flit as sent
+ *                flit as sent. The host agent learns of it through host_attacked, and "attack_class",
+ *                "attack_tag" and "attack_chunk" name the message and the chunk of the line.
  * A flit of kind idestart, ideidle or idemac can also be corrupted through hlink_plan ("idemac.2.crc").
  */
 

@@ -10,21 +10,8 @@
 #define IDE_WEAK
 #include "jy_ide.h"
 
-/* A paired test builds a second copy of this file with its entry points renamed, so rename the encryption ones
-   with them */
-#ifdef hlink_start
-#define hlink_ide_enable far_hlink_ide_enable
-#define hlink_ide_key_write far_hlink_ide_key_write
-#define hlink_ide_key_load far_hlink_ide_key_load
-#define hlink_ide_start far_hlink_ide_start
-#define hlink_ide_set far_hlink_ide_set
-#define hlink_ide_get far_hlink_ide_get
-#define jy_hlink_ide_enable far_jy_hlink_ide_enable
-#define jy_hlink_ide_key far_jy_hlink_ide_key
-#define jy_hlink_ide_start far_jy_hlink_ide_start
-#define jy_hlink_ide_set far_jy_hlink_ide_set
-#define jy_hlink_ide_get far_jy_hlink_ide_get
-#endif
+/* The host agent learns what the wire attacker changed; a test without the host agent links without it */
+void host_attacked(int index, const port_msg_t *msg, unsigned chunk, unsigned bit) __attribute__((weak));
 
 #define LLRB_MAX 256
 #define RETRY_FRAMES 4
@@ -291,6 +278,14 @@ static hlink_t *hl = &hlink_states[0];
 
 void hlink_select(int end) { hl = &hlink_states[end & 1]; }
 
+/* The message whose chunk a slot of the flit being built carries */
+typedef struct {
+  int index;
+  port_msg_t msg;
+  unsigned chunk;
+  int is_be;
+} chunk_owner_t;
+
 /* Link encryption of each instance. It sits beside the link layer state, so that a start of the link layer keeps
    what a test set before it. */
 typedef struct {
@@ -311,6 +306,10 @@ typedef struct {
   int64_t attacks;
   uint64_t attack_epoch;
   uint64_t attack_flit;
+  int attack_class;
+  unsigned attack_tag;
+  unsigned attack_chunk;
+  chunk_owner_t owners[FLIT256_SLOTS];
 } hide_t;
 
 static hide_t hide_states[2];
@@ -321,7 +320,8 @@ static void ide_clear(int link_clear);
 static int ide_rx_keyed(void);
 static unsigned acks_to_send(void);
 static int ide_place(int data_header);
-static int ide_returns_ok(void);
+static int ide_llcrd_waits(void);
+static void ide_chunk_owner(unsigned slot);
 static void ide_protect528(hflit_t *flit, int all_data);
 static void ide_attack528(hflit_t *flit, int all_data);
 static int ide_control528(hflit_t *flit);
@@ -694,7 +694,9 @@ static unsigned next_chunk(uint32_t *words) {
 }
 
 static void take_chunk(hflit_t *flit, unsigned slot, int all_data) {
-  unsigned format = next_chunk(&flit->w[4 * slot]);
+  unsigned format;
+  ide_chunk_owner(slot);
+  format = next_chunk(&flit->w[4 * slot]);
   if (!all_data) flit_set_bits(flit->w, 4 + 3 * slot, 3, format);
 }
 
@@ -933,7 +935,7 @@ void hlink_tx_flit(hflit_t *flit) {
   /* Active: the packer first, then IDE flits, then LLCRD on its two triggers */
   if (build_protocol(flit)) return;
   if (ide_control528(flit)) return;
-  if (hl->tx_owed_chunks == 0) {
+  if (hl->tx_owed_chunks == 0 && !ide_llcrd_waits()) {
     int force = acks_to_send() >= hl->ack_threshold && acks_to_send() > 0;
     int flush = hl->flush_count >= hl->flush_time;
     unsigned need = acks_to_send() ? 2 : 4;
@@ -981,6 +983,7 @@ static void pack_beat(unsigned beat, int messages_allowed) {
     /* A slot reached while chunks are owed carries the next one */
     if (hl->tx_owed_chunks) {
       if (free < 2) break;
+      ide_chunk_owner(slot);
       flit_set_bits(trailer, HDR256_FMT + 3 * slot, 3, next_chunk(&hl->tx_flit.w[4 * slot]));
       hl->tx_content = 1;
       continue;
@@ -1025,7 +1028,7 @@ static void close_flit(void) {
   unsigned free = free_entries();
   int due = (acks_to_send() >= hl->ack_threshold && acks_to_send() > 0) || hl->flush_count >= hl->flush_time;
   int returns = acks_to_send() > 0 || credits_pending();
-  int ack_only = !hl->tx_content && due && returns && free >= (acks_to_send() ? 2u : 4u) && ide_returns_ok();
+  int ack_only = !hl->tx_content && due && returns && free >= (acks_to_send() ? 2u : 4u);
 
   /* No message or chunk: a pending IDE.MAC first */
   if (!hl->tx_content && ide_mac256()) return;
@@ -1060,7 +1063,7 @@ static void close_flit(void) {
     model_error("hlink: flit with new messages and %d chunks owed after it sent with %u flit entries free",
                 hl->tx_owed_chunks, free);
   }
-  ide_protect256();
+  if (hl->tx_content) ide_protect256();
   (void)fault_for(HK_PROTO);
   flit256_seal(&hl->tx_flit, 0);
   hl->replay256[take_seq()] = hl->tx_flit;
@@ -1980,11 +1983,23 @@ static int ide_place(int data_header) {
   return ide_tx_place(&h->tx, data_header);
 }
 
-static int ide_returns_ok(void) {
+/* An LLCRD between IDE.Start and the last IDE.Idle would break the gap, so it waits there even when the replay
+   buffer has room for it and not for an IDE.Idle */
+static int ide_llcrd_waits(void) {
   hide_t *h = hide();
-  if (!h->enabled) return 1;
-  h->tx.flit256 = hl->flit256;
-  return ide_tx_returns(&h->tx);
+  return h->enabled && h->tx.step == IDE_STEP_GAP;
+}
+
+/* Note the owed message whose next chunk goes into this slot of the flit being built */
+static void ide_chunk_owner(unsigned slot) {
+  hide_t *h = hide();
+  const tx_owed_t *owed = &hl->tx_owed[hl->tx_owed_head];
+  chunk_owner_t *owner = &h->owners[slot];
+  if (!h->enabled || slot >= FLIT256_SLOTS) return;
+  owner->index = (int)msg_cls(owed->msg.hdr) - 1;
+  owner->msg = owed->msg;
+  owner->is_be = owed->next >= owed->data_chunks;
+  owner->chunk = owed->msg.full ? (unsigned)owed->next : 2u * msg_flag(owed->msg.hdr) + (unsigned)owed->next;
 }
 
 static void ide_protect528(hflit_t *flit, int all_data) {
@@ -1997,22 +2012,35 @@ static void ide_protect528(hflit_t *flit, int all_data) {
 
 /* First slot of a protected flit that carries a data chunk, or -1 */
 static int data_slot528(const hflit_t *flit, int all_data) {
-  if (all_data) return 0;
+  if (all_data) {
+    for (unsigned slot = 0; slot < 4; slot++) {
+      if (!hide()->owners[slot].is_be) return (int)slot;
+    }
+    return -1;
+  }
   for (unsigned slot = 1; slot < 4; slot++) {
     if (flit_bits(flit->w, 4 + 3 * slot, 3) == SF_DATA) return (int)slot;
   }
   return -1;
 }
 
+/* Report the flip, and tell the host agent which chunk of which message the wire now carries changed */
 static void ide_attacked(const char *where) {
   hide_t *h = hide();
+  const chunk_owner_t *owner = &h->owners[h->attack_bit / 128];
+  unsigned bit = (unsigned)h->attack_bit % 128;
   h->attack_epoch = h->tx.epoch;
   h->attack_flit = h->tx.flits - 1;
+  h->attack_class = owner->index;
+  h->attack_tag = msg_tag(owner->msg.hdr);
+  h->attack_chunk = owner->chunk;
   h->attacks++;
   h->attack = 0;
-  model_note("hlink: wire attacker flipped bit %d of protected flit %llu of epoch %llu (%s) at cycle %lld",
-             h->attack_bit, (unsigned long long)h->attack_flit, (unsigned long long)h->attack_epoch, where,
+  model_note("hlink: wire attacker flipped bit %d of protected flit %llu of epoch %llu (%s), bit %u of line chunk %u "
+             "of class %d tag %u, at cycle %lld", h->attack_bit, (unsigned long long)h->attack_flit,
+             (unsigned long long)h->attack_epoch, where, bit, owner->chunk, owner->index, h->attack_tag,
              (long long)hl->cycle);
+  if (host_attacked) host_attacked(owner->index, &owner->msg, owner->chunk, bit);
 }
 
 /* The wire attacker flips the first bit of the first data chunk of the flit it waits for and corrects the CRC, so
@@ -2054,16 +2082,20 @@ static int ide_control528(hflit_t *flit) {
   return 1;
 }
 
-/* IDE.Start and IDE.Idle take beat 0 in place of a packer flit */
+/* IDE.Start and IDE.Idle take beat 0 in place of a packer flit. While one is due the packer begins no flit, and
+   without room for it beat 0 goes to Retry.Idle, because a flit of returns alone must not reach the gap. */
 static int ide_fixed256(void) {
   hide_t *h = hide();
   hflit_t control;
-  int subtype;
-  if (!h->enabled || free_entries() < 4) return 0;
+  if (!h->enabled) return 0;
   h->tx.flit256 = 1;
-  subtype = ide_tx_due(&h->tx, hl->tx_owed_chunks == 0);
-  if (subtype != IDE_START && subtype != IDE_IDLE) return 0;
-  ide_send(&control, subtype);
+  if (!ide_tx_fixed_due(&h->tx, hl->tx_owed_chunks == 0)) return 0;
+  if (free_entries() < 4) {
+    send_retry(&control, RT_IDLE);
+    control256(&hl->tx_flit, &control, 1);
+    return 1;
+  }
+  ide_send(&control, ide_tx_due(&h->tx, 1));
   control256(&hl->tx_flit, &control, 0);
   hl->replay256[take_seq()] = hl->tx_flit;
   return 1;
@@ -2322,6 +2354,7 @@ int64_t hlink_ide_get(const char *name) {
   if (strcmp(name, "tx_active") == 0) return tx->active;
   if (strcmp(name, "tx_slot") == 0) return tx->slot;
   if (strcmp(name, "tx_starting") == 0) return tx->step != IDE_STEP_NONE;
+  if (strcmp(name, "tx_in_gap") == 0) return tx->step == IDE_STEP_GAP;
   if (strcmp(name, "tx_fresh") == 0) return tx->bank.fresh[0] | tx->bank.fresh[1] << 1;
   if (strcmp(name, "rx_active") == 0) return rx->active;
   if (strcmp(name, "rx_slot") == 0) return rx->slot;
@@ -2359,6 +2392,10 @@ int64_t hlink_ide_get(const char *name) {
   if (strcmp(name, "attacks") == 0) return h->attacks;
   if (strcmp(name, "attack_epoch") == 0) return (int64_t)h->attack_epoch;
   if (strcmp(name, "attack_flit") == 0) return (int64_t)h->attack_flit;
+  if (strcmp(name, "attack_class") == 0) return h->attack_class;
+  if (strcmp(name, "attack_tag") == 0) return h->attack_tag;
+  if (strcmp(name, "attack_chunk") == 0) return h->attack_chunk;
+  if (strcmp(name, "rx_returns") == 0) return rx->returns_alone;
   for (int c = 0; c < IDE_CLOSES; c++) {
     snprintf(what, sizeof what, "tx_closes_%s", closes[c]);
     if (strcmp(name, what) == 0) return tx->closes[c];

@@ -667,6 +667,31 @@ void host_sent(int index) {
   }
 }
 
+/* A wire attacker flipped a bit of a data chunk of this message on its way to the device, so the device must now
+   see the flipped bit, and a later read of accelerator memory returns it where the write takes that byte */
+void host_attacked(int index, const port_msg_t *msg, unsigned chunk, unsigned bit) {
+  unsigned tag = msg_tag(msg->hdr);
+  unsigned line_bit = 128 * chunk + bit;
+  if (msg->stale) return;
+  if (index == CI_MEM_DATA) {
+    tag_entry_t *entry = &host.tags[tag];
+    uint64_t strobe;
+    if (msg_op(msg->hdr) == OP_MEM_WR_PTL) strobe = msg->be;
+    else if (!msg->full) strobe = msg_flag(msg->hdr) ? 0xffffffff00000000ull : 0x00000000ffffffffull;
+    else strobe = ~0ull;
+    if (entry->used && entry->kind == KIND_WRITE && ((strobe >> (line_bit / 8)) & 1)) {
+      entry->after.w[line_bit / 32] ^= 1u << (line_bit % 32);
+    }
+    device_flip_expected(CI_MEM_DATA, tag, chunk, bit);
+  } else if (index == CI_CACHE_DATA && host.host_lines) {
+    device_flip_expected(CI_CACHE_DATA, HOST_BASE_LINE + host.device_tag_line[tag], chunk, bit);
+  } else {
+    model_error("host: wire attack on a chunk of class %d, which the host does not send data in", index);
+  }
+  model_note("host: class %d message %016llx carries bit %u of line chunk %u flipped on the wire", index,
+             (unsigned long long)msg->hdr, bit, chunk);
+}
+
 /* A message went out in a flit that the device refuses, or after it: none of it may reach AXI or the cache */
 void host_refused(int index, uint64_t hdr) {
   unsigned tag = msg_tag(hdr);

@@ -284,13 +284,6 @@ int ide_tx_place(const ide_tx_t *tx, int data_header) {
   return tx->ahead <= limit;
 }
 
-/* May a 256-byte flit of acknowledgments or credit returns alone go? */
-int ide_tx_returns(const ide_tx_t *tx) {
-  if (tx->required && !tx->active) return 0;
-  if (tx->step != IDE_STEP_NONE) return 0;
-  return !tx->pending || tx->ahead + 1 <= bound_of(tx);
-}
-
 static void tx_close(ide_tx_t *tx, int why) {
   const ide_key_t *key = &tx->bank.key[tx->slot];
   ide_epoch_tag(key, tx->dir, tx->flit256, tx->epoch, &tx->open, tx->pending_tag);
@@ -323,6 +316,13 @@ int ide_tx_due(ide_tx_t *tx, int owed_zero) {
   if (tx->step == IDE_STEP_GAP) return IDE_IDLE;
   if (tx->empty_mac && tx->slot >= 0 && tx->open.flits == 0) return IDE_MAC;
   return IDE_NO_FLIT;
+}
+
+/* Is IDE.Start or IDE.Idle the next IDE flit? The same answer as ide_tx_due, without its side effects */
+int ide_tx_fixed_due(const ide_tx_t *tx, int owed_zero) {
+  if (!owed_zero || tx->pending) return 0;
+  if (tx->step == IDE_STEP_HOLD) return tx->open.flits == 0;
+  return tx->step == IDE_STEP_START || tx->step == IDE_STEP_GAP;
 }
 
 void ide_tx_sent(ide_tx_t *tx, int subtype, uint32_t *slot_words) {
@@ -368,6 +368,20 @@ void ide_tx_sent(ide_tx_t *tx, int subtype, uint32_t *slot_words) {
     default: model_error("ide: transmitter asked to send IDE subtype %d", subtype); return;
   }
   ide_control_payload(slot_words, subtype, (unsigned)tx->slot, tag);
+}
+
+/* Every slot of a protocol flit has the format SF_EMPTY */
+static int slots_empty(int flit256, const uint32_t *words) {
+  unsigned slots = flit256 ? IDE_POSITIONS_256 : IDE_POSITIONS_528;
+  for (unsigned slot = 0; slot < slots; slot++) {
+    if (bits_of(words, (flit256 ? FORMAT_BITS_256 : FORMAT_BITS_528) + 3 * slot, 3) != FORMAT_EMPTY) return 0;
+  }
+  return 1;
+}
+
+/* A 256-byte protocol flit whose 14 slots are all empty carries returns alone and goes in clear */
+int ide_returns_alone(int flit256, int all_data, const uint32_t *words) {
+  return flit256 && !all_data && slots_empty(flit256, words);
 }
 
 /* Keystream of the next protected flit into slots first to last, before the flit is hashed */
@@ -478,9 +492,21 @@ ide_verdict_t ide_rx_flit(ide_rx_t *rx, const uint32_t *words, int all_data, uin
   unsigned count, ahead;
   memcpy(plain, words, flit_words * sizeof(uint32_t));
 
+  /* Returns alone belong to no epoch and never count, but the gap still refuses them */
+  if (ide_returns_alone(rx->flit256, all_data, words)) {
+    if (rx->gap_left) return verdict(IDE_UE_MALFORMED, IDE_ERR_NONE, 0, "a flit other than IDE.Idle in the gap");
+    if (rx->slot >= 0 && start) {
+      return verdict(IDE_UE_MALFORMED, IDE_ERR_NONE, 0, "epoch-start bit on a flit of returns alone");
+    }
+    rx->returns_alone++;
+    return passed();
+  }
+
   if (rx->slot < 0) {
     unsigned header = bits_of(words, rx->flit256 ? 128 * IDE_HEADER_UNIT_256 : 0, 16);
-    if (rx->required) return verdict(IDE_UE_CAUSE, IDE_ERR_CLEAR, header << 16, "protocol flit in clear");
+    if (rx->required && (all_data || !slots_empty(rx->flit256, words))) {
+      return verdict(IDE_UE_CAUSE, IDE_ERR_CLEAR, header << 16, "protocol flit in clear");
+    }
     return passed();
   }
   if (rx->gap_left) return verdict(IDE_UE_MALFORMED, IDE_ERR_NONE, 0, "protected flit in the IDE.Idle gap");

@@ -171,6 +171,7 @@ typedef struct {
   int64_t mismatches;
   int64_t starts;
   int64_t protected_flits;
+  int64_t returns_alone;
   int64_t closes[IDE_CLOSES];
   unsigned longest;
   unsigned most_ahead;
@@ -191,6 +192,7 @@ IDE_ENTRY void ide_crypt_flit(const ide_key_t *key, int dir, int flit256, int al
 IDE_ENTRY void ide_hash_flit(ide_epoch_t *epoch, const uint8_t *h, int flit256, const uint32_t *words);
 IDE_ENTRY void ide_epoch_tag(const ide_key_t *key, int dir, int flit256, uint64_t number, const ide_epoch_t *epoch,
                              uint8_t *tag);
+IDE_ENTRY int ide_returns_alone(int flit256, int all_data, const uint32_t *words);
 IDE_ENTRY unsigned ide_flit_byte(const uint32_t *words, unsigned index);
 IDE_ENTRY void ide_set_flit_byte(uint32_t *words, unsigned index, unsigned value);
 
@@ -206,8 +208,8 @@ IDE_ENTRY void ide_tx_init(ide_tx_t *tx, int dir);
 IDE_ENTRY void ide_tx_clear(ide_tx_t *tx);
 IDE_ENTRY int ide_tx_request(ide_tx_t *tx, unsigned slot, int link_active);
 IDE_ENTRY int ide_tx_place(const ide_tx_t *tx, int data_header);
-IDE_ENTRY int ide_tx_returns(const ide_tx_t *tx);
 IDE_ENTRY int ide_tx_due(ide_tx_t *tx, int owed_zero);
+IDE_ENTRY int ide_tx_fixed_due(const ide_tx_t *tx, int owed_zero);
 IDE_ENTRY void ide_tx_sent(ide_tx_t *tx, int subtype, uint32_t *slot_words);
 IDE_ENTRY void ide_tx_encrypt(const ide_tx_t *tx, uint32_t *words, int all_data, unsigned first, unsigned last);
 IDE_ENTRY void ide_tx_flit(ide_tx_t *tx, uint32_t *words, int all_data);

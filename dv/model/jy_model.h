@@ -116,6 +116,7 @@ int host_mem_resp(int is_write, unsigned id, uint64_t addr);
 int64_t host_get(const char *name);
 void host_refused(int index, uint64_t hdr);
 void host_dropped(int index, uint64_t hdr);
+void host_attacked(int index, const port_msg_t *msg, unsigned chunk, unsigned bit);
 
 /* Device transaction-level model */
 void device_start(void);
@@ -139,6 +140,7 @@ void device_refuse_axi(int is_write, unsigned tag);
 int device_axi_expected(int is_write, unsigned tag);
 void device_refuse_snoop(unsigned op, unsigned tag, uint64_t line);
 void device_refuse_line(uint64_t line);
+void device_flip_expected(int index, uint64_t key, unsigned chunk, unsigned bit);
 
 /* Host end: 256-byte flits in use */
 int hend_flit256(void);

@@ -6,6 +6,12 @@
 #define hlink_flit256_capable far_hlink_flit256_capable
 #define hlink_fresh far_hlink_fresh
 #define hlink_get far_hlink_get
+#define hlink_ide_enable far_hlink_ide_enable
+#define hlink_ide_get far_hlink_ide_get
+#define hlink_ide_key_load far_hlink_ide_key_load
+#define hlink_ide_key_write far_hlink_ide_key_write
+#define hlink_ide_set far_hlink_ide_set
+#define hlink_ide_start far_hlink_ide_start
 #define hlink_phy_down far_hlink_phy_down
 #define hlink_phy_up far_hlink_phy_up
 #define hlink_plan far_hlink_plan
@@ -29,6 +35,11 @@
 #define hphy_tick far_hphy_tick
 #define hphy_up far_hphy_up
 #define hphy_width far_hphy_width
+#define jy_hlink_ide_enable far_jy_hlink_ide_enable
+#define jy_hlink_ide_get far_jy_hlink_ide_get
+#define jy_hlink_ide_key far_jy_hlink_ide_key
+#define jy_hlink_ide_set far_jy_hlink_ide_set
+#define jy_hlink_ide_start far_jy_hlink_ide_start
 #define jy_hlink_plan far_jy_hlink_plan
 
 #include "../../model/jy_hphy.c"

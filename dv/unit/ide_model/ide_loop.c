@@ -26,6 +26,8 @@ void jy_ide_mac_payload(const svBitVecVal *tag, svBitVecVal *payload);
 #define LINK_CYCLES 60000
 #define PHASE_CYCLES 12000
 #define MACHINE_CYCLES 40000
+#define SETTLE_CYCLES 1000
+#define SILENT_CYCLES 5000
 
 static uint64_t random_state = 1;
 static int errors;
@@ -116,7 +118,8 @@ void jy_ide_mac_payload(const svBitVecVal *tag, svBitVecVal *payload) {
  * Transmitter into receiver. A generator stands in for the packer: protocol flits with random slots and data
  * headers that leave chunks owed, all-data flits in the 528-bit mode, flits of returns alone in the 256-byte mode,
  * and quiet spells. It keeps the owed count and the bound as the link layer would, and the receiver takes every
- * flit in order, so every flit must decrypt to what was built and every tag must match.
+ * flit in order, so every flit must decrypt to what was built and every tag must match. A flit of returns alone
+ * goes in clear and must leave the keystream index and the epochs of both ends as they were.
  */
 typedef struct {
   ide_tx_t tx;
@@ -225,6 +228,18 @@ static void carry(uint32_t *flit, int all_data, int control) {
     return;
   }
   memcpy(built, flit, pair.words * sizeof(uint32_t));
+  if (ide_returns_alone(pair.flit256, all_data, flit)) {
+    uint64_t tx_index = pair.tx.flits, rx_index = pair.rx.flits;
+    unsigned tx_open = pair.tx.open.flits, rx_open = pair.rx.open.flits, tx_ahead = pair.tx.ahead;
+    unsigned rx_ahead = pair.rx.ahead;
+    verdict = ide_rx_flit(&pair.rx, flit, 0, plain);
+    check_verdict(verdict, 0, IDE_ERR_NONE, -1, "flit of returns alone refused in the loopback");
+    check(memcmp(plain, built, pair.words * sizeof(uint32_t)) == 0, "flit of returns alone changed on its way");
+    check(pair.tx.flits == tx_index && pair.rx.flits == rx_index && pair.tx.open.flits == tx_open &&
+              pair.rx.open.flits == rx_open && pair.tx.ahead == tx_ahead && pair.rx.ahead == rx_ahead,
+          "flit of returns alone took keystream or counted in an epoch");
+    return;
+  }
   if (pair.tx.slot >= 0) {
     ide_tx_encrypt(&pair.tx, flit, all_data, 0, (pair.flit256 ? IDE_POSITIONS_256 : IDE_POSITIONS_528) - 1);
     ide_tx_flit(&pair.tx, flit, all_data);
@@ -338,8 +353,8 @@ int jy_ide_machines(int seed, int flit256) {
         carry(flit, 0, 1);
         pair.controls++;
         sent = 1;
-      } else if (flit256 && pair.traffic && below(20) == 0 && ide_tx_returns(&pair.tx)) {
-        /* Acknowledgments alone: a protected flit whose slots are all empty */
+      } else if (flit256 && pair.traffic && below(20) == 0) {
+        /* Acknowledgments or credits alone: every slot empty, sent in clear */
         build_protocol(flit, 0, 0);
         carry(flit, 0, 0);
         pair.returns_only++;
@@ -371,7 +386,8 @@ int jy_ide_machines(int seed, int flit256) {
   check(pair.tx.most_ahead <= IDE_BOUND, "more flits than the bound ahead of an IDE.MAC");
   check(pair.switches >= 8, "fewer than 8 key starts");
   if (!flit256) check(pair.rx.longest == IDE_LONGEST_528, "the 257-flit epoch never formed");
-  if (flit256) check(pair.returns_only > 0, "no protected flit of returns alone");
+  if (flit256) check(pair.returns_only > 0, "no flit of returns alone");
+  check(pair.rx.returns_alone == pair.returns_only, "receiver did not take every flit of returns alone in clear");
   ide_tx_clear(&pair.tx);
   ide_rx_clear(&pair.rx, 0);
   printf("machines: %d error(s)\n", errors - before);
@@ -412,6 +428,7 @@ static void rules_started(void) {
   rules_load(&rules_rx.bank, 1, rules_key);
   rules_load(&rules_tx.bank, 1, rules_key);
   ide_tx_request(&rules_tx, 1, 1);
+  check(!ide_tx_fixed_due(&rules_tx, 0) && ide_tx_fixed_due(&rules_tx, 1), "IDE.Start not due at once");
   check(ide_tx_due(&rules_tx, 1) == IDE_START, "transmitter does not send IDE.Start first");
   {
     uint32_t slot[4];
@@ -421,12 +438,26 @@ static void rules_started(void) {
   }
   for (unsigned i = 0; i < gap; i++) {
     uint32_t slot[4];
-    check(ide_tx_due(&rules_tx, 1) == IDE_IDLE, "transmitter does not send the gap");
+    check(ide_tx_fixed_due(&rules_tx, 1) && ide_tx_due(&rules_tx, 1) == IDE_IDLE, "transmitter does not send the gap");
     control_slot(slot, IDE_IDLE);
     ide_tx_sent(&rules_tx, IDE_IDLE, slot);
     check_verdict(ide_rx_control(&rules_rx, slot, 0), 0, IDE_ERR_NONE, -1, "IDE.Idle refused in the gap");
   }
-  check(ide_tx_due(&rules_tx, 1) == IDE_NO_FLIT && rules_tx.step == IDE_STEP_NONE, "gap does not end after G flits");
+  check(ide_tx_due(&rules_tx, 1) == IDE_NO_FLIT && rules_tx.step == IDE_STEP_NONE && !ide_tx_fixed_due(&rules_tx, 1),
+        "gap does not end after G flits");
+}
+
+/* A 256-byte flit of acknowledgments and credits alone, in clear, with the epoch-start bit if asked */
+static ide_verdict_t rules_returns(int start_bit) {
+  uint32_t flit[FLIT256_WORDS], plain[FLIT256_WORDS];
+  unsigned header_low = 128 * IDE_HEADER_UNIT_256;
+  memset(flit, 0, sizeof flit);
+  flit_set_bits(flit, header_low + 8, 8, 1 + below(255));
+  for (unsigned c = 0; c < 5; c++) flit_set_bits(flit, header_low + 64 + 10 * c, 10, below(1024));
+  if (start_bit) flit_set_bits(flit, IDE_ES_BIT_256, 1, 1);
+  check(ide_returns_alone(1, 0, flit) && !ide_returns_alone(0, 0, flit) && !ide_returns_alone(1, 1, flit),
+        "a flit of returns alone not told apart by its format codes");
+  return ide_rx_flit(&rules_rx, flit, 0, plain);
 }
 
 /* A protocol flit with one message, encrypted by the transmitter or built by hand with the start bit given */
@@ -519,7 +550,7 @@ static void construction_check(int flit256) {
   memcpy(sent, built, sizeof sent);
   ide_crypt_flit(&key, IDE_DEVICE_SENDS, flit256, 0, 2, sent, 0, positions - 1);
   for (unsigned slot = 0; slot < positions; slot++) {
-    int empty = flit_bits(built, format_low + 3 * slot, 3) == SF_EMPTY;
+    int empty = flit_bits(&built[format_low / 32], format_low % 32 + 3 * slot, 3) == SF_EMPTY;
     memset(counter, 0, sizeof counter);
     counter[0] = 0xA5;
     counter[15] = (uint8_t)(2 * positions + slot);
@@ -587,12 +618,20 @@ int jy_ide_rx_rules(int flit256) {
     uint32_t flit[FLIT256_WORDS], plain[FLIT256_WORDS];
     unsigned header_low = flit256 ? 128 * IDE_HEADER_UNIT_256 : 0;
     memset(flit, 0, sizeof flit);
-    flit_set_bits(flit, header_low + 8, 8, 0xa5);
     flit_set_bits(flit, header_low + 2, 2, 3);
+    if (flit256) flit_set_bits(flit, header_low + 8, 8, 0xa5);
+    else flit_set_bits(flit, 16, 8, 0xa5);
+    verdict = ide_rx_flit(&rules_rx, flit, 0, plain);
+    check_verdict(verdict, 0, IDE_ERR_NONE, -1, "protocol flit with every slot empty in clear with REQUIRED");
+    flit_set_bits(flit, header_low + (flit256 ? 16 : 4) + 3, 3, SF_MSG);
+    random_words(&flit[4], 4);
     verdict = ide_rx_flit(&rules_rx, flit, 0, plain);
     check_verdict(verdict, IDE_UE_CAUSE, IDE_ERR_CLEAR, (int64_t)((flit_bits(flit, header_low, 16) << 16) | 5),
                   "protocol flit in clear with REQUIRED");
+    verdict = ide_rx_flit(&rules_rx, flit, 1, plain);
+    check_verdict(verdict, IDE_UE_CAUSE, IDE_ERR_CLEAR, -1, "all-data flit in clear with REQUIRED");
   }
+  if (flit256) check_verdict(rules_returns(0), 0, IDE_ERR_NONE, -1, "flit of returns alone in clear with REQUIRED");
   rules_rx.required = 0;
 
   /* Control slot checks */
@@ -623,6 +662,7 @@ int jy_ide_rx_rules(int flit256) {
   check_verdict(rules_control(IDE_START, 0, 0), 0, IDE_ERR_NONE, -1, "IDE.Start on a fresh slot");
   check_verdict(rules_control(IDE_IDLE, 0, 0), 0, IDE_ERR_NONE, -1, "first IDE.Idle");
   check_verdict(ide_rx_other(&rules_rx), IDE_UE_MALFORMED, IDE_ERR_NONE, -1, "LLCRD in the gap");
+  if (flit256) check_verdict(rules_returns(0), IDE_UE_MALFORMED, IDE_ERR_NONE, -1, "flit of returns alone in the gap");
   check_verdict(rules_flit(0, 1), IDE_UE_MALFORMED, IDE_ERR_NONE, -1, "protected flit in the gap");
   check_verdict(rules_control(IDE_MAC, 0, 0), IDE_UE_MALFORMED, IDE_ERR_NONE, -1, "IDE.MAC in the gap");
   check(!rules_rx.bank.fresh[0] && rules_rx.bank.in_use[0], "slot 0 still fresh or not in use after IDE.Start");
@@ -651,6 +691,13 @@ int jy_ide_rx_rules(int flit256) {
     check_verdict(rules_flit(1, 0), 0, IDE_ERR_NONE, -1, "flit ahead of the IDE.MAC within the bound");
   }
   check(rules_rx.ahead == IDE_BOUND, "receiver does not count 8 flits ahead of the IDE.MAC");
+  if (flit256) {
+    uint64_t index = rules_rx.flits;
+    check_verdict(rules_returns(0), 0, IDE_ERR_NONE, -1, "flit of returns alone with 8 flits ahead of the IDE.MAC");
+    check(rules_rx.ahead == IDE_BOUND && rules_rx.flits == index, "a flit of returns alone counted against the bound");
+    check_verdict(rules_returns(1), IDE_UE_MALFORMED, IDE_ERR_NONE, -1,
+                  "flit of returns alone with the epoch-start bit");
+  }
   check_verdict(rules_flit(0, 0), IDE_UE_CAUSE, IDE_ERR_BOUND, (1 << 16) | (9 << 8) | IDE_ERR_BOUND,
                 "ninth flit ahead of an IDE.MAC");
   check_verdict(rules_mac(0), 0, IDE_ERR_NONE, -1, "IDE.MAC of epoch 0");
@@ -711,8 +758,7 @@ int jy_ide_rx_rules(int flit256) {
   check(ide_tx_place(&rules_tx, 0) == 0, "packer placed a message during a start");
   rules_tx.required = 1;
   ide_tx_clear(&rules_tx);
-  check(ide_tx_place(&rules_tx, 0) == 0 && ide_tx_returns(&rules_tx) == 0,
-        "packer placed a message in clear with REQUIRED");
+  check(ide_tx_place(&rules_tx, 0) == 0, "packer placed a message in clear with REQUIRED");
   rules_tx.required = 0;
   check(ide_tx_place(&rules_tx, 1) == 1, "packer held back a message in clear");
 
@@ -741,8 +787,13 @@ static struct {
   int64_t sent[2];
   int64_t received[2];
   int traffic[2];
-  int tolerate_data;
-  int64_t wrong_data;
+
+  /* The message whose chunk the wire attacker flipped, and its delivery */
+  int64_t flips;
+  int flip_class;
+  uint64_t flip_hdr;
+  unsigned flip_chunk;
+  int64_t flips_delivered;
 
   /* The wire toward each end */
   uint32_t wire[2][WIRE_CYCLES][BEAT_WORDS + 1];
@@ -857,14 +908,31 @@ void host_receive(int index, const port_msg_t *msg) {
   if (index != CI_CACHE_DATA && index != CI_MEM_DATA) return;
   carried = want->full ? ~0ull : (msg_flag(want->hdr) ? 0xffffffff00000000ull : 0xffffffffull);
   mask = want->be_en ? want->be & carried : carried;
+  if (index == loop.flip_class && msg->hdr == loop.flip_hdr) loop.flips_delivered++;
   if (msg->be != mask || !line_equal_masked(&msg->data, &want->data, mask)) {
-    loop.wrong_data++;
-    if (!loop.tolerate_data) {
-      printf("ERROR: ide_model: class %d message %016llx delivered with wrong data or byte enables\n", index,
-             (unsigned long long)msg->hdr);
-      errors++;
-    }
+    printf("ERROR: ide_model: class %d message %016llx delivered with wrong data or byte enables\n", index,
+           (unsigned long long)msg->hdr);
+    errors++;
   }
+}
+
+/* The wire attacker of the sending end flipped a bit of this message's chunk, so the far end must deliver it */
+void host_attacked(int index, const port_msg_t *msg, unsigned chunk, unsigned bit) {
+  int from = loop.end;
+  unsigned line_bit = 128 * chunk + bit;
+  for (int i = 0; i < loop.count[from][index]; i++) {
+    port_msg_t *want = &loop.expected[from][index][(loop.head[from][index] + i) % MAX_EXPECTED];
+    if (want->hdr != msg->hdr) continue;
+    want->data.w[line_bit / 32] ^= 1u << (line_bit % 32);
+    loop.flips++;
+    loop.flip_class = index;
+    loop.flip_hdr = msg->hdr;
+    loop.flip_chunk = chunk;
+    return;
+  }
+  printf("ERROR: ide_model: the wire attacker named class %d message %016llx, which is not in flight\n", index,
+         (unsigned long long)msg->hdr);
+  errors++;
 }
 
 static int pending(void) {
@@ -1040,36 +1108,38 @@ static int ready_to_switch(int from) {
 static int watch_end;
 static int64_t watch_index;
 
-/* Drain: every message delivered and no start in progress; then every protected flit sent until then, and the
-   tag of each epoch it belongs to, taken by the far end. In the 256-byte mode flits of returns alone keep opening
-   epochs on an idle link, so the drain waits only for what was sent before it began. */
-static int64_t drain_flits[2];
-static int64_t drain_tags[2];
-
+/* Drain: every message delivered and no start in progress; then no epoch open or tag pending at either end, and
+   every protected flit and every tag taken by the far end */
 static int quiet(void) { return !pending() && !get(0, "tx_starting") && !get(1, "tx_starting"); }
-
-static void drain_mark(void) {
-  for (int end = 0; end < 2; end++) {
-    drain_flits[end] = get(end, "tx_flits");
-    drain_tags[end] = get(end, "macs") - get(end, "empty_macs") + (get(end, "tx_pending") ? 1 : 0) +
-                      (get(end, "tx_open") ? 1 : 0);
-  }
-}
 
 static int drained(void) {
   for (int end = 0; end < 2; end++) {
-    if (get(!end, "rx_flits") < drain_flits[end] || get(!end, "tags_checked") < drain_tags[end]) return 0;
+    if (get(end, "tx_open") || get(end, "tx_pending") || get(!end, "rx_flits") != get(end, "tx_flits") ||
+        get(!end, "tags_checked") != get(end, "macs") - get(end, "empty_macs")) {
+      return 0;
+    }
   }
   return 1;
+}
+
+/* Flits of one kind sent by both ends together */
+static int64_t sent_by_both(const char *name) {
+  int64_t total = 0;
+  for (int end = 0; end < 2; end++) {
+    hlink_select(end);
+    total += hlink_get(name);
+  }
+  return total;
 }
 
 static void print_counts(const char *label) {
   for (int end = 0; end < 2; end++) {
     hlink_select(end);
-    printf("%s: end %d sent %lld and received %lld messages, %lld protected flits out and %lld in, %lld starts, "
-           "%lld IDE.MAC, %lld tags checked, %lld matched, closes by length %lld, idle %lld, start %lld, %lld "
-           "replayed, %lld CRC errors\n", label, end, (long long)loop.sent[end], (long long)loop.received[end],
-           (long long)hlink_ide_get("tx_flits"), (long long)hlink_ide_get("rx_flits"),
+    printf("%s: end %d sent %lld and received %lld messages, %lld protected flits out and %lld in, %lld flits of "
+           "returns alone in clear, %lld starts, %lld IDE.MAC, %lld tags checked, %lld matched, closes by length "
+           "%lld, idle %lld, start %lld, %lld replayed, %lld CRC errors\n", label, end, (long long)loop.sent[end],
+           (long long)loop.received[end], (long long)hlink_ide_get("tx_flits"), (long long)hlink_ide_get("rx_flits"),
+           (long long)hlink_ide_get("rx_returns"),
            (long long)hlink_ide_get("starts"), (long long)hlink_ide_get("macs"),
            (long long)hlink_ide_get("tags_checked"), (long long)hlink_ide_get("tags"),
            (long long)hlink_ide_get("tx_closes_length"), (long long)hlink_ide_get("tx_closes_idle"),
@@ -1078,7 +1148,7 @@ static void print_counts(const char *label) {
   }
 }
 
-static void link_begin(int seed, int flit256, int salt) {
+static void link_begin(int seed, int flit256, int salt, int required) {
   memset(&loop, 0, sizeof loop);
   seed_random(seed, 100 + 10 * salt + flit256);
   loop.flit256 = flit256;
@@ -1089,6 +1159,7 @@ static void link_begin(int seed, int flit256, int salt) {
     hlink_start();
     if (flit256) hlink_set_flit256(1);
     check(hlink_ide_enable(end), "encryption could not be enabled");
+    hlink_ide_set("required", required);
     hlink_phy_up();
   }
   loop.up = 1;
@@ -1106,18 +1177,22 @@ int jy_ide_link(int seed, int flit256) {
   int64_t next_retrain = 9000, corrupt_switch = LINK_CYCLES / 2, hold_from = LINK_CYCLES / 4;
   int corrupt_armed = 0;
   int64_t most_unacked = 0;
-  link_begin(seed, flit256, 0);
+  link_begin(seed, flit256, 0, 1);
   printf("link: two link layers, %s flits, both directions encrypted, %d cycles\n",
          flit256 ? "256-byte" : "528-bit", LINK_CYCLES);
 
-  /* Nothing may go in clear, so the first messages wait for the starts */
-  for (int end = 0; end < 2; end++) {
-    hlink_select(end);
-    hlink_ide_set("required", 1);
-    loop.traffic[end] = 1;
-  }
+  /* Nothing may go in clear, so the first messages wait for the starts, but the credits still go */
+  for (int end = 0; end < 2; end++) loop.traffic[end] = 1;
   run_until(200, NULL);
   check(loop.received[0] + loop.received[1] == 0, "a message arrived in clear with REQUIRED set");
+  for (int end = 0; end < 2; end++) {
+    hlink_select(end);
+    printf("link: end %d holds %lld Mem Req_Rsp credits before the starts and sent %lld %s\n", end,
+           (long long)hlink_get("tx_credit_3"), (long long)hlink_get(flit256 ? "ack_only_sent" : "llcrds_sent"),
+           flit256 ? "flit(s) of returns alone" : "LLCRD(s)");
+    check(hlink_get("tx_credit_3") > 0, "no credits returned in clear with REQUIRED set");
+    if (flit256) check(hlink_get("ack_only_sent") > 0, "no flit of returns alone in clear with REQUIRED set");
+  }
   link_start(0, 0);
   link_start(1, 1);
   loop.damage = 1;
@@ -1191,18 +1266,23 @@ int jy_ide_link(int seed, int flit256) {
   loop.traffic[0] = loop.traffic[1] = 0;
   loop.damage = 0;
   run_until(20000, quiet);
-  drain_mark();
   run_until(20000, drained);
   print_counts("link");
   check(quiet() && drained(), "the link did not drain");
 
-  /* Show what an idle link with encryption on still sends */
+  /* Once the last epoch has closed and its IDE.MAC has been acknowledged, an idle link sends nothing */
+  run_until(SETTLE_CYCLES, NULL);
   {
     int64_t flits = get(0, "tx_flits") + get(1, "tx_flits"), macs = get(0, "macs") + get(1, "macs");
-    run_until(5000, NULL);
-    printf("link: %lld protected flits and %lld IDE.MAC sent in 5000 cycles without messages\n",
-           (long long)(get(0, "tx_flits") + get(1, "tx_flits") - flits),
-           (long long)(get(0, "macs") + get(1, "macs") - macs));
+    int64_t returns = sent_by_both("ack_only_sent"), llcrds = sent_by_both("llcrds_sent");
+    run_until(SILENT_CYCLES, NULL);
+    flits = get(0, "tx_flits") + get(1, "tx_flits") - flits;
+    macs = get(0, "macs") + get(1, "macs") - macs;
+    returns = sent_by_both("ack_only_sent") - returns;
+    llcrds = sent_by_both("llcrds_sent") - llcrds;
+    printf("link: %lld protected flits, %lld IDE.MAC, %lld flits of returns alone and %lld LLCRD sent in %d idle "
+           "cycles\n", (long long)flits, (long long)macs, (long long)returns, (long long)llcrds, SILENT_CYCLES);
+    check(flits == 0 && macs == 0 && returns == 0 && llcrds == 0, "an idle link did not fall silent");
   }
   check(!pending(), "messages sent and never delivered");
   check(loop.sent[0] > 10000 && loop.sent[1] > 10000, "too little traffic");
@@ -1218,6 +1298,7 @@ int jy_ide_link(int seed, int flit256) {
     check(hlink_get("uncorrectable") == 0, "uncorrectable event in the loopback");
     check(hlink_get("replayed") > 0, "no replay");
     check(get(end, "tags") == get(end, "tags_checked"), "a tag did not match");
+    if (flit256) check(get(end, "rx_returns") > 0, "no flit of returns alone received in clear");
     check(get(end, "starts") >= 5, "fewer than five starts");
     check(get(end, "tx_closes_length") > 0 && get(end, "tx_closes_idle") > 0 && get(end, "tx_closes_start") > 0,
           "an epoch close of some kind never happened");
@@ -1253,6 +1334,21 @@ static void error_phase(const char *name, int from, int ue, int ide, int64_t inf
 
 static int attack_done(void) { return get(watch_end, "attacks") > 0; }
 
+/* The attacker of end `from` flipped one bit and named the message that the host agent was told of */
+static void check_attack(int from) {
+  printf("errors: the attacker of end %d flipped line chunk %lld of class %lld tag %lld, delivered %lld time(s)\n",
+         from, (long long)get(from, "attack_chunk"), (long long)get(from, "attack_class"),
+         (long long)get(from, "attack_tag"), (long long)loop.flips_delivered);
+  check(get(from, "attacks") == 1 && loop.flips == 1, "the attacker did not flip exactly one bit");
+  check(get(from, "attack_class") == loop.flip_class && get(from, "attack_tag") == msg_tag(loop.flip_hdr) &&
+            get(from, "attack_chunk") == loop.flip_chunk,
+        "the attacker's report differs from what the host agent was told");
+  check(loop.flip_class == CI_CACHE_DATA || loop.flip_class == CI_MEM_DATA, "the attacker flipped a chunk of no data");
+  loop.flips = 0;
+  loop.flips_delivered = 0;
+  loop.flip_hdr = 0;
+}
+
 static int attacked_flit_in(void) { return get(!watch_end, "rx_index") > watch_index; }
 
 static void phase_begin(int from, unsigned slot, int traffic) {
@@ -1262,9 +1358,69 @@ static void phase_begin(int from, unsigned slot, int traffic) {
   run_until(300, NULL);
 }
 
+/* Free replay buffer entries of end 0, and its gap stalled for room */
+static unsigned room_at_switch;
+
+static int64_t room_of_end0(void) {
+  hlink_select(0);
+  return hlink_get("wrap") + 1 - hlink_get("unacked");
+}
+
+static int room_low(void) { return room_of_end0() <= room_at_switch; }
+
+static int gap_stalled(void) { return get(0, "tx_in_gap") && room_of_end0() < 4; }
+
+static int start_done(void) { return !get(0, "tx_starting"); }
+
+/*
+ * A switch whose gap meets a full replay buffer. End 1 holds its acknowledgments, so the IDE.Idle flits of end 0
+ * run out of room while end 0 owes end 1 acknowledgments. Neither an LLCRD nor a flit of returns alone may enter
+ * the gap, and the switch must finish once end 1 lets its acknowledgments go.
+ */
+static void gap_full_phase(int flit256) {
+  int64_t llcrds, returns, far_unacked, events[2];
+  phase_begin(0, 0, 1);
+  for (int end = 0; end < 2; end++) {
+    hlink_select(end);
+    events[end] = hlink_get("uncorrectable");
+  }
+  hlink_select(1);
+  hlink_ide_set("hold_acks", 1);
+  room_at_switch = flit256 ? 10 : 20;
+  run_until(PHASE_CYCLES, room_low);
+  loop.traffic[0] = 0;
+  link_start(0, 1);
+  run_until(PHASE_CYCLES, gap_stalled);
+  check(gap_stalled(), "the gap of end 0 never ran out of replay room");
+  hlink_select(0);
+  llcrds = hlink_get("llcrds_sent");
+  returns = hlink_get("ack_only_sent");
+  hlink_select(1);
+  far_unacked = hlink_get("unacked");
+  run_until(1000, NULL);
+  hlink_select(1);
+  printf("errors: gap stalled for room, end 1 waits for %lld acknowledgments after 1000 cycles, %lld before\n",
+         (long long)hlink_get("unacked"), (long long)far_unacked);
+  check(hlink_get("unacked") >= far_unacked + 16, "end 0 owed too few acknowledgments while its gap stalled");
+  hlink_select(0);
+  check(hlink_get("llcrds_sent") == llcrds && hlink_get("ack_only_sent") == returns,
+        "an LLCRD or a flit of returns alone entered the gap");
+  check(gap_stalled(), "the gap went on without room");
+  hlink_select(1);
+  hlink_ide_set("hold_acks", 0);
+  loop.traffic[0] = 1;
+  run_until(PHASE_CYCLES, start_done);
+  run_until(2000, NULL);
+  for (int end = 0; end < 2; end++) {
+    hlink_select(end);
+    check(hlink_up() && hlink_get("uncorrectable") == events[end], "the stalled gap took the link down");
+  }
+  check(start_done() && get(1, "rx_slot") == 1 && get(1, "tags") > 0, "the switch did not finish after the stall");
+}
+
 int jy_ide_link_errors(int seed, int flit256) {
   int before = errors;
-  link_begin(seed, flit256, 1);
+  link_begin(seed, flit256, 1, 0);
   printf("errors: each hook of the transmitter against the far receiver, %s flits\n",
          flit256 ? "256-byte" : "528-bit");
 
@@ -1324,22 +1480,25 @@ int jy_ide_link_errors(int seed, int flit256) {
   hlink_select(0);
   hlink_ide_set("required", 0);
 
-  /* The wire attacker, with the IDE.MAC let through */
+  /* The wire attacker, with the IDE.MAC let through. The far end delivers the flipped bit before the tag fails. */
   phase_begin(1, 0, 1);
   hlink_select(1);
   hlink_ide_set("attack", 3);
-  loop.tolerate_data = 1;
   expecting = 1;
   error_phase("a ciphertext bit flipped on the wire", 1, IDE_UE_CAUSE, IDE_ERR_MAC, -1);
-  check(get(1, "attacks") == 1, "the attacker did not flip a bit");
+  run_until(50, NULL);
+  check(loop.flips_delivered == 1, "the message with the flipped bit was not delivered once");
+  check_attack(1);
 
   /* The wire attacker, with the link taken down before the IDE.MAC */
   phase_begin(0, 0, 1);
   hlink_select(0);
-  hlink_ide_set("hold_mac", 1);
   hlink_ide_set("attack", 2);
   watch_end = 0;
   run_until(PHASE_CYCLES, attack_done);
+  hlink_select(0);
+  hlink_ide_set("hold_mac", 1);
+  check(get(0, "attacks") == 1, "the attacker found no flit with a data chunk");
   watch_index = get(0, "attack_flit");
   run_until(PHASE_CYCLES, attacked_flit_in);
   hlink_select(1);
@@ -1349,7 +1508,9 @@ int jy_ide_link_errors(int seed, int flit256) {
   check(hlink_ide_get("unverified") == 1, "UNVERIFIED not set when the link went down before the IDE.MAC");
   hlink_ide_set("clear_status", 4);
   check(hlink_ide_get("unverified") == 0, "UNVERIFIED did not clear");
-  loop.tolerate_data = 0;
+  check_attack(0);
+
+  gap_full_phase(flit256);
 
   /* Refused key writes */
   link_restart();
