@@ -34,6 +34,9 @@ module jy_ide_tx_formal
 
   localparam int unsigned LastBeat = BeatsPerFlit256 - 1;
 
+  // Cycles between the bound flags leaving the unit and the packer using them
+  localparam int unsigned PackerLag = 2;
+
   logic                                           first_q = 1'b1;
 
   // Unit outputs
@@ -87,6 +90,11 @@ module jy_ide_tx_formal
   logic                                           protocol;
   logic                                           all_data;
   logic   [                 1:0]                  all_data_run_q;
+  logic   [       PackerLag-1:0]                  msg_ok_late_q;
+  logic   [       PackerLag-1:0]                  data_ok_late_q;
+  logic                                           msg_ok_late;
+  logic                                           data_ok_late;
+  logic                                           returns_alone;
 
   // Start in reset
   always_ff @(posedge clk_i) first_q <= 1'b0;
@@ -95,9 +103,23 @@ module jy_ide_tx_formal
   // A data header leaves one to three flits owed, one in the 256-byte mode
   always_comb assume (owed_flits_i != '0 && (!Flit256 || owed_flits_i == 2'd1));
 
+  // Delay the bound flags as the packer sees them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_ok_late_q  <= '1;
+      data_ok_late_q <= '1;
+    end else begin
+      msg_ok_late_q  <= {msg_ok_late_q[PackerLag-2:0], pack_msg_ok};
+      data_ok_late_q <= {data_ok_late_q[PackerLag-2:0], pack_data_ok};
+    end
+  end
+
+  assign msg_ok_late = msg_ok_late_q[PackerLag-1];
+  assign data_ok_late = data_ok_late_q[PackerLag-1];
+
   // New messages only as the packer controls allow
-  assign place = place_i && ll_active_i && !pack_hold && pack_msg_ok;
-  assign place_data = place && data_i && pack_data_ok;
+  assign place = place_i && ll_active_i && !pack_hold && msg_ok_late;
+  assign place_data = place && data_i && data_ok_late;
 
   if (!Flit256) begin : g_flit528
     // One flit a cycle: owed chunks first, then new messages, then the IDE control flits
@@ -120,6 +142,7 @@ module jy_ide_tx_formal
     assign data_header = 1'b0;
     assign carries_owed = 1'b0;
     assign protocol = 1'b0;
+    assign returns_alone = 1'b0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -160,9 +183,12 @@ module jy_ide_tx_formal
     assign sent_valid = beat_now;
     assign sent_beat = in_flit_q ? beat_q : '0;
     assign sent_last = beat_now && (sent_beat == BeatIndexWidth'(LastBeat));
-    assign protocol = messages || carries_owed || (returns_i && returns_ok);
+
+    // Send returns alone in clear
+    assign returns_alone = !messages && !carries_owed && returns_i && returns_ok;
+    assign protocol = messages || carries_owed || returns_alone;
     assign sent_protocol = sent_last && protocol;
-    assign sent_protected = sent_last && protocol && active;
+    assign sent_protected = sent_last && protocol && !returns_alone && active;
     assign sent_mac = sent_last && !protocol && mac_i && mac_req;
     assign sent_start = go_i && !in_flit_q && !packer_flit && control_i && (owed_q == '0) &&
         start_flit_req;

@@ -78,10 +78,15 @@ module jy_ide_tx
   localparam int unsigned LastBeat = BeatsPerFlit256 - 1;
   localparam int unsigned LastBeatBlocks = HashBlocks256 - LastBeat * GroupBlocks;
 
-  // Most flits ahead of a pending IDE.MAC for a new message, without and with a data header
-  localparam int unsigned MsgLimit = MacBound - 1;
-  localparam int unsigned DataLimit528 = MacBound - 4;
-  localparam int unsigned DataLimit256 = MacBound - 2;
+  // Most flits ahead of a pending IDE.MAC for a new message, without and with a data header.
+  // The packer acts on the registered flags three cycles late, so two more 528-bit flits or one
+  // 256-byte flit can go before the flit they govern, and the limits are lowered by that many.
+  localparam int unsigned PackerLag528 = 2;
+  localparam int unsigned PackerLag256 = 1;
+  localparam int unsigned MsgLimit528 = MacBound - 1 - PackerLag528;
+  localparam int unsigned MsgLimit256 = MacBound - 1 - PackerLag256;
+  localparam int unsigned DataLimit528 = MacBound - 4 - PackerLag528;
+  localparam int unsigned DataLimit256 = MacBound - 2 - PackerLag256;
 
   typedef enum logic [2:0] {
     START_IDLE   = 3'd0,
@@ -352,14 +357,17 @@ module jy_ide_tx
       pack_hold_q  <= required_i;
       msg_ok_q     <= 1'b1;
       data_ok_q    <= 1'b1;
-      returns_ok_q <= !required_i;
+      returns_ok_q <= 1'b1;
     end else begin
       pack_hold_q <= (state_d != START_IDLE) || (required_i && !active_d);
-      msg_ok_q <= ahead_d <= epoch_count_t'(MsgLimit);
+      msg_ok_q <= ahead_d <= (flit256_i ? epoch_count_t'(MsgLimit256) :
+          epoch_count_t'(MsgLimit528));
       data_ok_q <= ahead_d <= (flit256_i ? epoch_count_t'(DataLimit256) :
           epoch_count_t'(DataLimit528));
-      returns_ok_q <= (ahead_d <= epoch_count_t'(MsgLimit)) && !(required_i && !active_d) &&
-          !sealed_d;
+
+      // Returns alone go in clear, so only the start sequence stops them. Between IDE.Start and
+      // the last IDE.Idle only Retry and replayed flits may go.
+      returns_ok_q <= !sealed_d;
     end
   end
 

@@ -32,6 +32,12 @@ module tb_ide_tx;
   localparam int unsigned MaxErrorsShown = 30;
   localparam longint WatchdogCycles = 4_000_000;
 
+  // The packer sees the bound flags two cycles after the unit shows them, so up to two 528-bit
+  // flits or one 256-byte flit go between the count and the flit it governs
+  localparam int unsigned PackerLag = 2;
+  localparam int unsigned LagFlits528 = 2;
+  localparam int unsigned LagFlits256 = 1;
+
 `ifdef TB_HOST
   localparam role_e Role = ROLE_HOST;
   localparam logic Dir = 1'b1;
@@ -352,6 +358,12 @@ module tb_ide_tx;
   bit full_rate = 1'b0;
   bit traffic_on = 1'b1;
 
+  // Bound flags as the packer sees them, newest first
+  bit msg_ok_seen[PackerLag+1] = '{default: 1'b1};
+  bit data_ok_seen[PackerLag+1] = '{default: 1'b1};
+  bit msg_ok_late = 1'b1;
+  bit data_ok_late = 1'b1;
+
   // Requests from the test sequence, taken by the driver at its next step
   int clear_post = 0;
   int reset_post = 0;
@@ -378,10 +390,12 @@ module tb_ide_tx;
   longint protected_sent = 0;
   longint alldata_sent = 0;
   longint returns_only_sent = 0;
+  longint returns_required = 0;
   longint retry_idles_from_packer = 0;
   longint beats_checked = 0;
   longint ks_waits = 0;
   longint tag_waits = 0;
+  longint stale_waits = 0;
   longint crc_checked = 0;
   longint full_rate_cycles = 0;
   longint full_rate_flits = 0;
@@ -500,12 +514,16 @@ module tb_ide_tx;
 
   // New messages may be placed in this flit slot
   function automatic bit can_place();
-    return traffic_on && chance(load_percent) && !pack_hold && pack_msg_ok;
+    return traffic_on && chance(load_percent) && !pack_hold && msg_ok_late;
   endfunction
 
-  // Would place a message, but the bound holds it and the tag is not formed yet
+  // Would place a message, but the bound holds it while the tag is not formed yet, or the
+  // late flags still hold it after the IDE.MAC went
   function automatic void note_tag_wait();
-    if (traffic_on && full_rate && !pack_hold && !pack_msg_ok && !mac_req && owed == 0) tag_waits++;
+    if (traffic_on && full_rate && !pack_hold && !msg_ok_late && !mac_req && owed == 0) begin
+      if (tb_ide_tx.m_pending) tag_waits++;
+      else stale_waits++;
+    end
   endfunction
 
   function automatic bit control_ready();
@@ -554,7 +572,7 @@ module tb_ide_tx;
         owed = 0;
         if (place) begin
           filled = 3;
-          if (pack_data_ok && chance(data_percent)) owed = draw(1, 10);
+          if (data_ok_late && chance(data_percent)) owed = draw(1, 10);
         end
         build_flit_528(1'b1, active, filled);
       end
@@ -583,7 +601,7 @@ module tb_ide_tx;
     // Place messages, or the owed chunks, from this beat on
     if (!flit_messages && (!active || ks_ready) && can_place()) begin
       flit_messages = 1'b1;
-      if (pack_data_ok && chance(data_percent)) flit_data_header = 1'b1;
+      if (data_ok_late && chance(data_percent)) flit_data_header = 1'b1;
     end
     for (int b = 0; b < slots_here; b++) begin
       nonempty[b] = (flit_messages || flit_owed) && chance(50);
@@ -598,9 +616,9 @@ module tb_ide_tx;
       end
     end
     sent_valid = 1'b1;
-    sent_beat = BeatIndexWidth'(k);
-    sent_last = (k == 3);
-    sent_data = wire_beat;
+    sent_beat  = BeatIndexWidth'(k);
+    sent_last  = (k == 3);
+    sent_data  = wire_beat;
     if (k < 3) return;
 
     // The kind is decided at the last beat
@@ -613,25 +631,25 @@ module tb_ide_tx;
         mac_wait = -1;
         if (full_rate) full_rate_macs++;
       end else if (traffic_on && chance(returns_percent) && returns_ok) begin
-        if (active && !ks_ready) begin
-          ks_waits++;
-        end else begin
-          protocol = 1'b1;
-          returns_only_sent++;
-        end
+        protocol = 1'b1;
       end
       if (protocol) begin
+        // Returns alone go in clear, with no keystream and no epoch-start bit
+        bit protect = active && (flit_messages || flit_owed);
         logic [127:0] header = random_block() & 128'h0000_0000_0000_0000_ffff_ffff_ffff_ffee;
-        header[4] = active && epoch_start;
+        header[4] = protect && epoch_start;
         wire_beat[383:256] = header;
         sent_data = wire_beat;
-        if (active && !flit_messages && !flit_owed) check_stream_group(0, 1'b1);
-        sent_protected = active;
-        sent_protocol  = 1'b1;
+        sent_protected = protect;
+        sent_protocol = 1'b1;
         flits_sent++;
-        if (active) begin
+        if (protect) begin
           protected_sent++;
           stream_flit++;
+        end
+        if (!flit_messages && !flit_owed) begin
+          returns_only_sent++;
+          returns_required += required && !active;
         end
         owed = flit_data_header ? 1 : 0;
       end else if (!sent_mac) begin
@@ -668,7 +686,7 @@ module tb_ide_tx;
           flit_data_header = 1'b0;
           if (place) begin
             flit_messages = 1'b1;
-            if (pack_data_ok && chance(data_percent)) flit_data_header = 1'b1;
+            if (data_ok_late && chance(data_percent)) flit_data_header = 1'b1;
           end
         end
       end else if ((start_flit_req || idle_flit_req) && control_ready()) begin
@@ -713,6 +731,15 @@ module tb_ide_tx;
 
   // Drive every input for the next rising edge
   function automatic void drive_cycle();
+    for (int k = PackerLag; k > 0; k--) begin
+      msg_ok_seen[k]  = msg_ok_seen[k-1];
+      data_ok_seen[k] = data_ok_seen[k-1];
+    end
+    msg_ok_seen[0] = pack_msg_ok;
+    data_ok_seen[0] = pack_data_ok;
+    msg_ok_late = msg_ok_seen[PackerLag];
+    data_ok_late = data_ok_seen[PackerLag];
+
     sent_valid = 1'b0;
     sent_beat = '0;
     sent_last = 1'b0;
@@ -844,7 +871,7 @@ module tb_ide_tx;
     m_hold = keep_required && required;
     m_msg_ok = 1'b1;
     m_data_ok = 1'b1;
-    m_returns_ok = !(keep_required && required);
+    m_returns_ok = 1'b1;
     m_es = 1'b0;
     tag_seen = 1'b0;
     if (!keep_required) begin
@@ -924,6 +951,7 @@ module tb_ide_tx;
     bit accept = start_req && ll_active && (m_state == M_IDLE) && key_fresh[start_slot];
     model_state_e next = m_state;
     int ahead;
+    int lag;
     bit sealed;
 
     // Refusals and their reasons
@@ -984,9 +1012,10 @@ module tb_ide_tx;
     sealed = (m_state == M_CLOSED) || (m_state == M_SEND) || (m_state == M_GAP);
     m_es = m_armed || ((m_count >= int'(epoch_limit)) && !m_pending);
     m_hold = (m_state != M_IDLE) || (required && !m_active);
-    m_msg_ok = ahead <= int'(BoundB) - 1;
-    m_data_ok = ahead <= (flit256 ? int'(BoundB) - 2 : int'(BoundB) - 4);
-    m_returns_ok = (ahead <= int'(BoundB) - 1) && !(required && !m_active) && !sealed;
+    lag = flit256 ? int'(LagFlits256) : int'(LagFlits528);
+    m_msg_ok = ahead + lag <= int'(BoundB) - 1;
+    m_data_ok = ahead + lag <= (flit256 ? int'(BoundB) - 2 : int'(BoundB) - 4);
+    m_returns_ok = !sealed;
     if (ahead == int'(BoundB)) bound_reached++;
   endfunction
 
@@ -1292,6 +1321,7 @@ module tb_ide_tx;
     longint cycles_before = full_rate_cycles;
     longint macs_before = full_rate_macs;
     longint waits_before = tag_waits;
+    longint stale_before = stale_waits;
     epoch_len = 8'd8;
     idle_close = 10'd64;
     required = 1'b0;
@@ -1303,9 +1333,9 @@ module tb_ide_tx;
     wait_cycles(cycles);
     full_rate = 1'b0;
     $display(
-      "full rate: %0d protected flits and %0d IDE.MAC in %0d cycles, %0d cycles held waiting for a tag",
+      "full rate: %0d protected flits and %0d IDE.MAC in %0d cycles, %0d cycles held waiting for a tag, %0d held by late flags after an IDE.MAC",
       full_rate_flits - flits_before, full_rate_macs - macs_before,
-      full_rate_cycles - cycles_before, tag_waits - waits_before);
+      full_rate_cycles - cycles_before, tag_waits - waits_before, stale_waits - stale_before);
   endtask
 
   // Link layer clear in mid-epoch, then a new start once keys are loaded again
@@ -1373,12 +1403,14 @@ module tb_ide_tx;
   initial begin
     int seed_value;
     int mode;
+    bit began_256;
     int phases;
     seed_value = 1;
     mode = 0;
     phases = 24;
     if ($value$plusargs("seed=%d", seed_value)) process::self().srandom(seed_value);
     if ($value$plusargs("flit256=%d", mode)) flit256 = mode != 0;
+    began_256 = flit256;
     void'($value$plusargs("phases=%d", phases));
     tag_latency_max   = '{0, 0};
     tag_latency_count = '{0, 0};
@@ -1392,15 +1424,18 @@ module tb_ide_tx;
     reset_post = 3;
     wait_cycles(6);
     required = 1'b1;
+    returns_percent = 100;
     post_start(1'b0);
     wait_cycles(20);
     ll_active = 1'b1;
     wait_cycles(40);
     post_start(1'b0);
     required = 1'b0;
+    returns_percent = 20;
     wait_cycles(200);
-    $display("bring-up: %0d starts refused, %0d cycles held for REQUIRED", starts_refused,
-             hold_required_cycles);
+    $display(
+      "bring-up: %0d starts refused, %0d cycles held for REQUIRED, %0d flits of returns alone",
+      starts_refused, hold_required_cycles, returns_required);
 
     // First start, then traffic with switches, clears and a reset
     auto_keys = 1'b1;
@@ -1437,8 +1472,9 @@ module tb_ide_tx;
       macs_checked, epochs_hashed, tag_latency_max[0], tag_latency_count[0], tag_latency_max[1],
       tag_latency_count[1]);
     $display(
-      "flits: %0d sent, %0d protected, %0d all-data, %0d returns only, %0d packer flits ended as Retry.Idle",
-      flits_sent, protected_sent, alldata_sent, returns_only_sent, retry_idles_from_packer);
+      "flits: %0d sent, %0d protected, %0d all-data, %0d returns only (%0d under REQUIRED with no key), %0d packer flits ended as Retry.Idle",
+      flits_sent, protected_sent, alldata_sent, returns_only_sent, returns_required,
+      retry_idles_from_packer);
     $display(
       "keystream: %0d groups checked, %0d CRC sets checked, %0d waits; hash queue at most %0d groups, %0d mask waits",
       beats_checked, crc_checked, ks_waits, queue_max, mask_waits);
@@ -1452,7 +1488,8 @@ module tb_ide_tx;
     if (closes_length == 0 || closes_idle == 0 || closes_start == 0 || switches == 0 ||
         drain_flit_open == 0 ||
         refused_inactive == 0 || refused_busy == 0 || refused_stale == 0 || macs_checked == 0 ||
-        bound_reached == 0 || clears_mid_epoch == 0 || hold_required_cycles == 0) begin
+        bound_reached == 0 || clears_mid_epoch == 0 || hold_required_cycles == 0 ||
+        (began_256 && returns_required == 0)) begin
       `TB_ERROR(("a part of the test was never reached"))
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
