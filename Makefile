@@ -255,7 +255,7 @@ formal_task = $(word 2,$(subst @, ,$(1)))
 formal-task-%:
 	@log=$(BUILD_DIR)/formal/$*.log; \
 	(cd $(JY_ROOT)/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 1 \
-	  --prefix $(BUILD_DIR)/formal/$(call formal_job,$*) $(call formal_job,$*).sby $(call formal_task,$*)) \
+	  --prefix $(BUILD_DIR)/formal/$* $(call formal_job,$*).sby $(call formal_task,$*)) \
 	  > $$log 2>&1; \
 	rc=$$?; \
 	seconds=$$(sed -n 's/^SBY .* summary: Elapsed clock time .*(\([0-9]*\))$$/\1/p' $$log | tail -n 1); \
