@@ -9,6 +9,8 @@ export BUILD_DIR
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
+# Verilator builds of the benches with the link encryption units take up to about 20 minutes on a loaded machine
+COVERAGE_BUILD_TIMEOUT ?= 3600
 TESTS ?=
 
 include $(JY_ROOT)/tools/tools.mk
@@ -176,6 +178,7 @@ coverage:
 	  --build $(BUILD_DIR)/coverage \
 	  --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) \
+	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) \
 	  --verilator $(VERILATOR) \
 	  $(if $(TESTS),--only '$(TESTS)')
 
@@ -252,7 +255,7 @@ formal_task = $(word 2,$(subst @, ,$(1)))
 formal-task-%:
 	@log=$(BUILD_DIR)/formal/$*.log; \
 	(cd $(JY_ROOT)/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 1 \
-	  --prefix $(BUILD_DIR)/formal/$(call formal_job,$*) $(call formal_job,$*).sby $(call formal_task,$*)) \
+	  --prefix $(BUILD_DIR)/formal/$* $(call formal_job,$*).sby $(call formal_task,$*)) \
 	  > $$log 2>&1; \
 	rc=$$?; \
 	seconds=$$(sed -n 's/^SBY .* summary: Elapsed clock time .*(\([0-9]*\))$$/\1/p' $$log | tail -n 1); \
