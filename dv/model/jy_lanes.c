@@ -8,6 +8,21 @@
 
 #define MAX_OWED 64
 
+/* Link encryption at the monitors (jy_lanes_ide.c), linked only by the tests that turn it on */
+#define LANES_WEAK __attribute__((weak))
+LANES_WEAK int lanes_ide_flit(int side, uint32_t *words, int flit256, int all_data, unsigned seq, int new_flit,
+                              int64_t first_cycle);
+LANES_WEAK void lanes_ide_other(int side);
+LANES_WEAK void lanes_ide_control(int side, const uint32_t *slot_words, int owed, int flit256, int64_t first_cycle);
+LANES_WEAK void lanes_ide_session(int side);
+LANES_WEAK void lanes_ide_kind(int side, int kind, int64_t messages);
+LANES_WEAK int64_t lanes_ide_get(const char *name);
+LANES_WEAK int lanes_ide_final(void);
+
+/* The flit being decoded was protected, and the cycle of its first lane word */
+static int ide_protected;
+static int64_t ide_first_cycle;
+
 /* A data message still owed chunks */
 typedef struct {
   uint64_t hdr;
@@ -70,11 +85,12 @@ static int monitors_active;
 /* Kinds of flit a planned fault can wait for */
 enum {
   FK_INIT, FK_PROTO, FK_ALLDATA, FK_LLCRD, FK_FRAME, FK_REQ, FK_ACK, FK_IDLE, FK_REPLAY, FK_FULL, FK_WRAP,
-  FK_WRAPACK, FK_CACHEREQ, FK_CACHERSP, FK_CACHEDATA, FK_MEMREQ, FK_MEMDATA, NUM_KINDS
+  FK_WRAPACK, FK_IDESTART, FK_IDEIDLE, FK_IDEMAC, FK_IDEFIRST, FK_CACHEREQ, FK_CACHERSP, FK_CACHEDATA, FK_MEMREQ,
+  FK_MEMDATA, NUM_KINDS
 };
 static const char *const kind_names[NUM_KINDS] = {
   "init", "proto", "alldata", "llcrd", "frame", "req", "ack", "idle", "replay", "full", "wrap", "wrapack",
-  "cachereq", "cachersp", "cachedata", "memreq", "memdata"};
+  "idestart", "ideidle", "idemac", "idefirst", "cachereq", "cachersp", "cachedata", "memreq", "memdata"};
 static void plan_flit(int side, unsigned kinds);
 
 /* 256-byte flit sessions, defined with the physical layer below */
@@ -301,7 +317,9 @@ static void take_chunk(int side, int is_be, int64_t last_cycle, int new_flit) {
   }
 }
 
-/* Control flits */
+/* Control flits; type 3 carries the link encryption flits */
+#define IDE_CONTROL_TYPE 3
+
 static void take_control(int side, const uint32_t *flit, int retry, unsigned *kinds) {
   side_t *self = &sides[side];
   unsigned type = flit_bits(flit, 4, 4);
@@ -362,7 +380,12 @@ static void take_control(int side, const uint32_t *flit, int retry, unsigned *ki
     req_mark[side] = -1;
     ack_mark[side] = -1;
     *kinds |= 1u << FK_INIT;
+    if (lanes_ide_session) lanes_ide_session(side);
+  } else if (type == IDE_CONTROL_TYPE && lanes_ide_control) {
+    lanes_ide_control(side, flit, self->owed_chunks, mode256[side], ide_first_cycle);
+    if (subtype <= 2) *kinds |= 1u << (FK_IDESTART + subtype);
   } else if (type == CT_LLCRD) {
+    if (lanes_ide_other) lanes_ide_other(side);
     if (mode256[side]) model_error("lanes: side %d sent an LLCRD in a 256-byte flit session", side);
     unsigned ack = flit_bits(flit, 16, 8);
     unsigned full_ack = (ack & 0xf7) | (flit_bits(flit, 1, 1) << 3);
@@ -398,7 +421,9 @@ static void take_protocol(int side, const uint32_t *flit, int64_t first_cycle, i
   int headers = 0;
   int per_class[NUM_CLASSES] = {0};
   if (!self->init_sent) model_error("lanes: side %d sent a protocol flit before INIT.Param", side);
-  if (flit_bits(flit, 36, 28)) model_error("lanes: side %d flit header has reserved bits set", side);
+  if (flit_bits(flit, 37, 27) || (flit_bits(flit, 36, 1) && !ide_protected)) {
+    model_error("lanes: side %d flit header has reserved bits set", side);
+  }
   if (new_flit) {
     self->acks += ak ? 8 : 0;
     if (ak) note_acks(side);
@@ -462,6 +487,8 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
   unsigned received = flit[16] & 0xffff;
   unsigned kinds = 0;
   int new_flit;
+  unsigned sequence;
+  uint32_t plain[FLIT_WORDS];
   monitors_active = 1;
   planned_flit = flit;
   self->flits++;
@@ -475,6 +502,7 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
     if (flit_bits(flit, 0, 1) != 1) model_error("lanes: side %d flit with the Retry CRC is no control flit", side);
     take_control(side, flit, 1, &kinds);
     self->control_flits++;
+    if (lanes_ide_kind) lanes_ide_kind(side, 2, self->messages);
     plan_flit(side, kinds);
     return;
   }
@@ -517,6 +545,7 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
 
   /* Replayed flits repeat messages that were counted once */
   new_flit = self->replay_left == 0;
+  sequence = new_flit ? (unsigned)(self->retryable % (self->wrap + 1)) : self->replay_seq;
   if (!new_flit) {
     self->replay_left--;
     self->replay_seq = (self->replay_seq + 1) % (self->wrap + 1);
@@ -527,6 +556,16 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
     sent_history[side].cycle[sent_history[side].next % SENT_HISTORY] = last_cycle;
     sent_history[side].count[sent_history[side].next % SENT_HISTORY] = self->retryable;
     sent_history[side].next++;
+  }
+
+  /* Decrypt a protected flit before decoding it */
+  ide_protected = 0;
+  ide_first_cycle = first_cycle;
+  if (lanes_ide_flit && (self->owed_chunks >= 4 || !flit_bits(flit, 0, 1))) {
+    memcpy(plain, flit, sizeof plain);
+    ide_protected = lanes_ide_flit(side, plain, 0, self->owed_chunks >= 4, sequence, new_flit, first_cycle);
+    if (ide_protected) flit = plain;
+    if (ide_protected & 2) kinds |= 1u << FK_IDEFIRST;
   }
 
   memset(self->completed_in_flit, 0, sizeof self->completed_in_flit);
@@ -553,6 +592,10 @@ void lanes_flit(int side, const uint32_t *flit, int64_t first_cycle, int64_t las
   for (int c = 0; c < NUM_CLASSES; c++) {
     if (self->completed_in_flit[c] >= 2) self->double_data_flits++;
   }
+  if (lanes_ide_kind && new_flit) {
+    lanes_ide_kind(side, ide_protected ? 0 : (kinds >> FK_IDEMAC) & 1 ? 1 : 3, self->messages);
+  }
+  ide_protected = 0;
   check_credits(side);
   plan_flit(side, kinds);
 }
@@ -1209,8 +1252,20 @@ int lanes_check_plan(void) {
     failed = 1;
   }
   if (used256 || burst_count || sweep_count) failed |= lanes_check256();
+  if (lanes_ide_final) failed |= lanes_ide_final();
   return failed;
 }
+
+/* Link encryption counts of the monitors, -1 where the test does not link them */
+#ifdef __cplusplus
+extern "C" {
+#endif
+int64_t jy_lane_ide_get(const char *name);
+#ifdef __cplusplus
+}
+#endif
+
+int64_t jy_lane_ide_get(const char *name) { return lanes_ide_get ? lanes_ide_get(name) : -1; }
 
 /* Logical lane that a transmit lane has carried since the last start of data, 31 for none, -1 out of data */
 int jy_lane_select(int side, int lane) {
@@ -1872,7 +1927,8 @@ static void take_protocol256(int side, const uint32_t *flit, int new_flit, unsig
   int headers = 0;
   int64_t last_cycle = current256.cycle[F256_WORDS - 1];
   if (!self->init_sent) model_error("lanes: side %d sent a protocol flit before INIT.Param", side);
-  if (flit_bits(header, 1, 1) || flit_bits(header, 4, 4) || flit_bits(header, 58, 6) || flit_bits(header, 114, 14)) {
+  if (flit_bits(header, 1, 1) || flit_bits(header, 5, 3) || (flit_bits(header, 4, 1) && !ide_protected)
+      || flit_bits(header, 58, 6) || flit_bits(header, 114, 14)) {
     model_error("lanes: side %d flit header has reserved bits set", side);
   }
 
@@ -2061,6 +2117,8 @@ static void lanes_flit256(int side, const uint32_t *flit, int64_t index) {
   int new_flit;
   int error_beat = -1;
   int64_t skew_max = -1;
+  unsigned sequence;
+  uint32_t plain[F256_WORDS];
 
   monitors_active = 1;
   current256.flit = flit;
@@ -2142,6 +2200,7 @@ static void lanes_flit256(int side, const uint32_t *flit, int64_t index) {
       if (lanes_delivered(!side) > self->acks) fec[side].retry_idles_owed++;
     }
     self->control_flits++;
+    if (lanes_ide_kind) lanes_ide_kind(side, 2, self->messages);
     finish256(side, kinds, -1);
     control_base = 0;
     return;
@@ -2200,6 +2259,7 @@ static void lanes_flit256(int side, const uint32_t *flit, int64_t index) {
 
   /* Replayed flits repeat messages that were counted once */
   new_flit = self->replay_left == 0;
+  sequence = new_flit ? (unsigned)(self->retryable % (self->wrap + 1)) : self->replay_seq;
   if (!new_flit) {
     self->replay_left--;
     self->replay_seq = (self->replay_seq + 1) % (self->wrap + 1);
@@ -2212,12 +2272,21 @@ static void lanes_flit256(int side, const uint32_t *flit, int64_t index) {
     sent_history[side].next++;
   }
 
+  /* Decrypt a protected flit before decoding it */
+  ide_protected = 0;
+  ide_first_cycle = current256.cycle[0];
+  if (lanes_ide_flit && !current256.kind_control) {
+    memcpy(plain, flit, sizeof plain);
+    ide_protected = lanes_ide_flit(side, plain, 1, 0, sequence, new_flit, current256.cycle[0]);
+    if (ide_protected & 2) kinds |= 1u << FK_IDEFIRST;
+  }
+
   if (current256.kind_control) {
     control_base = F256_TRAILER;
     if (new_flit) take_control(side, control, 0, &kinds);
     self->control_flits++;
   } else {
-    take_protocol256(side, flit, new_flit, &kinds);
+    take_protocol256(side, ide_protected ? plain : flit, new_flit, &kinds);
     cut_owed_check(side);
     self->protocol_flits++;
     if (new_flit) kinds |= 1u << FK_PROTO;
@@ -2227,6 +2296,10 @@ static void lanes_flit256(int side, const uint32_t *flit, int64_t index) {
     }
     if (new_flit && occupancy(side) >= (int64_t)self->wrap - 4) kinds |= 1u << FK_FULL;
   }
+  if (lanes_ide_kind && new_flit) {
+    lanes_ide_kind(side, ide_protected ? 0 : (kinds >> FK_IDEMAC) & 1 ? 1 : 3, self->messages);
+  }
+  ide_protected = 0;
   check_credits(side);
   if (new_flit) plan_sweeps256(side, kinds, &error_beat);
   finish256(side, kinds, error_beat);

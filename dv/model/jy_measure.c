@@ -41,6 +41,9 @@ static struct {
 void measure_beat_message(int side, uint64_t hdr, int64_t first_cycle, int64_t last_cycle, int beat);
 void measure_rx_late(unsigned tag, int cycles);
 
+/* Read data samples for the link encryption measures (jy_lanes_ide.c), where a test links them */
+__attribute__((weak)) void lanes_ide_read(int64_t r_cycle, int64_t first_cycle);
+
 /* A corrupted flit's replay reached the lanes this many cycles after the first copy */
 void measure_replay(int side, int64_t first_last, int first_lane, int64_t replay_last, int replay_lane) {
   char first_name[32], replay_name[32];
@@ -109,6 +112,7 @@ void measure_flit_message(int side, uint64_t hdr, int64_t first_cycle, int64_t l
       measure.tx_last_word_worst = last_cycle - measure.r_cycle[tag];
     }
     measure.tx_samples++;
+    if (lanes_ide_read) lanes_ide_read(measure.r_cycle[tag], first_cycle);
   } else if (side == 1 && msg_cls(hdr) == CI_MEM_REQ_RSP + 1 && msg_op(hdr) == OP_MEM_RD) {
     /* The flit's last word reaches the device on its own lane, and the deskew then holds that lane back to the
        latest one */

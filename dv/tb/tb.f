@@ -1,4 +1,5 @@
 -f ${JY_ROOT}/rtl/jy_c2c.f
++incdir+${JY_ROOT}/dv/tb
 ${JY_ROOT}/dv/tb/tb_random_pkg.sv
 ${JY_ROOT}/dv/tb/tb_model_pkg.sv
 ${JY_ROOT}/dv/tb/tb_lane_channel.sv

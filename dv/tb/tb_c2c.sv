@@ -214,6 +214,9 @@ module tb;
   tb_random lane_random = new($sformatf("%m.lanes"));
   tb_random flip_random = new($sformatf("%m.flips"));
 
+  // Link encryption of both ends
+`include "tb_ide.svh"
+
   // Far end
   logic                       far_link_down;
 `ifdef JY_FAR_RTL
@@ -1154,7 +1157,7 @@ module tb;
     jy_model_set("device_up", 0);
     // A device taken down by an error tells the model once the error is logged, and LL_Reset once it is written
     if (event_resets_device && event_name != "error_ll_reset" && event_name != "error_rst"
-        && event_name != "ll_reset" && event_name != "mode_ll_reset") begin
+        && event_name != "ll_reset" && event_name != "mode_ll_reset" && event_name != "ide_error") begin
       jy_model_event("device_down");
     end
     case (event_name)
@@ -1162,17 +1165,23 @@ module tb;
         rst_n <= 1'b0;
         repeat (4) @(posedge clk);
         rst_n <= 1'b1;
+        if (ide && ide_first_write) ide_first_key_write();
         apb_read(RegLlCapLo, data);
         if (data !== LlCapLow) $error("registers: LL_CAP low read in the first cycle after rst_ni is %h", data);
         if (flit256) apb_write(RegFlitMode, 32'h1);
+        ide_write_controls();
+        ide_first_key_check("rst_ni");
       end
       "por": begin
         #0.3 por_rst_n = 1'b0;
         repeat (4) @(posedge clk);
         por_rst_n <= 1'b1;
+        if (ide && ide_first_write) ide_first_key_write();
         apb_read(RegLlCapLo, data);
         if (data !== LlCapLow) $error("registers: LL_CAP low read in the first cycle after por_rst_ni is %h", data);
         if (flit256) apb_write(RegFlitMode, 32'h1);
+        ide_write_controls();
+        ide_first_key_check("por_rst_ni");
       end
       "far": begin
         far_rst_n <= 1'b0;
@@ -1189,6 +1198,21 @@ module tb;
       "ll_reset": begin
         apb_write(RegLlCtrlLo, 32'h1);
         jy_model_event("device_down");
+        if (ide && ide_first_write) begin
+          ide_wait_ll_reset_done();
+          ide_first_key_write();
+          ide_first_key_check("LL_Reset");
+        end
+      end
+      "ide_error": begin
+        ide_inject_fault();
+        repeat (300) @(posedge clk);
+        apb_write(RegLlCtrlLo, 32'h1);
+      end
+      "flip": begin
+        @(negedge clk);
+        if (event_beat_side == 0) to_far.flip_bit(flip_random.upto(Lanes - 1), flip_random.upto(LaneWidth - 1));
+        else to_dev.flip_bit(flip_random.upto(Lanes - 1), flip_random.upto(LaneWidth - 1));
       end
       // Both ends take the new enable, which the fresh link layers of the next link up apply
       "mode_ll_reset": begin
@@ -1247,6 +1271,7 @@ module tb;
       $error("cache: the link came up again after %s without a cache flush", event_name);
     end
     wait_device_up();
+    if (event_resets_device || event_name == "far") ide_bring_up();
     if (check_lanes) check_lane_registers({"after ", event_name});
   endtask
 
@@ -1299,7 +1324,8 @@ module tb;
     if (!$value$plusargs("expect_err=%h", expect_err)) expect_err = '0;
     if (!$value$plusargs("proto_allowed=%h", proto_allowed)) proto_allowed = '0;
     event_resets_device = event_name == "rst" || event_name == "por" || event_name == "ll_reset"
-        || event_name == "error_ll_reset" || event_name == "error_rst" || event_name == "mode_ll_reset";
+        || event_name == "error_ll_reset" || event_name == "error_rst" || event_name == "mode_ll_reset"
+        || event_name == "ide_error";
     if (event_name != "") jy_model_set("link_events", 1);
     if ($value$plusargs("dead_lanes=%h", value)) begin
       for (int lane = 0; lane < PhyLanes; lane++) begin
@@ -1400,6 +1426,7 @@ module tb;
     void'($value$plusargs("event_req_delay=%d", event_req_delay));
     void'($value$plusargs("event_init=%d", event_init));
     void'($value$plusargs("expect_error_beat=%d", expect_error_beat));
+    ide_configure();
   endtask
 
   // Test sequence
@@ -1429,6 +1456,8 @@ module tb;
 
     $display("tb: checking register reset values");
     check_reset_registers();
+    if (ide) ide_check_reset_values("after reset");
+    ide_write_controls();
 
     // Disable receive lanes while training is still in HELLO, before the lanes are judged
     if (lane_disable != '0) begin
@@ -1462,6 +1491,7 @@ module tb;
 
     // Run until the model has seen every transaction complete
     wait_device_up();
+    ide_bring_up();
     if (check_lanes) check_lane_registers("at bring-up");
     while (jy_model_done() == 0) begin
       if (event_name != "" && !event_fired && cycle >= link_up_cycle + event_at) begin
@@ -1476,6 +1506,7 @@ module tb;
         else to_far.flip_bit(flip_random.upto(Lanes - 1), flip_random.upto(LaneWidth - 1));
         flips_done++;
       end
+      ide_run_switches();
       if (far_link_down === 1'b0) check_device_credits();
       repeat (100) @(posedge clk);
       if (cycle - last_progress >= 10_000) begin
@@ -1489,6 +1520,7 @@ module tb;
       $error("tb: traffic ended before the %s planned %0d cycles after link up", event_name, event_at);
     end
     if (check_lanes) check_lane_registers("after traffic");
+    ide_final_checks();
 
     // Errors and events logged at the device
     expect_register(RegErrStatus, expect_err, expect_err_mask, "ERR_STATUS");

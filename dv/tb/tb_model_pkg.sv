@@ -139,4 +139,12 @@ package tb_model_pkg;
   import "DPI-C" function longint jy_hend_get(input string name);
   import "DPI-C" function void jy_hlink_plan(input string text);
 
+  // Link encryption of the C host end, and what the flit monitors saw of it
+  import "DPI-C" function int jy_hlink_ide_enable(input int device_role);
+  import "DPI-C" function int jy_hlink_ide_key(input int bank, input int slot, input bit [255:0] key);
+  import "DPI-C" function int jy_hlink_ide_start(input int slot);
+  import "DPI-C" function void jy_hlink_ide_set(input string name, input longint value);
+  import "DPI-C" function longint jy_hlink_ide_get(input string name);
+  import "DPI-C" function longint jy_lane_ide_get(input string name);
+
 endpackage
