@@ -635,6 +635,7 @@ module jy_ide_rx
     assign in_use = {1'b0, record_index_t'(record_index_t'(r) - compare_q)} < record_count_q;
     `JY_ASSERT(one_pending_a,
                (in_use && !has_mac_q[r]) |-> (pending_q && (last_record == record_index_t'(r))))
+    `JY_ASSERT(free_record_empty_a, !in_use |-> (!has_mac_q[r] && !has_hash_q[r]))
   end
 
   // The hash queue never overflows, and each result meets the record it was started for
