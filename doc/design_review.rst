@@ -414,7 +414,8 @@ Link encryption and integrity
 -----------------------------
 
 The plan of link encryption and integrity was reviewed in the same way before
-its RTL was written. The feature is not built yet, so no test below has run.
+its RTL was written. Rows ER6 to ER8 were found while it was built. The test
+results are from ``make test`` on the tree with the feature integrated.
 
 .. list-table::
    :header-rows: 1
@@ -441,7 +442,10 @@ its RTL was written. The feature is not built yet, so no test below has run.
        ``c2c256_ide_retrain_owed``, ``c2c_ide_replay_owed``,
        ``c2c256_ide_replay_owed``
      - Passed in ``make model`` (ide model, which fails with the owed
-       condition removed). Tests planned, not run: the feature is not built
+       condition removed). ``c2c256_ide_retrain_owed`` and
+       ``c2c256_ide_replay_owed`` pass. ``c2c_ide_retrain_owed`` and
+       ``c2c_ide_replay_owed`` fail with wrong read data at the device (known
+       issues, not yet traced)
    * - ER2
      - 528-bit mode: the next epoch reaches the IDE.MAC bound with two chunks
        owed. Protocol flits are held, but only a protocol flit can carry those
@@ -457,8 +461,9 @@ its RTL was written. The feature is not built yet, so no test below has run.
      - Link encryption model in rumur; ``c2c_ide_bound_owed``,
        ``c2c256_ide_bound_owed``, ``c2c_ide_bound_close``
      - Passed in ``make model`` (ide model, which deadlocks with the flits
-       held and breaks the bound without the owed term). Tests planned, not
-       run: the feature is not built
+       held and breaks the bound without the owed term), and in
+       ``make test``: c2c_ide_bound_owed, c2c256_ide_bound_owed,
+       c2c_ide_bound_close, c2c_ide_close_pending
    * - ER3
      - After every burst the idle-close IDE.MAC is sent ahead of protocol
        flits, and a message accepted while it is built waits a whole flit, up
@@ -470,7 +475,10 @@ its RTL was written. The feature is not built yet, so no test below has run.
        256-byte mode it replaces a Retry.Idle at the last beat of a flit with
        nothing to carry.
      - ``c2c_ide_idle_latency``, ``c2c256_ide_idle_latency``
-     - Planned, not run: the feature is not built
+     - Failed: c2c_ide_idle_latency and c2c256_ide_idle_latency place no
+       read at the offsets around an IDE.MAC, and their plain transmit
+       latency is 6 cycles (528-bit) and 9 cycles (256-byte) against 5, so
+       the target with encryption on is missed (known issues)
    * - ER4
      - An attacker flips ciphertext bits in a write's data and fixes the CRC,
        so the write reaches AXI4. Then it corrupts the next flit or every copy
@@ -481,7 +489,9 @@ its RTL was written. The feature is not built yet, so no test below has run.
        while an epoch with released messages is unverified, and software
        treats it as a tag mismatch.
      - ``c2c_ide_attack_down``, ``c2c256_ide_attack_down``
-     - Planned, not run: the feature is not built
+     - c2c_ide_attack_mac passes (UE_IDE_MAC at the IDE.MAC). The
+       attack-down tests and c2c256_ide_attack_mac fail in the testbench's
+       lane monitor before UNVERIFIED is checked (known issues)
    * - ER5
      - Firmware reloads the same key value after a forced LL_Reset, or
        alternates two stored keys. The slot freshness check passes, the index
@@ -494,7 +504,10 @@ its RTL was written. The feature is not built yet, so no test below has run.
        catches a slot that was not written again. Every counter block carries
        the constant ``0xA5`` in byte 0.
      - ``ide_counter_nonzero``, ``ide_key_stale_start``
-     - Planned, not run: the feature is not built
+     - ide_counter_nonzero passes, and the proof of jy_ide_stream shows no
+       counter block twice and none zero. ide_key_stale_start fails at the
+       top level (known issue), while the unit tests of jy_ide_tx and
+       jy_ide_key refuse such a start
    * - ER6
      - 256-byte mode, found while the C host end was written: an end sends a
        flit of returns alone, which opened an epoch. The idle-close timer
@@ -508,4 +521,26 @@ its RTL was written. The feature is not built yet, so no test below has run.
        by its clear format codes.
      - ``ide_model_s1`` (idle link in the 256-byte mode goes silent),
        ``c2c256_ide_idle_close``
-     - Specified, not run at the top level
+     - ide_model_s1 and ide_model_s2 pass (an idle link falls silent in both
+       modes). c2c256_ide_idle_close fails because its traffic closes epochs
+       by length (known issue)
+   * - ER7
+     - Found while the link layer was built: between IDE.Start and its last
+       IDE.Idle no LLCRD and no flit of returns alone may go, and each
+       IDE.Idle needs four free replay entries. If both ends start with
+       nearly full replay buffers, each waits for acknowledgments that the
+       other holds until its own gap ends.
+     - high (hang)
+     - None yet. The specification would have to let acknowledgments through
+       the gap without breaking the receiver's count of IDE.Idle flits.
+     - ide_model_s1 runs one end out of room during a switch
+     - Open, listed as weakness ide_gap_room
+   * - ER8
+     - Found in the receive control's tests: a replay of one-flit epochs
+       closes an epoch every two cycles in the 528-bit mode, faster than the
+       keystream unit forms tag masks, so the eight compare records fill.
+     - medium
+     - The receiver refuses the ninth unchecked epoch as UE_IDE_BOUND, so no
+       tag goes unchecked. A deeper mask store would keep up.
+     - ide_rx_close_burst
+     - Fails (known issue): the eleventh close of a burst of 128 is refused

@@ -22,16 +22,13 @@ once, across any number of replays and retrains.
 Status
 ------
 
-The feature is not built yet. Its registers are in :ref:`ide-registers`, and
-the register block implements them. This chapter, the rumur model of its epoch,
-IDE.MAC and key-switch rules (``model/ide.m``, run by ``make model``) and the
-list of planned tests exist. The AES-256 pipeline and the GHASH accumulator
-(``jy_aes`` and ``jy_ghash``, :ref:`ide-crypto`) are written and pass their
-unit tests, but ``jy_c2c`` does not instantiate them yet. The key unit, the
-transmit and receive control (``jy_ide_key``, ``jy_ide_tx`` and
-``jy_ide_rx``), the changes to the link layer, packer and CSR units, and the C
-host end's encryption are not written, and none of the planned top-level tests
-runs yet.
+The feature is built into both flit modes and both roles of the link stack.
+The key unit, the keystream units, the transmit and receive control
+(:ref:`ide-units`), the changes to the link layer, packer, FEC receive hold and
+registers, and the C host end's encryption are in the tree, and the top-level
+suite reruns with encryption on. Not every target with encryption on is met
+yet, and some of the tests below fail. ``dv/tests/known_issues.txt`` lists each
+failing test with its reason, and the README gives the measured figures.
 
 Standards used
 --------------
@@ -104,6 +101,8 @@ Returns alone are kept out of the epochs because both ends send them on their
 own. A flit of returns that opened an epoch would be closed by the idle-close
 timer and followed by an IDE.MAC, whose acknowledgment the far end would send
 in another flit of returns, so an idle link would never fall silent.
+
+.. _ide-keystream:
 
 Keystream
 ---------
@@ -272,6 +271,13 @@ As with the reserve, the packer applies the rule as two thresholds on ``n``.
      - ``n ≤ 4`` (up to 10 chunks owed take 3 more flits)
      - ``n ≤ 6`` (the next flit takes every owed chunk)
 
+These are the thresholds on ``n`` when the flit is built. The packer reads
+the bound through registered flags, which reach the flit built three cycles
+after they are formed, so up to two more protected flits (528-bit mode) or one
+(256-byte mode) can go in between. The transmit control therefore forms the
+flags with thresholds lower by that lag: ``n ≤ 5`` and ``n ≤ 2`` in the
+528-bit mode, ``n ≤ 6`` and ``n ≤ 5`` in the 256-byte mode.
+
 Once ``n`` reaches the bound, nothing is owed and the packer places nothing,
 so the IDE.MAC takes the next flit. ``EPOCH_LEN`` is at least ``B``, so an
 epoch never reaches its length while the IDE.MAC before it is pending with
@@ -318,6 +324,10 @@ IDE.MAC arrives. It compares the tag when both are known.
      - With a tag pending, compare with it. Otherwise, with flits in the open
        epoch, close it and compare. Otherwise ``UE_IDE_NO_EPOCH``. A
        mismatch is ``UE_IDE_MAC``.
+
+The receiver keeps up to eight closed epochs whose tag compare is still to
+come (eight compare records). An epoch that closes while all eight are taken
+is ``UE_IDE_BOUND``, so no tag goes unchecked.
 
 Messages are released before their epoch's tag is checked, because latency
 comes first. A tag mismatch takes the link down, and messages of the failing
@@ -374,7 +384,10 @@ steps:
 #. IDE.Start names the slot. The keystream index and the epoch number return
    to zero under the new key.
 #. ``G`` IDE.Idle flits follow: 32 in the 528-bit mode and 8 in the 256-byte
-   mode. Only Retry flits and replayed flits may come between them.
+   mode. Only Retry flits and replayed flits may come between them, so an
+   LLCRD, or in the 256-byte mode a flit of returns alone, waits for the end
+   of the gap. An IDE.Idle that lacks free replay entries also waits, and
+   Retry.Idle flits fill its place.
 #. The packer is released. The first protected flit carries the epoch-start
    bit.
 
@@ -545,13 +558,19 @@ Resets, retrain and repair
      - Off
      - All reset except REQUIRED, EPOCH_LEN, IDLE_CLOSE and UNVERIFIED
    * - LL_Reset, far end fresh, uncorrectable event
-     - Cleared
+     - Cleared (see below)
      - Off, UNVERIFIED set as above
      - Kept
    * - Retrain, repair, degrade, PHY reinitialization
      - Kept
      - Kept
      - Kept
+
+The keys and fresh bits are cleared when the link layer enters ERROR or DOWN
+and when LL_Reset is written while it is down. A far end that announces a
+fresh link layer while this end is already down clears them only through that
+entry to DOWN, because the announcement comes at every bring-up and would
+otherwise clear keys that software loaded for the new session.
 
 The encryption state is everything that the two ends keep in step: the key in
 use, the keystream index, the epoch number, the open epoch's hash and count,
@@ -653,10 +672,11 @@ Verification
 
 The C host end implements encryption and the tag from this chapter, using the
 system's crypto library for the AES block function as an implementation
-independent of the RTL. None of the tests below exists yet, and none is in
-``dv/tests/tests.txt``. They are planned for when the RTL is written.
+independent of the RTL. Every test below is in ``dv/tests/tests.txt``.
+:ref:`verification` describes how they run, and ``dv/tests/known_issues.txt``
+names those that fail.
 
-.. list-table:: Planned tests from the model's counterexamples
+.. list-table:: Tests from the model's counterexamples
    :header-rows: 1
    :widths: 30 70
 
@@ -695,7 +715,7 @@ independent of the RTL. None of the tests below exists yet, and none is in
        START_REFUSED, and a far end that sends IDE.Start for a stale receive
        slot raises ``UE_IDE_STALE_KEY`` (ER5).
 
-.. list-table:: Further planned tests
+.. list-table:: Further tests
    :header-rows: 1
    :widths: 30 70
 
@@ -730,7 +750,8 @@ independent of the RTL. None of the tests below exists yet, and none is in
        ``c2c_ide_first_write_ll_reset``
      - A key write in the first cycle after each reset ends.
 
-The top-level suite also reruns with encryption on in both modes: mix, both
-latencies, replay at the largest skew, read bandwidth, retrain, repair,
-degrade, a lane dying mid-replay, each reset in mid-traffic, LL_Reset, both
-build options and the five corner cases of the requirements.
+The top-level suite also reruns with encryption on in both modes (the
+``c2c_ide_*`` and ``c2c256_ide_*`` tests): mix, both latencies, replay at the
+largest skew, read bandwidth, retrain, repair, degrade, a lane dying
+mid-replay, each reset in mid-traffic, LL_Reset, both build options and the
+five corner cases of the requirements.

@@ -101,12 +101,24 @@ Units
      - :ref:`errors-and-resets`
    * - ``jy_aes``
      - AES-256 pipeline of one round per stage, four blocks a cycle, for link
-       encryption (not yet instantiated)
+       encryption
      - :ref:`ide-crypto`
    * - ``jy_ghash``
      - GHASH of four blocks a cycle and the truncated tag, for link
-       encryption (not yet instantiated)
+       encryption
      - :ref:`ide-crypto`
+   * - ``jy_ide_key``
+     - Key slots of both directions, key schedule, hash key and its powers
+     - :ref:`ide-units`
+   * - ``jy_ide_stream``
+     - Keystream and tag masks of one direction ahead of the flits
+     - :ref:`ide-units`
+   * - ``jy_ide_tx``
+     - Transmit epochs, IDE.MAC bound, start and switch sequence, transmit tag
+     - :ref:`ide-units`
+   * - ``jy_ide_rx``
+     - Receive epochs, tag compare, the IDE errors
+     - :ref:`ide-units`
 
 Clocking
 --------
@@ -193,6 +205,7 @@ Contents
    ide
    link_layer
    ide_crypto
+   ide_units
    phy
    trackers
    errors_resets
