@@ -58,7 +58,12 @@ slots, and each one's format is given by a 3-bit code in the flit header.
    * - 35:16
      - ``crd[4:0]``
      - Credits returned for class index ``c`` at bits ``16+4c+3:16+4c``.
-   * - 63:36
+   * - 36
+     - ``es``
+     - Epoch-start bit of link encryption (:ref:`ide`). While the receiver
+       has no key in use it is a reserved bit, and a flit with it set is
+       malformed.
+   * - 63:37
      - reserved
      - Zero, checked by the receiver.
 
@@ -281,11 +286,11 @@ Slot 0 of a control flit holds the control header and payload, and slots 1 to
    * - 3:2
      - Zero.
    * - 7:4
-     - Control type: 0 LLCRD, 1 Retry, 2 INIT. Others are an unknown control
-       type.
+     - Control type: 0 LLCRD, 1 Retry, 2 INIT, 3 IDE. Others are an unknown
+       control type.
    * - 11:8
      - Subtype. Retry: 0 Idle, 1 Req, 2 Ack, 3 Frame. INIT: 1 Param. LLCRD:
-       0 Acknowledge.
+       0 Acknowledge. IDE: 0 Start, 1 Idle, 2 MAC.
    * - 15:12
      - Zero.
    * - 111:16
@@ -311,6 +316,12 @@ Slot 0 of a control flit holds the control header and payload, and slots 1 to
      - 23:16 Wr_Ptr, 31:24 Echo_Eseq, 39:32 Num_Free_Buf, 44:40 Num_Retry.
    * - Retry.Idle, Retry.Frame
      - None.
+   * - IDE.Start
+     - 16 the receive key slot. Bits 111:17 zero.
+   * - IDE.Idle
+     - None.
+   * - IDE.MAC
+     - 111:16 the tag, tag byte ``t`` in bits ``8t+23:8t+16``.
 
 The CRC is 16 bits with polynomial ``0x8BB7``, initial value ``0xFFFF``, no
 reflection and no final XOR, computed over the payload from bit 511 down to

@@ -76,7 +76,11 @@ trailer.
      - ``sz``
      - Every data header of this flit carries 64 bytes when 1, or 32 bytes
        when 0.
-   * - 7:4
+   * - 4
+     - ``es``
+     - Epoch-start bit (:ref:`ide`), reserved while the receiver has no key
+       in use.
+   * - 7:5
      - reserved
      - Zero.
    * - 15:8
@@ -238,12 +242,18 @@ protocol flit decides its kind at its last beat:
    * - At least one message or chunk
      - Protocol flit, retryable. Its trailer carries every acknowledgment
        owed and every pending credit return.
+   * - No message or chunk, while encryption is on and an IDE.MAC is
+       pending with its tag formed
+     - IDE.MAC, retryable, with slots 0 to 13 zero and the control slot in
+       unit 14, when no chunks are owed and the replay buffer has the room
+       of an LLCRD with credits only. The returns stay pending.
    * - No message or chunk, and acknowledgments or credit returns that are
        due (the Ack Force Threshold or the flush timer of the 528-bit mode)
      - Protocol flit, retryable, when the replay buffer has room for an
        LLCRD (2 free entries for an acknowledgment, 4 for credits only, as in
-       the 528-bit mode, counting the flit in progress). Otherwise a
-       Retry.Idle, with the acknowledgments and credits left pending.
+       the 528-bit mode, counting the flit in progress) and the encryption
+       allows it (``returns_ok_o`` of ``jy_ide_tx``, and no hold). Otherwise
+       a Retry.Idle, with the acknowledgments and credits left pending.
    * - Nothing
      - Retry.Idle.
 
@@ -261,6 +271,14 @@ entries (the empty one and the flit in progress), a message without a data
 header 4, and a message with a data header 5, because a flit can leave at most
 10 chunks owed and the next flit carries them all. The test for a flit of
 returns alone is made at its last beat against the same count.
+
+IDE.Start and IDE.Idle are chosen at beat 0 like INIT.Param, after a flit
+that the packer begins, a Retry flit and a replayed flit. The packer begins no
+flit while one of them is due and no chunks are owed. While encryption is on,
+each beat of a flit that the packer began has the keystream of its beat XORed
+into its occupied slots, and the trailer of a protocol flit sets bit 4
+(``es``) when ``epoch_start_o`` is high. A flit that ends as a Retry.Idle or
+an IDE.MAC has no occupied slot, so none of its beats was masked.
 
 Packing
 ~~~~~~~
@@ -537,6 +555,19 @@ The first release also presents the slots of the whole flit on
 leave. They are valid in that cycle only, because a beat of the flit two places
 behind may be written over a beat that has already left.
 
+While a key is in use, the first release of a protocol flit is also where the
+flit is decrypted. ``jy_fec_rx`` XORs the keystream of the next protected flit
+(``ks_i``) into every slot whose format code is not ``SF_EMPTY``, on
+``out_slots_o`` and on the beat it releases, and it gives the slots as
+received on ``out_cipher_o`` for the tag. The receive encryption unit takes
+that keystream when it accepts the flit and shows the next flit's keystream
+from the following cycle. ``jy_fec_rx`` therefore writes beats 1 to 3 back
+into the hold as plaintext in the same cycle, and they leave without a second
+XOR. The slots to decrypt come from the clear trailer and are kept per hold
+place, formed as beat 3 arrives and again when the flit is corrected, so the
+XOR adds no cycle and only one gate level after the hold select. A control
+flit, a Retry flit and any flit while no key is in use leave unchanged.
+
 A flit waits for the one ahead of it. At one beat per cycle a corrected flit
 starts 2 cycles late, and every flit behind it starts 2 cycles late as well,
 until a flit that takes one release cycle (a control flit or a bad flit), or a
@@ -598,6 +629,13 @@ reported by ``bad_o`` alone, with no FEC event.
    * - ``data_i[511:0]``
      - in
      - The beat as received.
+   * - ``ks_en_i``
+     - in
+     - A key is in use and its keystream is ready.
+   * - ``ks_i[2047:0]``
+     - in
+     - Keystream of the next protected flit, slot ``k`` in bits
+       ``128k+127:128k``. Bits 2047:1792 are not used.
    * - ``out_valid_o``
      - out
      - A beat of a good flit is released.
@@ -617,6 +655,9 @@ reported by ``bad_o`` alone, with no FEC event.
      - out
      - Slots 0 to 13 of the flit released, corrected, valid in the flit's
        first release only.
+   * - ``out_cipher_o[1791:0]``
+     - out
+     - Slots 0 to 13 of the flit at its first release, as received.
    * - ``out_retry_o``
      - out
      - The CRC matched with the Retry mark.
@@ -1078,11 +1119,13 @@ table gives the checks of this mode and what ERR_INFO holds.
    * - An INIT.Param after the first one, whatever its fields
      - ``UE_SECOND_INIT``
      - Unit 14 bits 31:0
-   * - A control type other than LLCRD, INIT and Retry, an LLCRD subtype
-       other than 0 or an INIT subtype other than 1
+   * - A control type other than LLCRD, INIT, Retry and IDE, an LLCRD
+       subtype other than 0, an INIT subtype other than 1 or an IDE subtype
+       above 2
      - ``UE_UNKNOWN_CTL``
      - Unit 14 bits 31:0
-   * - A reserved trailer bit set (bits 1, 7:4, 63:58 and 127:114)
+   * - A reserved trailer bit set (bits 1, 7:5, 63:58 and 127:114, and
+       bit 4 while no key is in use)
      - ``UE_MALFORMED``
      - Unit 14 bits 31:0
    * - A format code of 4 to 7 in any of the 14 slots, or a slot that breaks

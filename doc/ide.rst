@@ -566,11 +566,16 @@ Resets, retrain and repair
      - Kept
      - Kept
 
-The keys and fresh bits are cleared when the link layer enters ERROR or DOWN
-and when LL_Reset is written while it is down. A far end that announces a
-fresh link layer while this end is already down clears them only through that
-entry to DOWN, because the announcement comes at every bring-up and would
-otherwise clear keys that software loaded for the new session.
+The transmit and receive control are held clear for the whole of a link layer
+clear. The keys and fresh bits are cleared once, in the first cycle of each
+clear that ends a session: when the link layer enters ERROR or DOWN and when
+LL_Reset is written while it is down. A far end that announces a fresh link
+layer while this end is already down clears them only through that entry to
+DOWN, because the announcement comes at every bring-up and would otherwise
+clear keys that software loaded for the new session. You can therefore load
+keys while the link layer is down after a reset or a clear, and they are kept
+for the session that follows. IDE_LOG.UNVERIFIED is set from the first cycle
+of the same clear.
 
 The encryption state is everything that the two ends keep in step: the key in
 use, the keystream index, the epoch number, the open epoch's hash and count,
@@ -631,6 +636,86 @@ At full read rate an epoch of 32 flits costs its IDE.MAC and at most one partly
 filled flit at the bound, so the 528-bit mode's 0.776 lines per cycle of
 :ref:`flits-and-messages` becomes about 0.776 × 32 / 34 = 0.730, above the
 0.684 of the target. This is arithmetic, not a measurement.
+
+Receive decode
+--------------
+
+``jy_llctl_rx`` decrypts each flit and offers it to ``jy_ide_rx``. In the
+528-bit mode it XORs the keystream of the next protected flit into the slots
+that the flit carries encrypted, beside the CRC check, so the slot checks, the
+message checks and ``jy_unpack`` see the plaintext while the CRC is computed
+over the flit as received. Slot 0 of a protocol flit is decrypted above its
+header only, and an all-data flit in all four slots. In the 256-byte mode
+``jy_fec_rx`` decrypts at the first release (:ref:`flit256`). Nothing is
+decrypted while no key is in use or while the keystream is not ready, and the
+flit then stays as received.
+
+Every retryable flit in sequence that passes its CRC is offered once, in the
+cycle that the decode accepts it (the 528-bit flit's own cycle, or the first
+release of a 256-byte flit). A flit that ``discard_i`` marks as a duplicate is
+not offered.
+
+.. list-table:: Offer to the receive encryption unit, ports of jy_llctl
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Description
+   * - ``ide_rx_active_i``
+     - in
+     - A key is in use. It also frees the epoch-start bit.
+   * - ``ide_rx_ks_ready_i``
+     - in
+     - The keystream of the next protected flit is ready.
+   * - ``ide_rx_ks_i[3:0]``
+     - in
+     - That keystream in the 528-bit mode, slot ``i`` in entry ``i``.
+   * - ``ide_acc_valid_o``
+     - out
+     - A flit is offered.
+   * - ``ide_acc_protocol_o``, ``ide_acc_all_data_o``, ``ide_acc_ide_o``
+     - out
+     - Its kind: a protocol flit, a 528-bit all-data flit, or an IDE flit of
+       a known subtype. None is set for LLCRD, INIT.Param and a refused
+       control flit.
+   * - ``ide_acc_ide_sub_o``
+     - out
+     - The subtype of the control slot.
+   * - ``ide_acc_es_o``
+     - out
+     - The epoch-start bit of a protocol flit.
+   * - ``ide_acc_units_o[14:0]``
+     - out
+     - The flit as received. In the 528-bit mode entries 0 to 3 are the slots
+       and the rest zero. In the 256-byte mode entries 0 to 13 are the slots
+       and entry 14 is unit 14.
+   * - ``ide_acc_malformed_i``, ``ide_acc_error_i``
+     - in
+     - The verdict of ``jy_ide_rx`` on the offered flit, in the same cycle.
+   * - ``ide_acc_refused_o``
+     - out
+     - The flit is refused, by a check of the link layer or by the verdict.
+
+The slot and message checks see the flit after decryption, so with a key in
+use ERR_INFO of ``UE_MSG_FIELD`` holds the refused message as decrypted. The
+flit header and control slots are never encrypted. The verdict joins the
+checks of the decode in the same cycle, so a refused flit passes nothing to
+``jy_unpack``, returns no credit or acknowledgment and is logged one cycle
+after it is offered, as every refusal is. The refusal order is the one of
+:ref:`values-from-far-end`. Encryption off changes no format, cycle or outcome
+of either mode.
+
+The tests ``llctl_ide_rx`` and ``llctl256_ide_rx`` (``tb_llctl_ide_rx``) drive
+``jy_llctl_rx`` with ``jy_fec_rx`` in front and play the part of
+``jy_ide_rx``. They check the decode and the fixed fields of every IDE flit,
+unknown subtypes, IDE flits where chunks are owed, the epoch-start bit with
+and without a key, refusals on each verdict and their order against
+``UE_MSG_FIELD``, and random protected flits. The testbench encrypts these
+with a new keystream for every flit, and each must be decrypted to its
+plaintext and offered as received. Duplicates are discarded without taking a
+keystream, and in the 256-byte mode one flit in four has a byte corrupted for
+the FEC to correct.
 
 Rules from the model check
 --------------------------

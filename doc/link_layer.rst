@@ -55,7 +55,9 @@ replay buffer beside the flit register. The sources are taken in this order:
    pending, so such a flit is never refused.
 #. A Retry flit (Frame, Req or Ack) from ``jy_llr``.
 #. A replayed flit from ``jy_llr``, sent with the CRC it was stored with.
-#. INIT.Param or LLCRD.
+#. INIT.Param.
+#. IDE.MAC, then IDE.Start or IDE.Idle.
+#. LLCRD.
 #. Retry.Idle.
 
 The packer is held off (``pack_go`` low) while a Retry flit or a replay is
@@ -68,6 +70,31 @@ Protocol, all-data, LLCRD and INIT.Param flits are retryable and are written to
 the replay buffer in the cycle they are loaded. Retry flits are never stored.
 While the PHY is down, or the link layer is down or in error, the link layer
 offers no flit and the PHY sends its own filler.
+
+The IDE control flits come from ``jy_ide_tx`` as requests (``mac_req_o``,
+``start_flit_req_o``, ``idle_flit_req_o``). ``jy_llctl_build`` sends one only
+in the ACTIVE state, when no chunks are owed and the replay buffer has the 4
+free entries of an LLCRD with credits only. They are written to the replay
+buffer like INIT.Param and carry the plain CRC. No LLCRD is sent from the
+cycle after IDE.Start until the last IDE.Idle has gone, because the far end
+accepts nothing but IDE.Idle there. While an IDE.Start or IDE.Idle is due the
+packer is not started, so that the control flit gets the next slot.
+
+While encryption is on, every flit that the packer built is protected. In the
+build cycle the keystream at the head of ``jy_ide_tx`` is XORed into each slot
+whose format is not ``SF_EMPTY`` (in slot 0 only bits 127:64) and into all
+four slots of an all-data flit. The CRC is the CRC of the plaintext XOR the
+CRC terms of the masked slots, which the keystream unit forms a cycle ahead,
+so the CRC path gains a single XOR. An all-data flit also masks the header
+half of slot 0, and its CRC term is formed in the build cycle from the
+keystream register, beside the CRC tree. Header bit 36 (``es``) is set when
+``epoch_start_o`` is high. The packer is started only while the keystream of
+its flit is ready.
+
+Every flit built from the packer, and every IDE control flit, is reported to
+``jy_ide_tx`` in its build cycle (``sent_*``), together with the payload as
+sent. A replayed flit is never reported, masked again or hashed, because it
+comes from the replay buffer as stored.
 
 Receive path
 ------------
@@ -260,6 +287,51 @@ current cycle.
        partial flit counting whole
    * - All-data flit, or protocol flit that only finishes owed chunks
      - None beyond the above, because the earlier header reserved them
+
+IDE.MAC bound and encryption hold
+---------------------------------
+
+The packer applies the hold and the IDE.MAC bound of :ref:`ide` together with
+the replay reserve. ``jy_pack_hold`` ANDs ``pack_hold_o`` and
+``pack_msg_ok_o`` of ``jy_ide_tx`` into the header threshold and
+``pack_data_ok_o`` into the data-header threshold, and the result is
+registered into the ready flags of the class queues, as the reserve is. The
+flags come from registers, so they add one gate ahead of the ready registers
+and none to the slot assignment.
+
+A flag that ``jy_ide_tx`` registers in cycle ``t`` reaches the slot assignment
+in cycle ``t + 2``, and that flit is built in cycle ``t + 3``. By then up to
+two protected flits that the flag did not count have been sent in the 528-bit
+mode, and one in the 256-byte mode (the flit before, for a message placed in
+beat 0 or 1). The flags must therefore leave that many flits of margin below
+the thresholds of :ref:`ide`.
+
+.. list-table:: Bound flags as formed from the count of flits sent
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Flag
+     - 528-bit mode
+     - 256-byte mode
+   * - ``pack_msg_ok_o``
+     - ``n ≤ 5``
+     - ``n ≤ 6``
+   * - ``pack_data_ok_o``
+     - ``n ≤ 2``
+     - ``n ≤ 5``
+
+Here ``n`` counts every protected flit sent up to and including the cycle in
+which the flag is registered. At full rate the packer builds a flit in every
+cycle, so these thresholds give the bound of :ref:`ide` with no slack.
+
+The hold reaches the slot assignment a cycle late in the same way, so a flit
+that the packer began before the hold can still gain a message. While the
+hold is up, ``jy_llctl_build`` reports no chunks owed (``owed_zero_i`` of
+``jy_ide_tx``) only once the packer has seen the hold, no packer flit is in
+its build cycle and no 256-byte flit in progress holds a message or chunk.
+``jy_ide_tx`` closes the epoch for a start only after that, so no protected
+flit follows the close. Without the hold the same output is the plain
+chunks-owed flag that the idle-close timer counts on.
 
 Retry handshake
 ---------------
@@ -481,7 +553,7 @@ logged with its cause, passes nothing on and changes no counter.
        Dropped for a class that the build leaves out.
    * - Flit header reserved bits, empty slots and halves, byte-enable chunk
        upper half
-     - Zero
+     - Zero. The epoch-start bit may be 1 while a key is in use.
      - Refused, ``UE_MALFORMED``
    * - Message ``cls``
      - 1 to 5, or 0 in an empty half
@@ -517,14 +589,14 @@ logged with its cause, passes nothing on and changes no counter.
      - As :ref:`control-flits` gives
      - Refused, ``UE_MALFORMED``. A Retry flit with a wrong one is a CRC error.
    * - Control type
-     - LLCRD, INIT, Retry
+     - LLCRD, INIT, Retry, IDE
      - Refused, ``UE_UNKNOWN_CTL``. The Retry type with the plain CRC is
        ``UE_MALFORMED``.
    * - Control subtype
-     - LLCRD 0, INIT 1, Retry 0 to 3
+     - LLCRD 0, INIT 1, Retry 0 to 3, IDE 0 to 2
      - Refused, ``UE_UNKNOWN_CTL``. A Retry flit with another subtype is a CRC
        error.
-   * - LLCRD or INIT.Param where chunks are owed
+   * - LLCRD, INIT.Param or an IDE flit where chunks are owed
      - None
      - Refused, ``UE_MALFORMED``
    * - LLCRD Acknowledge bit 3
@@ -593,6 +665,12 @@ For ``UE_MSG_FIELD``, ERR_INFO holds bits 31:0 of the refused message as
 received, the first in message order when several are refused. The flit is
 refused whole, so none of its messages reaches a receive queue, a tracker,
 AXI4 or the cache ports, and the link goes down.
+
+The checks of link encryption come after those of the table. A flit that the
+receive encryption unit finds malformed is logged as ``UE_MALFORMED``, in the
+place of that cause, and any other link encryption error as ``UE_IDE`` after
+``UE_ACK_RANGE``, with the link encryption cause in ERR_INFO bits 3:0
+(:ref:`ide`).
 
 In a build without the cache classes, a cache-class message is only dropped
 and sets ``cache_class_absent``, whatever its fields hold. A build for the
@@ -795,6 +873,33 @@ besides the checks of ``tb_llctl``.
      - End a's direction is held until end a's replay buffer is full. End b
        then sends, so end a owes acknowledgments and credits. End a must
        return them from the reserve and then send Retry.Idle with them owed.
+
+The link encryption tests run the same testbenches with a stand-in for the
+transmit control of end a, and the packer testbench with the encryption
+flags.
+
+.. list-table:: Link encryption tests of the link layer
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``llctl_ide_tx``, ``llctl256_ide_tx``
+     - The stand-in starts encryption, closes epochs by length, by the idle
+       timer and for a key switch, and forms tags. The testbench checks every
+       protected flit against the packer's plaintext under its own keystream
+       and the formats in the clear header, the CRC of the flit as sent, the
+       epoch-start bit, the IDE control slots, the gap of IDE.Idle flits
+       after each IDE.Start and that no protected flit follows a close for a
+       start. It decrypts each flit on the wire so that end b checks every
+       message.
+   * - ``llctl_ide_tx_corrupt``
+     - As ``llctl_ide_tx`` with a corrupted flit now and then, so that
+       protected flits are replayed as stored.
+   * - ``pack_ide_s1``, ``pack256_ide_s1``
+     - The packer tests with the hold and both bound flags turning at random.
+       The testbench places no message against the flags it saw a cycle
+       before, as it does for the replay reserve.
 
 In ``llctl_corrupt_proto`` the replayed copy reaches the receiver 103 cycles
 after the corrupted flit, with 88 cycles of wire in the loop and no PHY

@@ -852,3 +852,19 @@ reaches the key unit one cycle after its access phase, with all 32 bits and a
 mark of whether all four byte strobes were set. The key unit refuses a write
 with fewer than four strobes, and a write into a slot in use, and sets
 IDE_STATUS.WRITE_REFUSED (:ref:`ide`).
+
+The register testbench ``tb_csr`` checks these registers in the tests ``csr``
+and ``csr_nocache``, and alone in ``csr_ide`` (``+ide_only``). It reads the
+reset value of every field after each reset. It checks that TX_START reads 0
+and reaches the transmitter as a one-cycle request with the TX_SLOT of the
+same write, writes IDE_EPOCH under byte strobes and shows every IDE_STATUS
+field from the units. It sets and clears WRITE_REFUSED, START_REFUSED and
+UNVERIFIED with their interrupt, lets a refused write win over its clear in
+the same cycle, and counts and saturates CNT_IDE_TAGS. Every key word is
+written with all four strobes and with fewer, and each is passed on once with
+its bank, slot, word and data while the word reads 0. Offsets beside the key
+slots and an unaligned key offset are refused. The warm reset keeps REQUIRED,
+EPOCH_LEN, IDLE_CLOSE and UNVERIFIED and clears the rest, UNVERIFIED is not
+set by an event while the registers are in reset, and a key write and a start
+in the first cycle after the warm reset are passed on. The power-on reset
+clears every field.

@@ -2400,6 +2400,477 @@ failing PHY:
 * ``jy_credit``: the saturation of a return counter, which only a far end
   that sends without credits reaches.
 
+Link encryption of the host end
+-------------------------------
+
+The C host end can encrypt and authenticate its link as the end in the host
+role of :ref:`ide`. It encrypts and hashes every protocol and all-data flit
+that it builds with direction byte 1, sends IDE.MAC, IDE.Start and IDE.Idle at
+their places in the source order of both flit modes, and keeps the packer
+within the IDE.MAC bound and the start sequence. A 256-byte flit of returns
+alone (all 14 slots empty) goes in clear, takes no keystream index, belongs to
+no epoch and still goes while REQUIRED is set before the first IDE.Start. On
+receive the host end decrypts and hashes every protected flit that it accepts
+from the device (direction byte 0), checks the receiver epoch rules and
+compares each tag. It takes a 256-byte flit of returns alone in clear, and a
+flit whose slots are all empty raises no ``UE_IDE_CLEAR``. A broken rule is an
+uncorrectable event of the host end, which fails the test, and the host end
+logs the IDE cause and ERR_INFO as the device would.
+
+Three places where :ref:`ide` leaves the choice open are settled in the model
+as follows:
+
+* Between IDE.Start and the last IDE.Idle in the 528-bit mode, an LLCRD waits
+  even when the replay buffer has room for an LLCRD (2 entries) but not for an
+  IDE.Idle (4 entries). The source order alone would send it, and the far end
+  would refuse it in the gap as ``UE_MALFORMED``.
+* In the 256-byte mode, while IDE.Start or IDE.Idle is due and the replay
+  buffer has fewer than 4 free entries, beat 0 goes to Retry.Idle rather than
+  to a packer flit, which could end as a flit of returns alone in the gap.
+* The receiver refuses a 256-byte flit of returns alone that has the
+  epoch-start bit set while a key is in use, as ``UE_MALFORMED``, because such
+  a flit opens no epoch.
+
+The construction is in ``dv/model/jy_ide.c``. It takes the AES-256 block
+function and the key schedule from the system's crypto library and computes
+GHASH, the counter blocks, the length block and the tag itself. Its
+transmitter and receiver are state machines of their own, which the link
+layer of ``dv/model/jy_hlink.c`` drives and which a test can also drive
+directly. Encryption is off until a test calls ``hlink_ide_enable``. A test
+that uses it must add ``c:dv/model/jy_ide.c l:crypto`` to its line in
+``dv/tests/tests.txt``. Without them ``hlink_ide_enable`` fails the test,
+and every other test runs exactly as before.
+
+Every reset and link layer clear of the host end clears its keys, as it does
+at the device, so you load keys once the link layer is active. The settings
+below stay across resets.
+
+.. list-table:: Functions of ``jy_hend.h``
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Function
+     - Effect
+   * - ``hlink_ide_enable(device_role)``
+     - Turns encryption on at the selected link layer, with no keys. A
+       second instance in a loopback passes 1 to send as the device role.
+   * - ``hlink_ide_key_load(bank, slot, key)``
+     - Writes all eight words of a key, bank 0 for a transmit slot and 1 for
+       a receive slot, key byte 0 first as FIPS-197 writes it. Returns 0
+       where IDE_STATUS.WRITE_REFUSED would be set.
+   * - ``hlink_ide_key_write(bank, slot, word, value, strobes)``
+     - Writes one key word as the register does, so you can also test a
+       write with fewer than four byte strobes.
+   * - ``hlink_ide_start(slot)``
+     - Asks for a start or switch on a transmit slot. Returns 0 where
+       IDE_STATUS.START_REFUSED would be set.
+   * - ``hlink_ide_set(name, value)``
+     - Sets ``epoch_len``, ``idle_close`` and ``required`` as IDE_CTRL and
+       IDE_EPOCH do, clears the status bits with ``clear_status`` (1 write
+       refused, 2 start refused, 4 unverified), and arms the hooks below.
+   * - ``hlink_ide_get(name)``
+     - Status and counts, also reached as ``hlink_get("ide.NAME")`` and
+       ``jy_hend_get("ide.NAME")``.
+
+The testbench reaches the same functions over DPI as ``jy_hlink_ide_enable``,
+``jy_hlink_ide_key`` (a 256-bit key with key byte 0 in its top bits),
+``jy_hlink_ide_start``, ``jy_hlink_ide_set`` and ``jy_hlink_ide_get``.
+
+The second host end of ``fec_model`` (``dv/unit/fec_model/hend_far.c``) builds
+the link layer again under other names, and the encryption entry points are
+renamed there with the others. ``dv/model/jy_ide.c`` also gives
+``ide_returns_alone(flit256, all_data, words)``, which tells a 256-byte flit
+of returns alone by its format codes, and ``ide_tx_fixed_due(tx, owed_zero)``,
+which tells whether IDE.Start or IDE.Idle is the next IDE flit without
+changing the transmitter.
+
+.. list-table:: Status names of ``hlink_ide_get``
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Name
+     - Value
+   * - ``tx_active``, ``tx_slot``, ``tx_starting``, ``tx_fresh``,
+       ``rx_active``, ``rx_slot``, ``rx_fresh``, ``write_refused``,
+       ``start_refused``, ``unverified``
+     - The fields of IDE_STATUS and IDE_LOG at the host end (a slot of -1
+       before the first start)
+   * - ``tx_in_gap``
+     - The transmitter has sent IDE.Start and not yet its last IDE.Idle
+   * - ``tags``
+     - Tags that matched, as CNT_IDE_TAGS counts them
+   * - ``tags_checked``, ``mismatches``
+     - Tags compared, and those that differed
+   * - ``cause``, ``info``
+     - IDE cause and ERR_INFO of the first IDE event since the last reset
+   * - ``tx_flits``, ``rx_flits``, ``tx_index``, ``rx_index``
+     - Protected flits sent and accepted in all, and the keystream flit
+       count of the key in use
+   * - ``tx_epoch``, ``rx_epoch``, ``tx_open``, ``rx_open``,
+       ``tx_pending``, ``rx_pending``
+     - Number of the open epoch, its flits, and a tag pending
+   * - ``macs``, ``starts``, ``idles``, ``rx_starts``
+     - IDE.MAC, IDE.Start and IDE.Idle flits sent, and starts accepted
+   * - ``rx_returns``
+     - 256-byte flits of returns alone accepted in clear
+   * - ``tx_closes_length``, ``tx_closes_idle``, ``tx_closes_start``
+     - Epochs that the transmitter closed by length, by the idle-close timer
+       and for a start
+   * - ``tx_longest``, ``rx_longest``, ``tx_most_ahead``,
+       ``rx_most_ahead``
+     - Longest epoch, and most protected flits ahead of an IDE.MAC
+   * - ``attacks``, ``attack_epoch``, ``attack_flit``
+     - Flits that the wire attacker changed, and the epoch and keystream
+       flit count of the last one
+   * - ``attack_class``, ``attack_tag``, ``attack_chunk``
+     - Class index (2 Cache Data, 4 Mem Data), tag and chunk of the line
+       (0 to 3) of the message whose chunk the attacker last changed
+
+Test hooks
+~~~~~~~~~~
+
+Each hook is off until a test sets it, and stays armed until it has acted.
+
+.. list-table:: Hooks of ``hlink_ide_set``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Hook
+     - Effect at the host end's transmitter
+   * - ``attack`` = N
+     - A wire attacker flips bit 0 of the first data chunk of the Nth
+       protected flit that carries one, and corrects the CRC (and the check
+       bytes of a 256-byte flit). The replay buffer keeps the flit as built,
+       so a replay carries it unchanged. The host agent and the device model
+       are told, as described below.
+   * - ``bad_tag`` = 1
+     - The next IDE.MAC carries its tag with bit 0 flipped.
+   * - ``empty_mac`` = 1
+     - One IDE.MAC goes where no tag is pending and the open epoch is empty.
+   * - ``mac_ahead`` = N
+     - The next IDE.MAC waits until N protected flits are ahead of it, and
+       the packer's bound becomes N. With 9 the device must raise
+       ``UE_IDE_BOUND``.
+   * - ``hold_mac`` = 1
+     - Every IDE.MAC waits until the hook is set to 0.
+   * - ``hold_acks`` = 1
+     - The host end returns no acknowledgment until the hook is set to 0, so
+       the device's replay buffer fills and its IDE.MAC waits for room.
+   * - ``gap`` = N
+     - The next IDE.Start is followed by N IDE.Idle flits in place of 32 or
+       8. With 31 the device must raise ``UE_MALFORMED``.
+   * - ``stale_start`` = 1
+     - The next start may use a transmit slot that is not fresh, with the
+       key it still holds, so the device sees IDE.Start on a stale receive
+       slot.
+
+The device releases messages before their epoch's tag is checked, so the
+attacked message reaches AXI or the cache port with the flipped bit. When the
+attacker flips a bit, the link layer calls ``host_attacked(index, msg, chunk,
+bit)`` of the host agent with the message that owns the chunk, the chunk of
+the line and the bit within it. The host agent flips that bit in the write's
+line image, which becomes its image of accelerator memory when the write
+completes, and calls ``device_flip_expected(index, key, chunk, bit)`` of the
+device model. That function flips the bit in the expected AXI W data of the
+memory write with tag ``key``, or in the expected read completion data of the
+host line ``key`` for H2D data. A byte that the write's strobes leave out
+stays as it was in the host agent's image, and the device model's W compare
+ignores it under WSTRB. A test without the host agent (such as
+``tb_ide_model``) can define ``host_attacked`` itself, and one that defines
+none links without it.
+
+``hlink_plan`` also takes the kinds ``idestart``, ``ideidle`` and ``idemac``
+(for example ``idestart.1.crc``). Like every other CRC fault of the host end,
+it is handed to the flit monitors on the lanes, which carry it out once they
+know these kinds. A protocol flit in clear to a device with REQUIRED set needs
+no hook, because the host end sends in clear until it is started.
+
+Model test
+~~~~~~~~~~
+
+``tb_ide_model`` (``dv/unit/ide_model``, tests ``ide_model_s1`` and
+``ide_model_s2``) calls the model over DPI and prints its results. Its
+expected values are typed in from the documents it cites, or come from the
+crypto library.
+
+.. list-table:: Checks of ``ide_model_s1`` and ``ide_model_s2``
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Check
+     - What is compared
+   * - Known answers
+     - AES-256 of FIPS-197 Appendix C.3. ``H``, ``E_K(Y0)``, the ciphertext,
+       ``X1``, GHASH and the tag of "The Galois/Counter Mode of Operation
+       (GCM)", Appendix B, test case 14. The counter block example of
+       :ref:`ide` and two length blocks.
+   * - GHASH against the library
+     - The model's GHASH with the length block and the mask, against the
+       library's AES-256-GCM tag, in 40 random cases.
+   * - Construction
+     - The keystream bytes of the third protected flit, slot by slot, and
+       the tag of an epoch of three flits from the transmitter, against the
+       tables of :ref:`ide` written out again in the test with the library's
+       block function and a GHASH taken from the library's AES-256-GCM.
+   * - Package
+     - ``counter_block``, ``length_block``, ``mac_payload``,
+       ``payload_mac``, ``swap_bytes``, ``dir_of_role`` and the constants of
+       ``jy_ide_pkg`` against the model and the chapter.
+   * - Receive rules
+     - Every IDE cause with its ERR_INFO, the gap, the epoch-start rules, the
+       bound, the longest epoch, UNVERIFIED at a link layer clear and not at
+       a reset, the idle-close timer at exactly IDLE_CLOSE cycles, and the
+       refused writes and starts, one case at a time in both modes. A flit
+       whose slots are all empty passes in clear with REQUIRED set, and in
+       the 256-byte mode a flit of returns alone passes in clear with REQUIRED
+       set and with 8 flits ahead of an IDE.MAC without counting, and is
+       ``UE_MALFORMED`` in the gap or with the epoch-start bit.
+   * - Transmitter into receiver
+     - 40,000 cycles per mode of random protocol and all-data flits, flits of
+       returns alone in the 256-byte mode, quiet spells, key switches at
+       random EPOCH_LEN and IDLE_CLOSE, a link layer clear and, in the
+       528-bit mode, an epoch of 257 flits. Every flit must decrypt to the
+       flit built, every tag must match, each way of closing an epoch must
+       occur, and a flit of returns alone must arrive unchanged and leave the
+       keystream index and the epochs of both ends as they were.
+   * - Two link layers
+     - Two host-end link layers, one in each role, through a 40-cycle wire
+       for 60,000 cycles per mode, both directions encrypted with REQUIRED
+       set from the start: random messages of every class, CRC errors and
+       their replays, retrains, key switches, acknowledgments held until the
+       replay buffer fills, and a switch whose IDE.Start, fifth IDE.Idle,
+       IDE.MAC and first protected flit after the gap are corrupted. Before
+       the starts no message may arrive, but credits must (by LLCRD, or by a
+       flit of returns alone). Every message must arrive once, in order and
+       with its data, and every tag must match. Once traffic stops and every
+       tag has been checked, the link must send no protected flit, IDE.MAC,
+       flit of returns alone or LLCRD in 5,000 cycles after 1,000 cycles to
+       settle.
+   * - Hooks
+     - Each hook against the far receiver in both modes: ``bad_tag`` and
+       ``attack`` raise ``UE_IDE_MAC``, ``empty_mac`` ``UE_IDE_NO_EPOCH``,
+       ``mac_ahead`` 9 ``UE_IDE_BOUND``, one IDE.Idle too few
+       ``UE_MALFORMED``, ``stale_start`` ``UE_IDE_STALE_KEY``, a flit in
+       clear ``UE_IDE_CLEAR``, and the attacker with the link taken down
+       before the IDE.MAC sets UNVERIFIED. The attacker must name the message
+       it changed, and the far end must deliver that message with the
+       flipped bit before the tag fails.
+   * - Gap without room
+     - The far end holds its acknowledgments while end 0 switches keys, so
+       the IDE.Idle flits of end 0 run out of replay room while it owes
+       acknowledgments. For 1,000 cycles no LLCRD or flit of returns alone
+       may leave end 0, and the switch must finish with no error once the
+       acknowledgments are let go.
+
+The figures below come from ``make test``.
+
+.. list-table:: Model test results
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Measurement
+     - ``ide_model_s1``
+     - ``ide_model_s2``
+   * - Tags matched, transmitter into receiver (528-bit, 256-byte)
+     - 548, 1,218
+     - 790, 1,152
+   * - Flits of returns alone, transmitter into receiver (256-byte)
+     - 165
+     - 185
+   * - Tags matched, two link layers (528-bit, 256-byte)
+     - 2,819, 647
+     - 2,470, 535
+   * - Flits replayed, two link layers (528-bit, 256-byte)
+     - 8,507, 1,113
+     - 8,684, 1,307
+   * - Flits of returns alone accepted in clear, two link layers (256-byte)
+     - 595
+     - 611
+   * - Protected flits, IDE.MAC, flits of returns alone and LLCRD sent in
+       5,000 idle cycles, two link layers (both modes)
+     - 0
+     - 0
+   * - Acknowledgments that end 1 waits for while the gap of end 0 stalls,
+       before and after 1,000 cycles (528-bit, 256-byte)
+     - 63 to 253, 17 to 61
+     - 63 to 253, 17 to 61
+
+An idle link with encryption on falls silent in both modes. At most one
+acknowledgment stays owed at each end, because the flush timer of the link
+layer waits for more than one.
+
+The host end forms a tag at once and prepares a key as its last word is
+written, where the device takes up to 1,024 cycles. When one accepted
+protected flit breaks a link layer rule and an IDE rule, the host end logs
+the IDE rule first, except ``UE_IDE_CLEAR``, which it logs after the link
+layer checks.
+
+Link encryption tests
+---------------------
+
+The top-level testbench runs link encryption on both ends of the link when you
+give it ``+ide``. Without ``+ide`` it writes no encryption register, the C
+host end keeps encryption off, and every other test runs as before. The tests
+with ``+ide`` link ``dv/model/jy_ide.c`` and ``dv/model/jy_lanes_ide.c`` and
+the crypto library (``c:dv/model/jy_ide.c c:dv/model/jy_lanes_ide.c
+l:crypto`` in ``dv/tests/tests.txt``). The builds with the host-role RTL as
+far end (``tb_far_rtl.f``) do not take ``+ide``, because the testbench has no
+register interface to that instance's key slots.
+
+Bring-up and checks
+~~~~~~~~~~~~~~~~~~~
+
+Once both link layers are active, the testbench starts both directions as the
+software rules of :ref:`ide` describe. For the device's transmit direction it
+loads a new key into a receive slot of the host end, writes the same key into
+the device's transmit slot over APB, waits until IDE_STATUS shows the slot
+fresh, and writes IDE_CTRL with TX_SLOT and TX_START. For the host end's
+transmit direction it loads the device's receive slot first, waits for its
+fresh bit, and then loads and starts the host end. Every key is drawn from a
+random stream of its own (``tb.ide``), so no key is used twice. A key switch
+loads the other slot only once the transmitter shows no start in progress and
+the receiver shows the slot of the last start in use. The same bring-up runs
+again after every event that clears the link layer (``rst``, ``por``,
+``far``, ``ll_reset`` and the error events). Traffic runs from link up, so
+the first messages go in clear unless a test sets REQUIRED.
+
+After the traffic, the testbench waits until both monitors see every epoch
+closed and its IDE.MAC sent, and then checks the following:
+
+* CNT_IDE_TAGS, counted from the last bring-up, is above zero and equals the
+  tags that the monitor matched on the host end's IDE.MAC flits.
+* The tags that the host end matched equal those that the monitor matched on
+  the device's IDE.MAC flits, and every IDE.MAC matched.
+* The host end logged no encryption error and no tag mismatch.
+* IDE_STATUS shows both directions in use on the slots last started, no start
+  in progress, no fresh slot and no refused write or start.
+* IDE_LOG.UNVERIFIED is clear after a test without an event and after
+  ``rst``, ``por``, retrains and lane events, and is as the test states
+  otherwise.
+
+At reset the testbench also reads the reset values of IDE_CTRL, IDE_EPOCH
+(0x00400020), IDE_STATUS, IDE_LOG and CNT_IDE_TAGS.
+
+Flit monitors
+~~~~~~~~~~~~~
+
+The flit monitors decrypt what they decode. Each one follows the IDE.Start
+flits of its transmitter and takes the key of the slot that the IDE.Start
+names from the testbench, which tells them every key it loads. It keeps the
+key and the protected flit index of every sequence number, so a replayed flit
+is decrypted with the key and index of its first copy. Each monitor also runs
+the receive rules of :ref:`ide` from ``jy_ide.c`` on the flits as sent: the
+gap, the epoch-start bit, the bound, the longest epoch and the tag of every
+IDE.MAC. A rule that the device breaks on its lanes fails the test. A rule
+that the host end breaks fails it too, unless a test hook of the host end
+breaks it on purpose, and the first such rule gives the cause and ERR_INFO
+that the device must log.
+
+The monitors also know the flit kinds ``idestart``, ``ideidle``, ``idemac``
+and ``idefirst`` (the first protected flit after the gap of an IDE.Start) for
+``+faults``, and the host end's ``+host_faults`` reach them through its
+``crc`` action.
+
+Plusargs of link encryption
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Plusarg
+     - Effect
+   * - ``+ide``
+     - Link encryption on both ends, started after every link up
+   * - ``+ide_epoch_len=N``, ``+ide_idle_close=N``
+     - IDE_EPOCH of the device and the same settings at the host end
+       (``+ide_far_epoch_len``, ``+ide_far_idle_close`` set the host end
+       alone)
+   * - ``+ide_required``, ``+ide_far_required``
+     - REQUIRED at both ends, or at the host end only. The monitors then fail
+       any protocol flit sent in clear
+   * - ``+ide_switches=PLAN``
+     - Key switches after link up, for example ``d2000,h3000,b5000``: the
+       device, the host end or both, that many cycles after link up
+   * - ``+ide_switch_owed``
+     - Hold each switch of the device until it owes chunks after its last
+       flit and an IDE.MAC of it is pending
+   * - ``+ide_hold_period=P``, ``+ide_hold_length=L``
+     - The host end returns no acknowledgment for L cycles of every P, so the
+       device's replay buffer fills and its IDE.MAC waits for room
+   * - ``+event=ide_error``, ``+ide_fault=NAME``, ``+ide_attack=N``
+     - At the event, a fault that the device must log as an uncorrectable
+       error, then 300 cycles and LL_Reset. ``bad_tag``, ``empty_mac``,
+       ``bound`` (9 flits ahead of an IDE.MAC), ``gap`` (31 IDE.Idle flits),
+       ``stale_start``, ``load_early``, ``clear`` (a session in clear with
+       REQUIRED at the device), ``attack_mac`` and ``attack_down`` (the wire
+       attacker on the Nth protected flit with a data chunk, then the
+       IDE.MAC, or a malformed flit before it)
+   * - ``+ide_readback``
+     - Write every key word of the four slots and read each one back as zero
+   * - ``+ide_first_write``
+     - With ``rst``, ``por`` or ``ll_reset``, write a transmit key from the
+       first cycle after the reset ends, or from the first access after
+       LL_Reset reads 0, and see the slot fresh 1,100 cycles later
+   * - ``+ide_expect_unverified=V``, ``+ide_expect_write_refused``
+     - IDE_LOG.UNVERIFIED and IDE_STATUS.WRITE_REFUSED at the end
+   * - ``+ide_window``, ``+ide_measure_mac``, ``+ide_measure_switch``
+     - The measures given below
+
+Cover points of link encryption
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Plusarg
+     - The test fails unless
+   * - ``+ide_expect_owed_stop=N``
+     - the device's lanes left data for a retrain with at least N chunks owed
+   * - ``+ide_expect_owed_replay=N``
+     - the device began a replay with at least N chunks owed after its last
+       new flit
+   * - ``+ide_expect_ahead=N``
+     - at least N protected flits of the device went ahead of one of its
+       IDE.MAC flits (the rules allow 8 at most)
+   * - ``+ide_expect_es_data``
+     - an epoch of the device closed by length on a flit with a data header
+   * - ``+ide_expect_idle_pending``
+     - an IDE.MAC of the device was pending while the next epoch sat idle
+       past IDLE_CLOSE
+   * - ``+ide_expect_closes_idle=N``
+     - N epochs of the device closed at an IDE.MAC and none by length
+   * - ``+ide_expect_longest=N``
+     - an epoch of the host end held N flits
+   * - ``+ide_switch_owed``
+     - a start was requested with chunks owed and an IDE.MAC pending
+
+Measures with link encryption
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Measure
+     - How it is taken
+   * - Idle latency, receive latency, replay, read bandwidth
+     - As without encryption (``+measure``), on the decrypted messages. The
+       bandwidth comes from the read data that reaches the host, so IDE.MAC
+       flits count against it.
+   * - Messages around an IDE.MAC (``+ide_measure_mac``)
+     - Every read whose AXI R beat falls from 8 cycles before to 2 cycles
+       after the first lane word of an IDE.MAC of the device must reach the
+       lanes within 5 cycles, and every one of the 11 offsets must occur.
+   * - Full-rate stream (``+ide_window``)
+     - Between the 10th and the 90th percentile of the device's messages,
+       every flit of the device must be a protected flit or an IDE.MAC.
+   * - Key switch (``+ide_measure_switch``)
+     - Every read whose R beat falls between a switch request of the device
+       and the end of its IDE.Idle gap reaches the lanes within 5 cycles of
+       the later of the two.
+
 Continuous integration
 ----------------------
 

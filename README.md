@@ -9,8 +9,9 @@ layer notes, with slot formats, opcodes and training of its own, and the design
 claims no CXL compatibility.
 
 Version 1.0 was released with every feature below except the 256-byte flit
-mode, which has been added since. Every feature listed below is built and
-tested, and the results table gives what was measured on the current tree.
+mode and link encryption, which have been added since. Every feature listed
+below is built and tested. Link encryption, the newest, does not yet meet all
+of its targets, and some of its tests fail (see Known issues).
 
 ```text
                 +----------------------------------------------------------------------------+
@@ -19,6 +20,7 @@ AXI4 manager <->| jy_memtrk   <-->  | jy_pack   -> +----------+ -> jy_fec_tx -> 
                 |                   | jy_credit    | jy_llctl |                            | |
 cache port   <->| jy_cachetrk <-->  | jy_unpack <- | jy_llr   | <- jy_fec_rx <- jy_lphy_rx | |<-- lanes in
                 |                   |              +----------+                 jy_train   | |<-> sideband
+                |                   |  jy_ide_tx, jy_ide_rx (keystream, tags), jy_ide_key  | |
                 |                   +------------------------------------------------------+ |
 APB4, irq_o  <->| jy_csr                                                                     |
 resets       -->| jy_rst_ctrl                                                                |
@@ -49,6 +51,11 @@ resets       -->| jy_rst_ctrl                                                   
 - every received message field with unassigned values checked, with a
   specified outcome for each, and the opcode of every memory write checked
   against the flit's byte-enable bit
+- link encryption and integrity in both flit modes: AES-256 in counter mode
+  over the slots of protocol and all-data flits, a 96-bit GHASH tag over each
+  epoch of flits in an IDE.MAC control flit, two write-only key slots each
+  way, key switches in traffic, and required encryption
+  ([doc/ide.rst](doc/ide.rst)); not every target is met yet
 - APB4 registers, error logs and a level interrupt
 - one 400 MHz clock for the whole block
 - build options to leave out the cache channels (`CACHE_EN=0`) or the spare
@@ -121,6 +128,14 @@ tests, which run the device against the C host end of the testbench over a
 | 256-byte flits: read bandwidth, 64-byte lines, 200 ns memory | at least 17.5 GB/s | 19.2 GB/s (0.750 lines per cycle) at the host's default credits | `make test` (c2c256_bw_read) |
 | 256-byte flits: one-lane bursts of up to 25 bits | every one corrected with no retry, at x16 and x8 | every bit offset of a lane at both widths, no Retry.Req | `make test` (c2c256_fec_bursts_x16, c2c256_fec_bursts_x8) |
 | 256-byte flits: patterns the FEC cannot correct | every one caught by the CRC and retried | every one, in both directions | `make test` (c2c256_fec_double, c2c256_fec_trailer_double, c2c256_replay_skew) |
+| Link encryption: idle transmit latency | at most 5 cycles in both modes | 528-bit mode 6 cycles without skew (missed) and 5 with 6 cycles of skew; 256-byte mode 4 cycles with and without skew | `make test` (c2c_ide_latency, c2c_ide_latency_skew, c2c256_ide_latency, c2c256_ide_latency_skew) |
+| Link encryption: a message at every cycle of an idle close | at most 5 cycles | not measured: the tests place no read near an IDE.MAC | `make test` (c2c_ide_idle_latency, c2c256_ide_idle_latency) |
+| Link encryption: last lane word to the messages | 6 cycles plus the deskew (528-bit), 6 and 9 plus the deskew (256-byte) | 5 cycles, 11 with 6 cycles of skew; 6 and 9, 12 and 15 with 6 cycles of skew | `make test` (c2c_ide_latency, c2c_ide_latency_skew, c2c256_ide_latency, c2c256_ide_latency_skew) |
+| Link encryption: replay after one corrupted flit, 6 cycles of skew | each mode's bound | 119 cycles over all gearbox phases (bound 134); 148 cycles (bound 168) | `make test` (c2c_ide_replay_sweep, c2c256_ide_replay_skew) |
+| Link encryption: read bandwidth, IDE.MAC flits counted | at least 17.5 GB/s | 17.8 GB/s (0.697 lines per cycle); 18.2 GB/s (0.712) in the 256-byte mode | `make test` (c2c_ide_bw_read, c2c256_ide_bw_read) |
+| Link encryption: full-rate stream never waits for its keystream | no flit but protected flits and IDE.MAC | 256-byte mode met (1,634 protected flits, 51 IDE.MAC); 528-bit mode missed (367 Retry flits beside 6,124 protected flits and 192 IDE.MAC) | `make test` (c2c256_ide_bw_read, c2c_ide_bw_read) |
+| Link encryption: key switch in traffic | no message lost or delayed beyond the IDE.Idle gap | 7 switches in each mode, reads at most 0 (528-bit) and 2 (256-byte) cycles past the end of the gap | `make test` (c2c_ide_switch_latency, c2c256_ide_switch_latency) |
+| Link encryption tests | every test passes | 55 of 75 top-level tests pass; the unit tests of the key, keystream, transmit and receive units pass except ide_rx_close_burst and ide_tx_s14 | `make test` |
 | Line and branch coverage | at least 90 % | 99.3 % of lines, 98.9 % of branches, all 24 cover points reached; every FEC and crypto file at 100 % | `make coverage` |
 | Formal proofs | every proof passes | all pass, among them the proof that each codeword's decoder corrects every single-byte error | `make formal` |
 | One-line RTL faults | every fault caught, at most two waived | 46 rows: 43 killed, 2 proved equivalent, 1 waived | `make mutants` |
@@ -142,14 +157,17 @@ full size only.
 ## Known issues
 
 [dv/tests/known_issues.txt](dv/tests/known_issues.txt) lists, one line and a
-reason each, every failing test, missed target and feature not yet built, and
-every weakness that is known. The one feature not yet built is link
-encryption and integrity. Its specification ([doc/ide.rst](doc/ide.rst)), its
-rumur model and its AES-256 and GHASH units
-([doc/ide_crypto.rst](doc/ide_crypto.rst)) are in the tree, and the two units
-pass their own tests, but the block does not contain them yet, and none of its
-figures is measured. The thinnest synthesis groups (+168.4 and +170.0 ps, in
-the packer's beat assignment) are among the weaknesses.
+reason each, every failing test, missed target and feature not yet complete,
+and every weakness that is known. Link encryption is built into the block, and
+55 of its 75 top-level tests pass, but 20 of them and two of its unit tests
+fail. Among them are wrong read data after a retrain or a replay with chunks
+owed in the 528-bit mode with encryption on (c2c_ide_retrain_owed,
+c2c_ide_replay_owed), an idle transmit latency of 6 cycles in the 528-bit mode
+with encryption on, Retry flits inside the full-rate encrypted stream, and
+several tests whose traffic does not reach their case yet. A hang is possible
+when both ends switch keys with nearly full replay buffers (weakness
+ide_gap_room). `make synth` and `make pnr` were not run with link encryption
+in the block, so their figures below are for the design before it.
 
 ## Tool flow
 
