@@ -129,7 +129,7 @@ tests, which run the device against the C host end of the testbench over a
 | 256-byte flits: one-lane bursts of up to 25 bits | every one corrected with no retry, at x16 and x8 | every bit offset of a lane at both widths, no Retry.Req | `make test` (c2c256_fec_bursts_x16, c2c256_fec_bursts_x8) |
 | 256-byte flits: patterns the FEC cannot correct | every one caught by the CRC and retried | every one, in both directions | `make test` (c2c256_fec_double, c2c256_fec_trailer_double, c2c256_replay_skew) |
 | Link encryption: idle transmit latency | at most 5 cycles in both modes | 528-bit mode 6 cycles without skew (missed) and 5 with 6 cycles of skew; 256-byte mode 4 cycles with and without skew | `make test` (c2c_ide_latency, c2c_ide_latency_skew, c2c256_ide_latency, c2c256_ide_latency_skew) |
-| Link encryption: a message at every cycle of an idle close | at most 5 cycles | not measured: the tests place no read near an IDE.MAC | `make test` (c2c_ide_idle_latency, c2c256_ide_idle_latency) |
+| Link encryption: a message at every cycle of an idle close | at most 5 cycles | missed: over 600 reads 6 cycles (528-bit) and 9 cycles (256-byte); the tests place no read at the offsets around an IDE.MAC that they aim at | `make test` (c2c_ide_idle_latency, c2c256_ide_idle_latency) |
 | Link encryption: last lane word to the messages | 6 cycles plus the deskew (528-bit), 6 and 9 plus the deskew (256-byte) | 5 cycles, 11 with 6 cycles of skew; 6 and 9, 12 and 15 with 6 cycles of skew | `make test` (c2c_ide_latency, c2c_ide_latency_skew, c2c256_ide_latency, c2c256_ide_latency_skew) |
 | Link encryption: replay after one corrupted flit, 6 cycles of skew | each mode's bound | 119 cycles over all gearbox phases (bound 134); 148 cycles (bound 168) | `make test` (c2c_ide_replay_sweep, c2c256_ide_replay_skew) |
 | Link encryption: read bandwidth, IDE.MAC flits counted | at least 17.5 GB/s | 17.8 GB/s (0.697 lines per cycle); 18.2 GB/s (0.712) in the 256-byte mode | `make test` (c2c_ide_bw_read, c2c256_ide_bw_read) |
@@ -162,8 +162,8 @@ and every weakness that is known. Link encryption is built into the block, and
 55 of its 75 top-level tests pass, but 20 of them and two of its unit tests
 fail. Among them are wrong read data after a retrain or a replay with chunks
 owed in the 528-bit mode with encryption on (c2c_ide_retrain_owed,
-c2c_ide_replay_owed), an idle transmit latency of 6 cycles in the 528-bit mode
-with encryption on, Retry flits inside the full-rate encrypted stream, and
+c2c_ide_replay_owed), an idle transmit latency with encryption on of 6 cycles in the 528-bit mode
+and 9 in the 256-byte mode when an IDE.MAC meets a message, Retry flits inside the full-rate encrypted stream, and
 several tests whose traffic does not reach their case yet. A hang is possible
 when both ends switch keys with nearly full replay buffers (weakness
 ide_gap_room). `make synth` and `make pnr` were not run with link encryption
