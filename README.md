@@ -105,14 +105,16 @@ compare pipeline and the link encryption rules. These run outside CI.
 
 ## Measured results
 
-Each figure is printed by the make target named beside it. The test,
-coverage and mutant figures are from `.ci/run` on commit `c424390` (later
-commits change only documents), which passed in about 28 minutes on 8 cores.
-`make synth` and `make model` ran on the same RTL and models (commit
-`b4bd428`). `make pnr` ran on the RTL of `4d6c70d`, before the link layer units
-were split into smaller files with no change of logic, and was not rerun. The latency and bandwidth figures come from the top-level
-tests, which run the device against the C host end of the testbench over a
-40-cycle wire.
+Each figure is printed by the make target named beside it. The link
+encryption figures and `make synth` are from the RTL of commit `e29bf5d`, which
+has link encryption in the block. The test, coverage and mutant counts are
+from `.ci/run` on that commit (see the rows). `make model` ran on the models of
+`b4bd428`, which link encryption did not change. `make pnr` ran on the RTL of
+`4d6c70d`, before link encryption and before the link layer units were split
+into smaller files, and was not rerun, so the layout rows do not include link
+encryption. The latency and bandwidth figures come from the top-level tests,
+which run the device against the C host end of the testbench over a 40-cycle
+wire.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
@@ -140,7 +142,7 @@ tests, which run the device against the C host end of the testbench over a
 | Formal proofs | every proof passes | all pass, among them the proof that each codeword's decoder corrects every single-byte error | `make formal` |
 | One-line RTL faults | every fault caught, at most two waived | 46 rows: 43 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Protocol models | no error or deadlock | all nine runs pass: the retry model, four sizes of the 256-byte flit retry model, the snoop and snoop pipeline models and the link encryption model, the longest (retry_safety) in 52 s | `make model` |
-| Full-size design at 400 MHz, both flit modes | no negative slack | worst slack +168.4 ps, no negative slack (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
+| Full-size design at 400 MHz, both flit modes, link encryption in | no negative slack | worst slack +59.1 ps (the receive keystream FIFO), no negative slack; 1,159,620 cells, 112,594 registers, area 170,199.0 (63,096.8 before link encryption); synthesis's own layout estimate misses its derated aim by 209 ps (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
 | Layout build, every net routed | every net routed | 312,998 of 312,998 signal nets | `make pnr` |
 | Layout build, router DRC violations | none | 0 | `make pnr` |
 | Layout build, setup slack at the slow corner (WC) | no negative slack | 119.1 ps (276.1 ps at BC) | `make pnr` |
@@ -166,8 +168,9 @@ c2c_ide_replay_owed), an idle transmit latency with encryption on of 6 cycles in
 and 9 in the 256-byte mode when an IDE.MAC meets a message, Retry flits inside the full-rate encrypted stream, and
 several tests whose traffic does not reach their case yet. A hang is possible
 when both ends switch keys with nearly full replay buffers (weakness
-ide_gap_room). `make synth` and `make pnr` were not run with link encryption
-in the block, so their figures below are for the design before it.
+ide_gap_room). `make synth` meets 400 MHz with link encryption in, with a
+thin worst slack of +59.1 ps, and `make pnr` was not run with it, so the
+layout rows are for the design before it.
 
 ## Tool flow
 
