@@ -193,6 +193,43 @@ every one of the 20 worst endpoints keeps 168 ps or more. The same logic gave
 groups as the spread of synthesis, not as a change of the design.
 
 
+With link encryption
+--------------------
+
+``make synth`` ran on the RTL of commit ``e29bf5d``, which holds the key unit
+and the transmit and receive control with their keystream and GHASH units in
+both directions (default seed and derate). The design still meets 400 MHz as
+the report times it, but the worst group is now in the receive keystream FIFO
+and keeps less than 100 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Before (``b4bd428``)
+     - With link encryption (``e29bf5d``)
+   * - Worst slack
+     - +168.4 ps (``u_pack.asg_pos_entry_q[6]``)
+     - +59.1 ps (``u_link.u_ide_rx.u_stream.fifo_q[9780]`` from
+       ``u_link.u_ide_rx.switch_q[0]``)
+   * - Total negative slack
+     - 0
+     - 0
+   * - Area (``area.rpt``)
+     - 63096.8
+     - 170199.0
+   * - Cells / registers
+     - 347524 / 47294
+     - 1159620 / 112594
+
+The 20 worst endpoints are all bits of that FIFO, which moves every entry at
+each take, so its take enable fans out to about 13,800 flip-flops. Synthesis
+reported that its own layout estimate misses the derated aim by 209 ps (8.3 %
+of the period), with its latest path from ``cache_dat_valid_i`` to
+``cache_dat_ready_o``. The README lists both as weaknesses. The layout build
+was not run with link encryption.
+
 Packer loop and the groups that moved
 -------------------------------------
 
