@@ -227,7 +227,7 @@ The 20 worst endpoints are all bits of that FIFO, which moves every entry at
 each take, so its take enable fans out to about 13,800 flip-flops. Synthesis
 reported that its own layout estimate misses the derated aim by 209 ps (8.3 %
 of the period), with its latest path from ``cache_dat_valid_i`` to
-``cache_dat_ready_o``. The README lists both as weaknesses. The layout build
+``cache_dat_ready_o``. The known-issues list gives both as a weakness. The layout build
 was not run with link encryption.
 
 Packer loop and the groups that moved
