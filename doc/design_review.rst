@@ -444,8 +444,9 @@ results are from ``make test`` on the tree with the feature integrated.
      - Passed in ``make model`` (ide model, which fails with the owed
        condition removed). ``c2c256_ide_retrain_owed`` and
        ``c2c256_ide_replay_owed`` pass. ``c2c_ide_retrain_owed`` and
-       ``c2c_ide_replay_owed`` fail with wrong read data at the device (known
-       issues, not yet traced)
+       ``c2c_ide_replay_owed`` fail because at IDLE_CLOSE 1 the receiver's
+       compare records fill for lack of tag masks and the link goes down
+       (known issues, ER8)
    * - ER2
      - 528-bit mode: the next epoch reaches the IDE.MAC bound with two chunks
        owed. Protocol flits are held, but only a protocol flit can carry those

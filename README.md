@@ -162,9 +162,9 @@ full size only.
 reason each, every failing test, missed target and feature not yet complete,
 and every weakness that is known. Link encryption is built into the block, and
 55 of its 75 top-level tests pass, but 20 of them and two of its unit tests
-fail. Among them are wrong read data after a retrain or a replay with chunks
-owed in the 528-bit mode with encryption on (c2c_ide_retrain_owed,
-c2c_ide_replay_owed), an idle transmit latency with encryption on of 6 cycles in the 528-bit mode
+fail. Among them are a link that goes down with UE_IDE_BOUND at an idle-close
+time of one cycle, because the receiver's tag masks come too slowly for its
+compare records (c2c_ide_retrain_owed, c2c_ide_replay_owed), an idle transmit latency with encryption on of 6 cycles in the 528-bit mode
 and 9 in the 256-byte mode when an IDE.MAC meets a message, Retry flits inside the full-rate encrypted stream, and
 several tests whose traffic does not reach their case yet. A hang is possible
 when both ends switch keys with nearly full replay buffers (weakness
