@@ -405,6 +405,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
     parser.add_argument("--build-timeout", type=int, default=1200, help="seconds per build")
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="builds at once, half the jobs unless given")
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--only", default="", help="run only tests whose name matches")
     args = parser.parse_args()
@@ -452,10 +454,19 @@ def main():
     # Compile each build and run its tests as soon as it is ready, largest builds first
     results = {}
     order = sorted(builds.values(), key=lambda build: (build.top != "tb", -len(build.tests)))
+    # Hold the number of Verilator builds at once below the job count, because a build of the
+    # top-level bench with the link encryption units needs up to about 3 GB, and a build that runs
+    # out of memory fails the target. Threads are cheap, so there is one per build and test
+    # waiting, and the job slots and this limit decide what runs.
     slots = Slots()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        pending = {pool.submit(slots.call, compile_build, build, args, root): ("build", build, None)
-                   for build in order}
+    build_limit = threading.Semaphore(args.build_jobs if args.build_jobs > 0 else max(1, args.jobs // 2))
+
+    def limited_build(build):
+        with build_limit:
+            return slots.call(compile_build, build, args, root)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs) + len(builds)) as pool:
+        pending = {pool.submit(limited_build, build): ("build", build, None) for build in order}
         while pending:
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
