@@ -107,8 +107,9 @@ compare pipeline and the link encryption rules. These run outside CI.
 
 Each figure is printed by the make target named beside it. The link
 encryption figures and `make synth` are from the RTL of commit `e29bf5d`, which
-has link encryption in the block. The test, coverage and mutant counts are
-from `.ci/run` on that commit (see the rows). `make model` ran on the models of
+has link encryption in the block. A run of `.ci/run` on that commit was
+started but had not finished when these figures were written, so the test,
+coverage, formal and mutant rows say which runs they come from. `make model` ran on the models of
 `b4bd428`, which link encryption did not change. `make pnr` ran on the RTL of
 `4d6c70d`, before link encryption and before the link layer units were split
 into smaller files, and was not rerun, so the layout rows do not include link
@@ -118,7 +119,7 @@ wire.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | every test passes | 294 of 294 pass, 178 of them top-level tests | `make test` |
+| Tests | every test passes | 398 tests listed; with encryption off every test passes (the 315 tests other than the top-level encryption tests, on the integrated RTL before its last merge), and 55 of the 75 top-level encryption tests pass; the 22 failing tests are known issues | `make test` |
 | Idle transmit latency | at most 5 cycles | 5 cycles, with and without 6 cycles of lane skew | `make test` (c2c_latency, c2c_latency_skew) |
 | Receive latency | at most 6 cycles plus the deskew | 5 cycles without skew, 11 with 6 cycles of skew (bound 12) | `make test` (c2c_latency, c2c_latency_skew) |
 | Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 101 cycles (bound 122), 115 with 6 cycles of skew and 119 over all gearbox phases at that skew (bound 134) | `make test` (c2c_replay, c2c_replay_skew, c2c_replay_sweep) |
@@ -138,9 +139,9 @@ wire.
 | Link encryption: full-rate stream never waits for its keystream | no flit but protected flits and IDE.MAC | 256-byte mode met (1,634 protected flits, 51 IDE.MAC); 528-bit mode missed (367 Retry flits beside 6,124 protected flits and 192 IDE.MAC) | `make test` (c2c256_ide_bw_read, c2c_ide_bw_read) |
 | Link encryption: key switch in traffic | no message lost or delayed beyond the IDE.Idle gap | 7 switches in each mode, reads at most 0 (528-bit) and 2 (256-byte) cycles past the end of the gap | `make test` (c2c_ide_switch_latency, c2c256_ide_switch_latency) |
 | Link encryption tests | every test passes | 55 of 75 top-level tests pass; the unit tests of the key, keystream, transmit and receive units pass except ide_rx_close_burst and ide_tx_s14 | `make test` |
-| Line and branch coverage | at least 90 % | 99.3 % of lines, 98.9 % of branches, all 24 cover points reached; every FEC and crypto file at 100 % | `make coverage` |
-| Formal proofs | every proof passes | all pass, among them the proof that each codeword's decoder corrects every single-byte error | `make formal` |
-| One-line RTL faults | every fault caught, at most two waived | 46 rows: 43 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Line and branch coverage | at least 90 % | not yet measured with link encryption in the block; before it 99.3 % of lines, 98.9 % of branches, all 24 cover points; each link encryption unit at 100 % of lines and branches in its own unit tests (jy_ide_rx 192 of 193 lines, the missing one now excluded with its reason) | `make coverage` |
+| Formal proofs | every proof passes | the proofs of the link encryption units pass when run alone (no counter block twice or zero, the transmit epoch bookkeeping in both modes, the receive epoch and compare bookkeeping); the whole of make formal was not run to its end on the final tree | `make formal` |
+| One-line RTL faults | every fault caught, at most two waived | 58 rows: 12 new rows of the link encryption units, 11 killed and 1 waived (M055); the earlier 46 rows 43 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Protocol models | no error or deadlock | all nine runs pass: the retry model, four sizes of the 256-byte flit retry model, the snoop and snoop pipeline models and the link encryption model, the longest (retry_safety) in 52 s | `make model` |
 | Full-size design at 400 MHz, both flit modes, link encryption in | no negative slack | worst slack +59.1 ps (the receive keystream FIFO), no negative slack; 1,159,620 cells, 112,594 registers, area 170,199.0 (63,096.8 before link encryption); synthesis's own layout estimate misses its derated aim by 209 ps (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
 | Layout build, every net routed | every net routed | 312,998 of 312,998 signal nets | `make pnr` |
