@@ -1196,9 +1196,13 @@ module tb;
         #0.3 por_rst_n = 1'b0;
         repeat (4) @(posedge clk);
         por_rst_n <= 1'b1;
+        // The power-on reset ends three rising edges after the release, one more than rst_ni takes,
+        // so the first access starts one cycle later than after rst_ni, its setup phase again in
+        // the last cycle of the reset
+        @(posedge clk);
         if (ide && ide_first_write) ide_first_key_write();
         apb_read(RegLlCapLo, data);
-        if (data !== LlCapLow) $error("registers: LL_CAP low read in the first cycle after por_rst_ni is %h", data);
+        if (data !== LlCapLow) $error("registers: LL_CAP low read in the first cycle after the power-on reset is %h", data);
         if (flit256) apb_write(RegFlitMode, 32'h1);
         ide_write_controls();
         ide_first_key_check("por_rst_ni");

@@ -37,24 +37,34 @@ module jy_rst_ctrl (
   // by a reset edge.
   always_ff @(posedge clk_i or negedge por_rst_ni) begin
     if (!por_rst_ni) begin
-      warm_first_q  <= 1'b0;
+      warm_first_q <= 1'b0;
+    end else begin
+      warm_first_q <= rst_ni;
+    end
+  end
+
+  // Hold the second warm flop clear until por_sync_q is set.
+  // por_meta_q and warm_first_q are both first stages of the rising por_rst_ni, so near a clock
+  // edge warm_first_q can run a cycle ahead of por_sync_q. Cleared by por_sync_q, warm_second_q
+  // never leaves reset before it, and the functional reset comes from this one flop: a reset
+  // formed by a gate from several flops could pulse when they change at the same edge.
+  always_ff @(posedge clk_i or negedge por_sync_q) begin
+    if (!por_sync_q) begin
       warm_second_q <= 1'b0;
     end else begin
-      warm_first_q  <= rst_ni;
       warm_second_q <= warm_first_q;
     end
   end
 
-  // Gate the functional reset, sticky writes and ports with por_sync_q.
-  // por_meta_q and warm_first_q are both first stages of the rising por_rst_ni, so near a clock
-  // edge the warm flops can run a cycle ahead of por_sync_q. Nothing may leave reset before it.
+  // warm_second_q is set only while por_sync_q is, so the functional reset, the sticky writes and
+  // the ports leave out por_sync_q and still wait for it.
   assign por_rst_no  = por_sync_q;
-  assign func_rst_no = por_sync_q && warm_second_q;
-  assign sticky_we_o = por_sync_q && warm_first_q && warm_second_q;
+  assign func_rst_no = warm_second_q;
+  assign sticky_we_o = warm_first_q && warm_second_q;
 
   // Close the ports as soon as rst_ni falls.
   // Neighbours reset by rst_ni drop their valids at once.
-  assign port_en_o   = rst_ni && por_sync_q && warm_first_q && warm_second_q;
+  assign port_en_o   = rst_ni && warm_first_q && warm_second_q;
 
   // Waive SYNCASYNCNET, because the checks read the released power-on reset as a plain signal
   /* verilator lint_off SYNCASYNCNET */

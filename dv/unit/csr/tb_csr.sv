@@ -944,37 +944,50 @@ module tb_csr
     end
   endtask
 
-  // Release por_rst_ni with rst_ni high and write a sticky field in the first cycle after it. With
-  // late_stage, por_meta_q is held for one more edge, as if it resolved a cycle after
-  // warm_first_q, which the same rising edge released. The write must then be refused or kept.
-  task automatic por_release_write(bit late_stage, logic [31:0] value);
+  // Release por_rst_ni with rst_ni high and write a sticky field with its setup phase wait + 1
+  // cycles after the release. The power-on reset ends three rising edges after the release, so at
+  // wait 1 the setup phase lies in the last cycle of the reset and the write must be kept. With
+  // late_stage, por_meta_q is held for one more edge, as if it resolved a cycle after warm_first_q,
+  // which the same rising edge released; any write must then be refused or kept. In every cycle
+  // up to the end of the access, neither the functional reset, the sticky writes nor the ports
+  // may be released before the power-on reset.
+  task automatic por_release_write(bit late_stage, int unsigned wait_cycles, logic [31:0] value);
     longint write_cycle;
     bit write_err;
+    bit access_done;
     @(negedge clk);
     raw_por_n = 1'b0;
     repeat (3) @(negedge clk);
     if (late_stage) force u_rst_ctrl.por_meta_q = 1'b0;
     raw_por_n = 1'b1;
+    access_done = 1'b0;
     fork
-      apb(1'b1, RegAckTimerLo, value, 4'hF);
+      begin
+        repeat (wait_cycles) @(negedge clk);
+        apb(1'b1, RegAckTimerLo, value, 4'hF);
+        access_done = 1'b1;
+      end
       begin
         @(negedge clk);
         if (late_stage) release u_rst_ctrl.por_meta_q;
-        @(negedge clk);
-        #0.2;
-        write_cycle = cycle;
-        $display("[%0d] access cycle: por_rst_n %0d rst_n %0d sticky_we %0d port_en %0d", cycle,
-                 por_rst_n, rst_n, sticky_we, port_en);
-        if ((rst_n || sticky_we || port_en) && !por_rst_n) begin
-          fail("functional reset, sticky writes or ports released before the power-on reset");
+      end
+      begin
+        write_cycle = cycle + wait_cycles + 2;
+        while (!access_done) begin
+          #0.2;
+          if ((rst_n || sticky_we || port_en) && !por_rst_n) begin
+            fail($sformatf("cycle %0d: functional reset %0d, sticky writes %0d or ports %0d released before the power-on reset",
+                           cycle, rst_n, sticky_we, port_en));
+          end
+          @(negedge clk);
         end
       end
     join
     write_err = read_err;
     if (!rst_n) @(posedge rst_n);
     read_reg(RegAckTimerLo);
-    $display("[%0d] write of %h at cycle %0d: PSLVERR %0d, ACK_TIMER reads %h", cycle, value,
-             write_cycle, write_err, read_data);
+    $display("[%0d] write of %h with its access phase at cycle %0d: PSLVERR %0d, ACK_TIMER reads %h",
+             cycle, value, write_cycle, write_err, read_data);
     if (!write_err && read_data !== value) begin
       fail($sformatf("write at cycle %0d taken without PSLVERR and lost: ACK_TIMER reads %h",
                      write_cycle, read_data));
@@ -982,7 +995,9 @@ module tb_csr
     if (write_err && read_data !== AckTimerReset) begin
       fail($sformatf("refused write at cycle %0d changed ACK_TIMER to %h", write_cycle, read_data));
     end
-    if (!late_stage && write_err) fail("write in the first cycle after por_rst_ni refused");
+    if (!late_stage && wait_cycles >= 1 && write_err) begin
+      fail("write in the first cycle after the power-on reset refused");
+    end
   endtask
 
   task automatic finish_test();
@@ -992,10 +1007,14 @@ module tb_csr
   endtask
 
   task automatic test_por_late_stage();
-    $display("[%0d] sticky write after por_rst_ni, both first stages in the same cycle", cycle);
-    por_release_write(1'b0, 32'h0000_3355);
-    $display("[%0d] sticky write after por_rst_ni, por_meta_q a cycle late", cycle);
-    por_release_write(1'b1, 32'h0000_2266);
+    for (int unsigned wait_cycles = 0; wait_cycles <= 2; wait_cycles++) begin
+      $display("[%0d] sticky write %0d cycles after por_rst_ni, both first stages in the same cycle",
+               cycle, wait_cycles + 1);
+      por_release_write(1'b0, wait_cycles, 32'h0000_3350 + wait_cycles);
+      $display("[%0d] sticky write %0d cycles after por_rst_ni, por_meta_q a cycle late", cycle,
+               wait_cycles + 1);
+      por_release_write(1'b1, wait_cycles, 32'h0000_2260 + wait_cycles);
+    end
   endtask
 
   initial begin
