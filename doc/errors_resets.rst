@@ -217,7 +217,7 @@ alone, in the middle of traffic.
      - At the second rising edge that samples it low
      - By an APB write of 1
    * - Released
-     - Two rising edges after it rises
+     - Three rising edges after it rises
      - At the second rising edge that samples it high
      - By hardware, once the link layer has been cleared
    * - Sticky register fields
@@ -252,8 +252,11 @@ Functional reset sequence
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``rst_ni`` does not reset the functional logic directly. It is sampled by two
-flops, which ``por_rst_ni`` resets, and the functional reset is taken from the
-second flop and the released power-on reset together. Sticky fields are not reset by ``rst_ni``, but they capture values
+flops, and the functional reset is the second of them. ``por_rst_ni`` resets
+the first flop, and the released power-on reset clears the second, so the
+functional reset never ends before the power-on reset. The functional reset
+comes from that one flop and from no gate, so no two flops that change at the
+same clock edge can put a pulse on it. Sticky fields are not reset by ``rst_ni``, but they capture values
 from logic that is. If that logic were reset asynchronously, a reset edge close
 to a clock edge could make a sticky error log capture a false or metastable
 value. Sticky fields therefore stop taking hardware and APB writes at the first
@@ -280,14 +283,19 @@ writes keeps the value. Accesses in later cycles are refused.
      - The functional reset ends, the ports reopen and sticky fields take
        writes again.
 
-``por_rst_ni`` stays fully asynchronous. It resets both flops, the sticky
-fields and everything else at once, and its release is synchronized by two
-flops of its own. When ``por_rst_ni`` rises with ``rst_ni`` high, its first
+``por_rst_ni`` stays fully asynchronous. It resets the sticky fields and
+everything else at once: its own two flops and the first flop of ``rst_ni``
+directly, and the second flop of ``rst_ni`` through the first of them. Its
+release is synchronized by its two flops, whose second one (the released
+power-on reset) rises two rising edges after ``por_rst_ni`` rises. The second
+flop of ``rst_ni`` is held clear until then and takes the first one at the next
+edge, so with ``rst_ni`` high the functional reset ends three rising edges after
+``por_rst_ni`` rises. When ``por_rst_ni`` rises with ``rst_ni`` high, its first
 flop and the first flop of ``rst_ni`` are released by the same edge. Close to
-a clock edge they can resolve a cycle apart, and the release then takes three
-rising edges instead of two. The functional reset, the sticky writes and the
-ports wait for the released power-on reset as well, so none of them ends
-before the sticky fields leave reset, and an access in that extra cycle is
+a clock edge they can resolve a cycle apart, and the release then takes four
+rising edges instead of three. The functional reset, the sticky writes and the
+ports wait for the released power-on reset in either case, so none of them
+ends before the sticky fields leave reset, and an access in the extra cycle is
 refused with PSLVERR.
 
 The ports close on ``rst_ni`` itself, without waiting for a clock edge, because

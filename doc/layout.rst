@@ -170,7 +170,9 @@ was 10.4 ps at WC and 5.2 ps at BC both before and after such a round trip.
 
 ``sb_rx_i`` enters through a two-flop synchronizer and is a false path. The
 reset inputs are asynchronous as well. ``por_rst_ni`` reaches only the clears
-of the four flops of the reset control and is a false path. ``rst_ni`` is a
+of three flops of the reset control and is a false path; the fourth,
+``u_rst_ctrl.warm_second_q``, is cleared by ``u_rst_ctrl.por_sync_q``, a
+clocked path timed for recovery and removal. ``rst_ni`` is a
 false path into the first flop that samples it (``u_rst_ctrl.warm_first_q``),
 but its path through the port enables to the ready and valid outputs and to
 the registers behind them keeps its port budget, which bounds how fast the
@@ -338,9 +340,11 @@ clear to hold the same value as its register in the RTL. The only ASAP7
 flip-flop with an asynchronous clear has an inverted output and holds the
 complement of its data input, so each flop of the reset control holds the
 complement of its RTL register, although its output carries the register's
-value. With the rule on, the checker therefore stops at ``warm_second_q`` of the
-reset control, one of the two flops that the functional reset is formed from,
-and reports that it has no partner of its own in the RTL. A small design with the same
+value. With the rule on, the checker therefore stopped at ``warm_second_q`` of the
+reset control, the flop that the functional reset comes from, and reported that
+it has no partner of its own in the RTL (in a run on the reset control before
+``warm_second_q`` was cleared by ``por_sync_q``, when the functional reset was
+the AND of the two). A small design with the same
 reset control gives the same report (at ``por_sync_q``), and its proof passes
 with the rule on only when those flops are replaced in the netlist by flops
 that hold the value itself, which the library does not have.
@@ -348,10 +352,10 @@ that hold the value itself, which the library does not have.
 The checker accepts a flop that holds the complement only when it pairs every
 register with one of the RTL and every clear comes from one input or from one
 synchronizer that is released once after reset. The functional reset comes
-from neither, because it is the AND of ``por_sync_q`` and ``warm_second_q``,
-and the warm reset stages follow ``rst_ni`` in both directions. The proof of the
-layout build in that form is refused at the first register that the
-functional reset clears. Naming the synchronizers to the checker leaves the
+from neither, because the warm reset stages follow ``rst_ni`` in both
+directions. The proof of the layout build in that form was refused at the
+first register that the functional reset clears (with the earlier reset
+control). Naming the synchronizers to the checker leaves the
 report with the rule on as it is, on the layout build as well. On the small
 design a functional reset taken from ``warm_second_q`` alone is refused as well.
 That form could end the functional reset before the sticky fields leave reset
@@ -361,7 +365,8 @@ control's flops from being joined or rebuilt in synthesis, and
 ``tools/README.rst`` lists them all.
 
 The proof therefore does not show that the netlist adds no pulse on a clock or
-a clear. In the netlist the clock comes from ``clk_i`` alone, the power-on
-reset from ``por_sync_q`` and the functional reset from the AND of
-``por_sync_q`` and ``warm_second_q``, as in the RTL, and the routed netlist is
-proved equal to it with the rule on. The known issues list this gap.
+a clear. In the RTL and the netlist the clock comes from ``clk_i`` alone, the
+power-on reset from ``por_sync_q`` and the functional reset from
+``warm_second_q``, each a flop output with no gate after it, and the routed
+netlist is proved equal to the synthesized one with the rule on. The known
+issues list this gap.

@@ -884,9 +884,12 @@ in the first cycle after the warm reset are passed on. The power-on reset
 clears every field.
 
 The test ``csr_por_late_stage`` (``+por_late_stage``) releases ``por_rst_ni``
-with ``rst_ni`` high and writes ACK_TIMER in the first cycle after the release.
-With both first stages of the reset control resolving in the same cycle the
-write must be kept. With ``por_meta_q`` forced low for one more edge, as when
-the release lands close to a clock edge, the write must be refused with
-PSLVERR or kept, and neither the functional reset, the sticky writes nor the
-ports may be released before the power-on reset.
+with ``rst_ni`` high and writes ACK_TIMER with its setup phase in the first,
+second and third cycle after the release, each after a release of its own.
+With both first stages of the reset control resolving in the same cycle, the
+write whose setup phase lies in the last cycle of the reset (the second cycle)
+and the one after it must be kept. With ``por_meta_q`` forced low for one more
+edge, as when the release lands close to a clock edge, each write must be
+refused with PSLVERR or kept. In every cycle up to the end of each access,
+neither the functional reset, the sticky writes nor the ports may be released
+before the power-on reset.

@@ -556,10 +556,9 @@ the old one in every simulation.
   through unchanged, so the late flit valid no longer enables them.
 * **Reset control** (``jy_rst_ctrl``). The functional reset and the sticky
   write enable leave out ``por_sync_q``, whose net also drives the reset pins
-  of the sticky registers and was timed with all of them. ``warm_second_q``
-  never rises before ``por_sync_q`` and both clear on the power-on reset, so
-  the outputs are unchanged. The functional reset is now ``warm_second_q``
-  itself.
+  of the sticky registers and was timed with all of them. The functional reset
+  is ``warm_second_q`` itself, which ``por_sync_q`` holds clear, so it never
+  ends before the power-on reset (:ref:`errors-and-resets`).
 
 Groups left open
 ----------------
@@ -993,9 +992,10 @@ Timing exceptions
      - The sideband receive wire is asynchronous to ``clk_i`` and enters
        through the two-flop synchronizer, so no clock relation exists to time.
    * - ``set_false_path -from [get_ports por_rst_ni]``
-     - ``por_rst_ni`` is asynchronous and reaches only the clears of the four
-       flops of the reset control. Its release is synchronized there, and the
-       reset control tolerates its first stages resolving a cycle apart.
+     - ``por_rst_ni`` is asynchronous and reaches only the clears of three
+       flops of the reset control (the fourth is cleared by ``por_sync_q``).
+       Its release is synchronized there, and the reset control tolerates its
+       first stages resolving a cycle apart.
    * - ``set_false_path -from [get_ports rst_ni]`` to ``u_rst_ctrl.warm_first_q``
      - ``rst_ni`` is asynchronous and enters that flop as data, the first
        stage of its synchronizer. Its paths through the port enables keep the
