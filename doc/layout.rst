@@ -22,11 +22,11 @@ borders between units.
 
 The reduction is smaller than the parameters suggest. The lane datapath, the
 receive queues, the packer and link encryption do not depend on the three
-parameters. With link encryption the full-size design synthesizes to 1,157,892
-cells (``make synth``) and the layout build to 1,015,670 logic cells and 105
-RAM macros (the synthesis step of ``make pnr``), against 212,987 logic cells
-before it. The layout build is therefore far above the 40,000 cells of the
-requirements, and no unit-by-unit layout was run.
+parameters. The full-size design synthesizes to 1,160,905 cells (``make
+synth``) and the layout build to 1,015,669 logic cells and 105 RAM macros (the
+synthesis step of ``make pnr``), of which link encryption takes about four
+fifths. The layout build is therefore far above the 40,000 cells of the
+requirements, and it is laid out in one piece. No unit-by-unit layout was run.
 
 What make pnr runs
 ------------------
@@ -204,58 +204,13 @@ pins for recovery and removal like any other pin. The false paths from
 Results
 -------
 
-The layout of the current tree was not run. Its layout build synthesizes to
-1,015,670 logic cells (``make pnr`` with ``PNR_STEPS=synthesis`` on commit
-``31e7931``, in 736 s on 2 threads of a loaded machine), nearly five times the
-last layout, and the layout stages were not started on a machine of 24 GB and
-8 cores shared with other jobs. Reading that netlist and the libraries of both
-corners into the router alone took 1.4 GB and 4 s. The layout stages of the
-last run took 6.6 minutes on 4 threads for 212,987 cells, so in proportion
-this layout would take at least 31 minutes of layout stages on 4 threads.
-Placement and routing grow faster than the cell count, and the router's memory
-was not measured on the last run, so expect more than that and plan for a
-machine with its cores and memory to itself.
-
-The steps that need no layout were run on the same synthesized netlist, with
-the RTL and constraints of commit ``eabf39e``:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 22 38
-
-   * - Measure
-     - Target
-     - Result
-   * - Cells, synthesized
-     -
-     - 1,015,670 logic cells and 105 RAM macros
-   * - Synthesized netlist against the RTL (``PNR_STEPS=equivalence_rtl``,
-       commit ``753de62``)
-     - proven
-     - proven from reset in 697 s on 3 threads, with the rule on pulses at
-       clocks and clears off, in up to 8.8 GB
-   * - ``gates_mem_basic`` (``PNR_STEPS=gates``, commit ``31e7931``)
-     - passes
-     - passes, in 18.1 s
-   * - ``gates_x_start`` (the same run)
-     - passes
-     - passes, in 2.2 s
-
-No routed netlist exists, so the proof against it and every figure of routing,
-router DRC and corner slack is missing. The known issues list this gap.
-
-The figures below describe the design before link encryption, the reset
-control change and the input drive. They come from one complete run of
-``make pnr`` on the tree
-with the 256-byte flit mode (commit ``be36d1a``, whose RTL is that of
-``4d6c70d``), with layout on 4 threads on a machine shared with other jobs.
-Synthesis for this run took the late derate of 10 % on its own estimate that
-:ref:`timing-closure` describes. The layout build's 64-entry replay buffer
-cannot hold the mode's least wrap value, so this build does not advertise the
-mode (``Flit256Cap`` is 0), and synthesis removes most of the mode's logic. The
-release tree of version 1.0 (commit ``33f1bd0``) met the same targets with
-315,117 nets, 213,821 synthesized logic cells and worst slacks of 110.6 ps for
-WC setup, 28.1 ps for WC hold, 274.4 ps for BC setup and 11.3 ps for BC hold.
+These figures come from one complete run of ``make pnr`` on commit
+``5cc258d`` with ``PNR_CORES=8``, on a machine of 8 cores and 24 GB with
+no other large job running (two small jobs of a few minutes ran beside it). The layout build holds link
+encryption, the reset control whose functional reset is one flop, and the
+input drive. The layout build's 64-entry replay buffer cannot hold the least
+wrap value of the 256-byte flit mode, so this build does not advertise the
+mode (``Flit256Cap`` is 0), and synthesis removes most of the mode's logic.
 
 .. list-table::
    :header-rows: 1
@@ -266,31 +221,35 @@ WC setup, 28.1 ps for WC hold, 274.4 ps for BC setup and 11.3 ps for BC hold.
      - Result
    * - Signal nets routed
      - every net
-     - 312,998 of 312,998
+     - 1,288,515 of 1,288,515
    * - Router DRC violations
      - none
      - 0
    * - Worst setup slack, slow corner (WC)
      - not negative
-     - 119.1 ps
+     - 116.7 ps (``m_axi_bvalid_i`` to ``m_axi_bready_o``)
    * - Worst hold slack, slow corner (WC)
      - not negative
-     - 20.5 ps
+     - 32.8 ps
    * - Worst setup slack, fast corner (BC)
      - not negative
-     - 276.1 ps
+     - 270.8 ps
    * - Worst hold slack, fast corner (BC)
      - not negative
-     - 4.9 ps
+     - 13.0 ps
    * - Port delays
      - a minimum and a maximum on every data port
      - 3,753 of 3,753 port bits, all counted from ``u_rst_ctrl.por_sync_q``
+   * - Inputs with a driving cell
+     - every input with a port delay
+     - 1,811 of 1,811 (``BUFx2_ASAP7_75t_R``)
    * - Cells, synthesized
      -
-     - 212,987 logic cells and 105 RAM macros
+     - 1,015,669 logic cells and 105 RAM macros, worst slack +120.8 ps in
+       synthesis's own report
    * - Logic cells after layout (without fill and tap cells)
      -
-     - 305,793
+     - 1,281,274
    * - RAM macros placed
      - every macro
      - 105 of 105
@@ -299,27 +258,36 @@ WC setup, 28.1 ps for WC hold, 274.4 ps for BC setup and 11.3 ps for BC hold.
      - 0
    * - Synthesized netlist against the RTL
      - proven
-     - proven from reset in 205 s, with the rule on pulses at clocks and clears off (see below)
+     - proven from reset in 1,057 s on 2 threads beside the layout stages,
+       with the rule on pulses at clocks and clears off (see below)
    * - Routed netlist against the synthesized netlist
      - proven
-     - proven, in 9 s
+     - proven, in 19 s
    * - ``gates_mem_basic``
      - passes
-     - passes
+     - passes, in 26.8 s
    * - ``gates_x_start``
      - passes
-     - passes
+     - passes, in 2.7 s
 
-Each stage took, in seconds on a machine shared with other jobs: synthesis 42,
-reading the netlist 5, floorplan 51, placement 88, clock tree 60, routing
-104 and the final stage 87.
+Each stage took, in seconds: synthesis 147, reading the netlist 8, floorplan
+121, placement 255, clock tree 220, routing 256 and the final stage 251, about
+21 minutes in all. The proof against the RTL ran beside them. Memory was not
+measured per step, but while routing ran beside the proof, the machine had as
+little as 1.9 GB of its 24 GB free. A run of the layout stages on commit
+``31de79e``, with the reset control whose functional reset was an AND of two
+flops and without the proof beside it, took about 13 minutes and met every
+figure as well (WC setup 147.1 ps, BC hold 3.3 ps).
 
 In the runs before the APB read data was registered, the worst setup path at
 the slow corner was that read (``paddr_i`` through the register read
 multiplexer to ``prdata_o``), and hold repair put most of its buffers on the
 inputs, because a port's minimum delay of 20 ps is less than the 50 ps clock
-uncertainty plus the hold time of the flip-flops it reaches. The worst paths
-of the release run were not read out of its reports.
+uncertainty plus the hold time of the flip-flops it reaches. In this run the
+worst setup path runs from ``m_axi_bvalid_i`` to ``m_axi_bready_o`` through
+the port budgets, and the worst recovery path is the functional reset from
+``u_rst_ctrl.warm_second_q`` (580.1 ps). The clear of ``warm_second_q`` from
+``por_sync_q`` is timed for removal with 27.5 ps at the fast corner.
 
 Equivalence
 ~~~~~~~~~~~
@@ -328,8 +296,8 @@ The routed netlist is proved equal to the synthesized one register by
 register, and the synthesized netlist is proved equal to the RTL of the
 layout build from the state after reset. For the second proof, synthesis keeps
 every register under its RTL name and drops only those that are constant or
-that nothing reads (7,498 bits, of them 6,022 unread, mostly the unused bits of
-the small receive queues built from flops), and it writes the record of each
+that nothing reads (in the run of `Results`_, synthesis reports 4,425 register
+bits as constant, and the unread bits were not counted), and it writes the record of each
 register and its inner stages as hints. Two earlier proofs of netlists
 synthesized without these settings found no relation between the registers
 within an hour.

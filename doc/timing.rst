@@ -242,9 +242,16 @@ behind the port, and the thin input groups are those whose ports fan out
 widely. The same change takes ``por_rst_ni`` and ``rst_ni`` as asynchronous
 into the reset control (see `Timing exceptions`_).
 
-``make synth`` ran on commit ``eabf39e`` (default seed and derate, two
-threads), which holds the input drive and the reset control that waits for
-the released power-on reset. The group slacks come from the same synthesis
+``make synth`` on the current RTL and constraints (commit ``5cc258d``, default
+seed and derate, two threads) meets 400 MHz with a worst slack of +22.1 ps at
+a bit of the receive keystream FIFO, no negative slack, 1,160,905 cells,
+113,280 registers and area 170581.1. Synthesis's own estimate misses the
+derated aim by 236 ps, on the path from ``cache_dat_valid_i`` to
+``cache_dat_ready_o``. The group slacks of that run were not read out.
+
+The input drive was measured on commit ``eabf39e`` (default seed and derate,
+two threads), which holds the input drive and the reset control of the time,
+whose functional reset was formed by a gate. The group slacks come from the same synthesis
 script with path reports added, run once with the constraints as committed,
 which gave the same netlist byte for byte, and once with the
 ``set_driving_cell`` line taken out. Both runs meet 400 MHz as the report
@@ -328,11 +335,11 @@ groups lose 52 to 66 ps. The cache request compare gains 108 ps, which the
 drive cannot give, so that figure shows the spread of synthesis between two
 netlists.
 
-The layout build was synthesized by ``make pnr`` with the same constraints on
-commit ``31e7931``, whose RTL and constraints are those of ``eabf39e``. It
-meets 400 MHz as the report times it, with +201.3 ps at ``cache_srsp_ready_o``,
-no negative slack, 1,015,670 logic cells, 105 RAM macros, 99,197 registers and
-area 146031.0. Its layout was not run (see :ref:`layout`).
+The layout build was synthesized by ``make pnr`` on commit ``5cc258d``. It
+meets 400 MHz as the report times it, with +120.8 ps worst slack, no negative
+slack, 1,015,669 logic cells, 105 RAM macros, 99,884 registers and area
+146345.7, and its layout meets setup and hold at both corners (see
+:ref:`layout`).
 
 Packer loop and the groups that moved
 -------------------------------------

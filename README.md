@@ -93,9 +93,10 @@ against the RTL with the equivalence checker and runs the synthesized netlist
 in the simulator, and it fails on any miss. The full-size design is too large
 for one layout run, so the layout build uses these reduced sizes, and the whole
 block is placed with its own ports and constraints and proved against its RTL
-in one piece. At these sizes it still synthesizes to 212,987 logic cells and
-105 RAM macros, because the lane datapath, the receive queues and the packer do
-not shrink with them. The port budgets count from the clock at the flip-flops,
+in one piece. At these sizes it still synthesizes to 1,015,669 logic cells and
+105 RAM macros, because the lane datapath, the receive queues, the packer and
+link encryption do not shrink with them. Its layout took about 21 minutes on 8
+threads and needs most of a machine of 24 GB. The port budgets count from the clock at the flip-flops,
 as [doc/interface.rst](doc/interface.rst) specifies. Both targets need
 `FLOW_HOME` set to an OpenROAD-flow-scripts folder with the ASAP7 platform, and
 [doc/layout.rst](doc/layout.rst) describes the layout run. The layout figures
@@ -106,16 +107,13 @@ These run outside CI.
 
 ## Measured results
 
-Each figure is printed by the make target named beside it. The latency,
-bandwidth and encryption figures are from the RTL of commit `e29bf5d`, which
-has link encryption in the block; the test counts are from the current tree,
-and each other row names the commit or run it comes from. `make synth` ran on
-`eabf39e`, which has the reset control and input drive of the current tree but
-not its link layer, fresh-flag and link encryption fixes. `make model` ran on
-the models of `b4bd428`, and the IDE.Idle gap model on the current tree. The
-layout rows are from `make pnr` on the RTL of `4d6c70d`, before link
-encryption. On the current RTL `make pnr` was run without its layout stages
-(see Known issues), so no layout includes link encryption. The latency and bandwidth figures come from the top-level tests,
+Each figure is printed by the make target named beside it. The test counts and
+the latency, bandwidth and encryption figures are from `make test` on the RTL
+of the current tree (commit `dd32ace`), and each other row names the commit or
+run it comes from. `make synth` and
+`make pnr` ran on `5cc258d`, whose RTL and constraints are those of the current
+tree. `make model` ran on the models of `b4bd428`, and the IDE.Idle gap model
+on the current tree. The latency and bandwidth figures come from the top-level tests,
 which run the device against the C host end of the testbench over a 40-cycle
 wire.
 
@@ -145,16 +143,16 @@ wire.
 | Formal proofs | every proof passes | the proofs of the link encryption units pass when run alone (no counter block twice or zero, the transmit epoch bookkeeping in both modes, the receive epoch and compare bookkeeping); the whole of make formal was not run to its end on the final tree | `make formal` |
 | One-line RTL faults | every fault caught, at most two waived | 58 rows, run unit by unit on the changed units of the current tree: the 12 rows of the link encryption units all killed (M055 by ide_stream_rx_masks, M056 replaced by M063 because its line is gone); the earlier 46 rows 43 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Protocol models | no error or deadlock | all nine runs pass on `b4bd428`: the retry model, four sizes of the 256-byte flit retry model, the snoop and snoop pipeline models and the link encryption model, the longest (retry_safety) in 52 s; on the current tree the two sizes of the IDE.Idle gap model pass, and retry_safety hit its 300 s limit on a loaded machine and passed in 124 s when the same verifier was run again alone | `make model` |
-| Full-size design at 400 MHz, both flit modes, link encryption in, every input driven | no negative slack | on `eabf39e`: worst slack +46.3 ps (the receive keystream FIFO), no negative slack; 1,157,892 cells, 112,594 registers, area 170,088.2 (63,096.8 before link encryption); synthesis's own layout estimate misses its derated aim by 217 ps (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
-| Layout build, every net routed | every net routed | 312,998 of 312,998 signal nets | `make pnr` |
+| Full-size design at 400 MHz, both flit modes, link encryption in, every input driven | no negative slack | on `5cc258d`: worst slack +22.1 ps (the receive keystream FIFO), no negative slack; 1,160,905 cells, 113,280 registers, area 170,581.1 (63,096.8 before link encryption); synthesis's own layout estimate misses its derated aim by 236 ps (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
+| Layout build, every net routed | every net routed | 1,288,515 of 1,288,515 signal nets | `make pnr` |
 | Layout build, router DRC violations | none | 0 | `make pnr` |
-| Layout build, setup slack at the slow corner (WC) | no negative slack | 119.1 ps (276.1 ps at BC) | `make pnr` |
-| Layout build, hold slack at the fast corner (BC) | no negative slack | 4.9 ps (20.5 ps at WC) | `make pnr` |
-| Layout build, cells and macros | (no target) | 212,987 logic cells synthesized, 305,793 after layout; 105 RAM macros placed, no logic cell in a 2 um halo | `make pnr` |
+| Layout build, setup slack at the slow corner (WC) | no negative slack | 116.7 ps (270.8 ps at BC) | `make pnr` |
+| Layout build, hold slack at the fast corner (BC) | no negative slack | 13.0 ps (32.8 ps at WC) | `make pnr` |
+| Layout build, ports | a minimum and a maximum delay on every port, a driving cell on every input | 3,753 of 3,753 port bits with both delays, counted from the clock at `u_rst_ctrl.por_sync_q`; 1,811 of 1,811 inputs driven by `BUFx2_ASAP7_75t_R` | `make pnr` |
+| Layout build, cells and macros | (no target) | 1,015,669 logic cells synthesized, 1,281,274 after layout; 105 RAM macros placed, no logic cell in a 2 um halo | `make pnr` |
 | Routed netlist against the RTL | proven equal | proven: the routed netlist equals the synthesized one, and the synthesized one equals the RTL from reset, a proof run without the checker's rule on pulses at clocks and clears (see [doc/layout.rst](doc/layout.rst)) | `make pnr` |
 | Gate-level top-level test (`c2c_mem_basic` on the synthesized netlist) | passes | passes | `make pnr` |
 | Synthesized netlist started from X | every control output known after reset | every control output known in reset and for 200 cycles after | `make pnr` |
-| Layout build with link encryption, synthesis, proof against the RTL and gate-level runs (layout stages not run) | every net routed, no negative slack, proven equal | 1,015,670 logic cells and 105 RAM macros, worst slack +201.3 ps in synthesis; synthesized netlist proven equal to the RTL of `753de62`; gates_mem_basic and gates_x_start pass on `31e7931`; not laid out | `make pnr PNR_STEPS='synthesis equivalence_rtl gates'` |
 
 The layout build's 64-entry replay buffer is too small for the 256-byte mode,
 so that build does not advertise it, and the mode is timed by `make synth` at
@@ -170,9 +168,9 @@ fail. Among them are an idle transmit latency with encryption on of 6 cycles in
 the 528-bit mode and 9 in the 256-byte mode when an IDE.MAC meets a message,
 Retry flits inside the full-rate encrypted stream, and several tests whose
 traffic does not reach their case yet. `make synth` meets 400 MHz with link
-encryption in and every input driven, with a thin worst slack of +46.3 ps. The
-layout build with link encryption synthesizes to about a million cells and
-has not been laid out, so the layout rows are for the design before it.
+encryption in and every input driven, with a thin worst slack of +22.1 ps. The
+layout build with link encryption is laid out and meets every layout figure,
+but the proof against the RTL does not cover pulses on clocks and clears.
 
 ## Tool flow
 
