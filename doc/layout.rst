@@ -67,7 +67,9 @@ What make pnr runs
        ``gates_x_start`` (``dv/tb/tb_x_start.sv``).
    * - report
      - ``syn/pnr_report.py`` reads the reports of all steps, prints each
-       figure and fails on any miss.
+       figure and fails on any miss. It also traces the clock, clear and
+       preset pins of the synthesized and the routed netlist back to their
+       sources (see Equivalence).
 
 ``make pnr`` needs ``FLOW_HOME`` set to the ``flow`` folder of
 OpenROAD-flow-scripts with the ASAP7 platform. Its output goes to
@@ -80,8 +82,8 @@ Without ``synthesis`` the other steps run on the results already in
 ``build/pnr``, and the report covers the old and the new steps together.
 
 The target fails when a step fails, when a report or a section of one is
-missing, when a line of a report, of the synthesized netlist or of the
-gate-level runs cannot be read, or when a figure misses its target. The
+missing, when a line of a report, of the synthesized or routed netlist or of
+the gate-level runs cannot be read, or when a figure misses its target. The
 synthesized netlist must hold RAM macros, and the layout must place as many as
 the netlist holds. A later layout stage is not started after a failed one, and the
 equivalence check needs the routed netlist, so both are reported as not run.
@@ -365,8 +367,17 @@ control's flops from being joined or rebuilt in synthesis, and
 ``tools/README.rst`` lists them all.
 
 The proof therefore does not show that the netlist adds no pulse on a clock or
-a clear. In the RTL and the netlist the clock comes from ``clk_i`` alone, the
-power-on reset from ``por_sync_q`` and the functional reset from
-``warm_second_q``, each a flop output with no gate after it, and the routed
-netlist is proved equal to the synthesized one with the rule on. The known
-issues list this gap.
+a clear. In the RTL the clock comes from ``clk_i`` alone, the power-on reset
+from ``por_sync_q`` and the functional reset from ``warm_second_q``, each a
+flop output with no gate after it. The report of ``make pnr`` checks that the
+synthesized and the routed netlist keep this structure. It follows every clock
+pin of the flip-flops and RAM macros, and every clear and preset pin
+(``RESETN`` and ``SETN`` of ``DFFASRHQNx1_ASAP7_75t_R``, the only cell of the
+libraries with such pins), back through buffers and inverters. A clock pin
+must reach ``clk_i`` and see its rising edge. A clear or preset pin must reach
+exactly one of ``por_rst_ni``, ``u_rst_ctrl.por_sync_q``,
+``u_rst_ctrl.warm_second_q`` or a tie cell that holds it inactive. The report
+gives the number of pins from each source, and it fails on a pin behind any
+other gate or source, on a netlist that it cannot read and on a netlist
+without flip-flops. The routed netlist is also proved equal to the synthesized
+one with the rule on. The known issues list the gap in the proof.

@@ -4,11 +4,37 @@
 import argparse
 import re
 import sys
+from collections import Counter
 from pathlib import Path
 
 STEPS = ["synthesis", "netlist", "floorplan", "place", "cts", "route", "finish",
          "equivalence_rtl", "equivalence_layout", "gates"]
 CORNER_CHECKS = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]
+
+# ASAP7 cells on clock and clear paths, as the Liberty files of make pnr name them
+CELL_SUFFIX = r"_ASAP7_75t_[A-Z]+"
+BUFFER_CELL = re.compile(r"(?:BUFx|HB\d)\w+" + CELL_SUFFIX)
+INVERTER_CELL = re.compile(r"(?:INVx|CKINVDCx)\w+" + CELL_SUFFIX)
+TIE_CELL = re.compile(r"TIE(HI|LO)x\w+" + CELL_SUFFIX)
+TIE_OUTPUTS = {"HI": ("H", 1), "LO": ("L", 0)}
+FLOP_CELL = re.compile(r"(DFFH|DFFL|DFFASRH|SDFH|SDFL)\w*" + CELL_SUFFIX)
+FALLING_FLOPS = {"DFFL", "SDFL"}
+# Only DFFASRHQN has asynchronous pins (preset "!RESETN", clear "!SETN"), both active low
+ASYNC_PINS = {"DFFASRH": ("RESETN", "SETN")}
+CONTROL_PINS = {"CLK", "RESETN", "SETN"}
+MACRO_CLOCK_PINS = ("clk", "rclk", "wclk")
+OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L", "GCLK", "rd_out", "rdata_out"}
+CLOCK_PORT = "clk_i"
+CLEAR_PORT = "por_rst_ni"
+CLEAR_FLOPS = ["u_rst_ctrl.por_sync_q", "u_rst_ctrl.warm_second_q"]
+TRACE_LIMIT = 10000
+
+INSTANCE = re.compile(r"([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\((.*)\)\s*;")
+NET = r"\\\S+(?:\s*\[\d+\])?|[A-Za-z_][\w$]*(?:\s*\[\d+\])?|\d*'[bB][01]+|\{[^{}]*\}"
+CONNECTION = re.compile(r"\s*\.(\w+)\s*\(\s*(" + NET + r")?\s*\)\s*(?:,|$)")
+CONSTANT = re.compile(r"\d*'[bB]([01]+)")
+DECLARATION = re.compile(r"(input|output|inout)\s+(?:\[\d+:\d+\]\s*)?(.+);")
+ASSIGN = re.compile(r"assign\s+(" + NET + r")\s*=\s*(" + NET + r")\s*;")
 
 
 class Report:
@@ -245,6 +271,264 @@ def check_driving_cells(report, path):
                   covered == len(inputs) and covered > 0, cells)
 
 
+class NetlistError(Exception):
+    pass
+
+
+def net_name(text):
+    """One spelling for a net, with an escaped name kept apart from its bit select."""
+    if text.startswith("\\"):
+        return " ".join(text.split())
+    return "".join(text.split())
+
+
+def netlist_statements(path):
+    """Yield the statements of a flat netlist with their last line, comments left out."""
+    parts = []
+    number = 0
+    with open(path, errors="replace") as stream:
+        for number, line in enumerate(stream, 1):
+            text = line.strip()
+            if not parts:
+                comment = text.startswith("//") or (text.startswith("/*") and text.endswith("*/"))
+                if not text or comment:
+                    continue
+                if text == "endmodule":
+                    yield number, text
+                    continue
+            parts.append(text)
+            if text.endswith(";"):
+                yield number, " ".join(parts)
+                parts = []
+    if parts:
+        raise NetlistError(f"{path} ends inside a statement at line {number}")
+
+
+def connections(number, body):
+    found = {}
+    end = 0
+    for match in CONNECTION.finditer(body):
+        if match.start() != end:
+            break
+        end = match.end()
+        if match.group(2):
+            found[match.group(1)] = match.group(2)
+    if end != len(body) and body[end:].strip():
+        raise NetlistError(f"the connections at line {number} are not understood")
+    return found
+
+
+class ControlNets:
+    """Drivers of the nets that can lead to a clock or clear pin, and the pins themselves."""
+
+    def __init__(self, macro_re):
+        self.macro_re = macro_re
+        self.inputs = set()
+        self.through = {}
+        self.sources = {}
+        self.clock_pins = Counter()
+        self.clear_pins = Counter()
+        self.examples = {}
+        self.flops = 0
+        self.async_flops = 0
+        self.macros = 0
+        self.modules = 0
+        self.ends = 0
+
+    def read(self, path):
+        for number, statement in netlist_statements(path):
+            if statement.startswith("wire "):
+                continue
+            if statement == "endmodule":
+                self.ends += 1
+                continue
+            if statement.startswith("module "):
+                self.modules += 1
+                continue
+            if statement.startswith(("input ", "output ", "inout ")):
+                self.declare(number, statement)
+                continue
+            if statement.startswith("assign "):
+                match = ASSIGN.fullmatch(statement)
+                if not match:
+                    raise NetlistError(f"the assignment at line {number} is not understood")
+                self.through[net_name(match.group(1))] = (net_name(match.group(2)), False)
+                continue
+            match = INSTANCE.fullmatch(statement)
+            if not match:
+                raise NetlistError(f"the statement at line {number} is not understood")
+            found = connections(number, match.group(3))
+            self.instance(number, match.group(1), match.group(2), found)
+        if self.modules != 1 or self.ends != 1:
+            raise NetlistError(f"{path} holds {self.modules} module headers and {self.ends}"
+                               " endmodule lines, not one flat module")
+
+    def declare(self, number, statement):
+        match = DECLARATION.fullmatch(statement)
+        if not match:
+            raise NetlistError(f"the declaration at line {number} is not understood")
+        if match.group(1) == "input":
+            self.inputs.update(name.strip() for name in match.group(2).split(","))
+
+    def pins(self, number, cell, found, names):
+        missing = [name for name in names if name not in found]
+        if missing:
+            raise NetlistError(f"the {cell} at line {number} has no pin {', '.join(missing)}")
+        return [net_name(found[name]) for name in names]
+
+    def sink(self, pins, key, instance):
+        pins[key] += 1
+        self.examples.setdefault(key, instance)
+
+    def instance(self, number, cell, name, found):
+        if BUFFER_CELL.fullmatch(cell) or INVERTER_CELL.fullmatch(cell):
+            source, target = self.pins(number, cell, found, ["A", "Y"])
+            self.through[target] = (source, INVERTER_CELL.fullmatch(cell) is not None)
+            return
+        tie = TIE_CELL.fullmatch(cell)
+        if tie:
+            pin, value = TIE_OUTPUTS[tie.group(1)]
+            self.sources[self.pins(number, cell, found, [pin])[0]] = ("tie", cell, value)
+            return
+        flop = FLOP_CELL.fullmatch(cell)
+        if flop:
+            self.flops += 1
+            (clock,) = self.pins(number, cell, found, ["CLK"])
+            self.sink(self.clock_pins, (clock, flop.group(1) in FALLING_FLOPS), name)
+            if flop.group(1) in ASYNC_PINS:
+                self.async_flops += 1
+                for net in self.pins(number, cell, found, ASYNC_PINS[flop.group(1)]):
+                    self.sink(self.clear_pins, net, name)
+            elif CONTROL_PINS.intersection(found) - {"CLK"}:
+                raise NetlistError(f"the {cell} at line {number} has clear pins"
+                                   " that the check does not know")
+            register = re.sub(r"\$_\w+_$", "", name.lstrip("\\"))
+            for pin in ("Q", "QN"):
+                if pin in found:
+                    self.sources[net_name(found[pin])] = ("flop", register, None)
+            return
+        if self.macro_re.fullmatch(cell):
+            self.macros += 1
+            clocks = [pin for pin in MACRO_CLOCK_PINS if pin in found]
+            if not clocks:
+                raise NetlistError(f"the {cell} at line {number} has no clock pin")
+            for net in self.pins(number, cell, found, clocks):
+                self.sink(self.clock_pins, (net, False), name)
+            return
+        if CONTROL_PINS.intersection(found):
+            raise NetlistError(f"the {cell} at line {number} has clock or clear pins"
+                               " that the check does not know")
+
+    def trace(self, net):
+        """Follow a net back through buffers and inverters to its driver."""
+        inverted = False
+        for _ in range(TRACE_LIMIT):
+            if net in self.through:
+                net, inverting = self.through[net]
+                inverted ^= inverting
+                continue
+            if net in self.sources:
+                return self.sources[net], net, inverted
+            constant = CONSTANT.fullmatch(net)
+            if constant:
+                return ("tie", "constant", int(constant.group(1)[-1])), net, inverted
+            if net in self.inputs or net.split("[")[0] in self.inputs:
+                return ("port", net, None), net, inverted
+            return None, net, inverted
+        return ("loop", net, None), net, inverted
+
+
+def gate_drivers(path, nets):
+    """Name the cells that drive nets that are not buffered from a source."""
+    drivers = {}
+    for number, statement in netlist_statements(path):
+        if statement.startswith(("module ", "input ", "output ", "inout ", "wire ", "assign ")):
+            continue
+        match = INSTANCE.fullmatch(statement)
+        if not match:
+            continue
+        for pin, net in connections(number, match.group(3)).items():
+            if pin not in OUTPUT_PINS:
+                continue
+            for member in net.strip("{}").split(","):
+                if net_name(member) in nets:
+                    drivers[net_name(member)] = f"{match.group(1)} {match.group(2)} pin {pin}"
+    return drivers
+
+
+def check_controls(report, tag, path, macro_re):
+    """Every clock and clear pin comes from its own source through buffers and inverters only."""
+    label = f"{tag} clock and clear paths"
+    if not path.is_file():
+        report.fail(label, f"{path} is missing")
+        return
+    nets = ControlNets(macro_re)
+    try:
+        nets.read(path)
+    except (NetlistError, OSError, UnicodeError) as error:
+        report.fail(label, str(error))
+        return
+
+    clock_sources = Counter()
+    clear_sources = Counter()
+    others = Counter()
+    first = {}
+    unknown = {}
+
+    def other(kind, what, count, key):
+        others[(kind, what)] += count
+        first.setdefault((kind, what), nets.examples[key])
+
+    # Trace the clock pins
+    for key, count in nets.clock_pins.items():
+        source, end, inverted = nets.trace(key[0])
+        if source == ("port", CLOCK_PORT, None) and inverted == key[1]:
+            clock_sources[CLOCK_PORT] += count
+        elif source == ("port", CLOCK_PORT, None):
+            other("clock", f"on the falling edge of {CLOCK_PORT}", count, key)
+        else:
+            unknown.setdefault(end, []).append(("clock", key, count, source))
+
+    # Trace the clear and preset pins
+    for net, count in nets.clear_pins.items():
+        source, end, inverted = nets.trace(net)
+        if source is None:
+            unknown.setdefault(end, []).append(("clear", net, count, source))
+        elif source[0] == "tie" and source[2] ^ inverted:
+            clear_sources["tie"] += count
+        elif source[0] == "tie":
+            other("clear", f"held active by {source[1]}", count, net)
+        elif source == ("port", CLEAR_PORT, None):
+            clear_sources[CLEAR_PORT] += count
+        elif source[0] == "flop" and source[1] in CLEAR_FLOPS:
+            clear_sources[source[1]] += count
+        else:
+            unknown.setdefault(end, []).append(("clear", net, count, source))
+
+    # Name the gates behind the rest in a second pass
+    drivers = gate_drivers(path, set(unknown)) if unknown else {}
+    for end, entries in unknown.items():
+        for kind, key, count, source in entries:
+            if source is None:
+                other(kind, f"from {drivers.get(end, 'an undriven net')}", count, key)
+            else:
+                other(kind, f"from {source[0]} {source[1]}", count, key)
+
+    report.figure(f"{tag} flip-flops", nets.flops, nets.flops > 0,
+                  f"{nets.async_flops} with clear and preset pins, {nets.macros} RAM macros")
+    clocks = sum(count for count in nets.clock_pins.values())
+    report.figure(f"{tag} clock pins from {CLOCK_PORT}", f"{clock_sources[CLOCK_PORT]} of {clocks}",
+                  clock_sources[CLOCK_PORT] == clocks and clocks > 0)
+    for source in [CLEAR_PORT] + CLEAR_FLOPS:
+        report.figure(f"{tag} clears from {source.split('.')[-1]}", clear_sources[source], True)
+    report.figure(f"{tag} clears from tie cells", clear_sources["tie"], True)
+    stray = sum(others.values())
+    worst = "; ".join(f"{count} {kind} pin{'s' if count > 1 else ''} {what},"
+                      f" first at {first[kind, what]}"
+                      for (kind, what), count in others.most_common(3))
+    report.figure(f"{tag} other clock and clear pins", stray, stray == 0, worst)
+
+
 def read_verdict(report, label, path):
     text = read_text(report, label, path)
     if text is None:
@@ -327,6 +611,8 @@ def main():
     check_port_delays(report, args.results / "6_final.sdc")
     check_driving_cells(report, args.results / "6_final.sdc")
     check_equivalence(report, args.dir / "equivalence")
+    check_controls(report, "synthesized", args.netlist, re.compile(args.macros))
+    check_controls(report, "routed", args.results / "6_final.v", re.compile(args.macros))
     check_gates(report, args.dir / "gates" / "results.txt", args.gate_tests)
 
     if report.misses:
