@@ -265,12 +265,26 @@ mode (``Flit256Cap`` is 0), and synthesis removes most of the mode's logic.
    * - Routed netlist against the synthesized netlist
      - proven
      - proven, in 19 s
+   * - Clock pins of flip-flops and RAM macros, both netlists
+     - every one from ``clk_i`` through buffers and inverters
+     - 100,085 of 100,085
+   * - Clear and preset pins, both netlists
+     - every one from the reset control or a tie, through buffers and
+       inverters
+     - 19,221 from ``warm_second_q``, 131 from ``por_sync_q``, 3 from
+       ``por_rst_ni``, 19,355 tied inactive, none from another gate
    * - ``gates_mem_basic``
      - passes
      - passes, in 26.8 s
    * - ``gates_x_start``
      - passes
      - passes, in 2.7 s
+
+The two rows of clock and clear pins come from the report of ``make pnr``
+with ``PNR_STEPS=none`` on commit ``02b4925``, which read the results of that
+run again after the check was added. On the results of the earlier run on
+commit ``31de79e``, whose functional reset was formed by a gate, the same
+check misses in both netlists (19,221 clear pins behind a ``NOR2x1``).
 
 Each stage took, in seconds: synthesis 147, reading the netlist 8, floorplan
 121, placement 255, clock tree 220, routing 256 and the final stage 251, about

@@ -575,7 +575,8 @@ def check_gates(report, results_path, tests_path):
     for line in results_text.splitlines():
         match = re.fullmatch(r"\[\d+/\d+\] (\w+)\s+(\S+) ([\d.]+) s(.*)", line)
         if match:
-            verdicts[match.group(2)] = (match.group(1), match.group(3), match.group(4).strip())
+            verdicts[match.group(2)] = (match.group(1), match.group(3),
+                                        match.group(4).strip().lstrip(",").strip())
         elif line.startswith("["):
             report.fail("gate-level results", f"line '{line.strip()}' is not understood")
         elif re.fullmatch(r"\d+ passed, \d+ failed", line.strip()):

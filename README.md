@@ -151,6 +151,7 @@ wire.
 | Layout build, ports | a minimum and a maximum delay on every port, a driving cell on every input | 3,753 of 3,753 port bits with both delays, counted from the clock at `u_rst_ctrl.por_sync_q`; 1,811 of 1,811 inputs driven by `BUFx2_ASAP7_75t_R` | `make pnr` |
 | Layout build, cells and macros | (no target) | 1,015,669 logic cells synthesized, 1,281,274 after layout; 105 RAM macros placed, no logic cell in a 2 um halo | `make pnr` |
 | Routed netlist against the RTL | proven equal | proven: the routed netlist equals the synthesized one, and the synthesized one equals the RTL from reset, a proof run without the checker's rule on pulses at clocks and clears (see [doc/layout.rst](doc/layout.rst)) | `make pnr` |
+| Clock, clear and preset pins of the synthesized and routed netlists | through buffers and inverters only, from `clk_i`, the reset control or a tie | 100,085 of 100,085 clock pins from `clk_i`; 19,221 clears from the functional reset flop, 131 from the power-on reset flop, 3 from `por_rst_ni`, the rest tied; none behind another gate | `make pnr` |
 | Gate-level top-level test (`c2c_mem_basic` on the synthesized netlist) | passes | passes | `make pnr` |
 | Synthesized netlist started from X | every control output known after reset | every control output known in reset and for 200 cycles after | `make pnr` |
 
@@ -170,7 +171,8 @@ Retry flits inside the full-rate encrypted stream, and several tests whose
 traffic does not reach their case yet. `make synth` meets 400 MHz with link
 encryption in and every input driven, with a thin worst slack of +22.1 ps. The
 layout build with link encryption is laid out and meets every layout figure,
-but the proof against the RTL does not cover pulses on clocks and clears.
+but the proof against the RTL does not cover pulses on clocks and clears; a
+structural check of the report traces those pins instead.
 
 ## Tool flow
 
