@@ -3018,11 +3018,12 @@ status, fails the run.
      - The unchanged copy and every mutant of the units in CI, each against
        its test
 
-One run of ``.ci/run`` on commit ``c424390``, in a fresh clone with an empty
-home folder on an 8-core machine that ran nothing else, passed in about 28
-minutes: a few seconds for the packages and the tool check, then 1,672 s for
-the six targets side by side. Each target's time below counts from the start
-of the targets, so it includes the time that it waited for a free slot.
+One run of ``.ci/run`` on commit ``f07d107``, in a fresh clone with an empty
+home folder on an 8-core machine that ran nothing else of size, passed in
+about 49 minutes: a few seconds for the packages and the tool check, then
+2,908 s for the six targets side by side. Each target's time below counts from
+the start of the targets, so it includes the time that it waited for a free
+slot.
 
 .. list-table::
    :header-rows: 1
@@ -3032,23 +3033,25 @@ of the targets, so it includes the time that it waited for a free slot.
      - Finished after
      - What ran
    * - ``elab``
-     - 8 s
+     - 29 s
      - Every shipped build and extra top
    * - ``lint``
-     - 184 s
-     - 24 runs, all clean
+     - 360 s
+     - Every run clean
    * - ``formal``
-     - 939 s
-     - 24 tasks, all pass (the longest, ``jy_rxq`` with four ports, 491 s)
+     - 780 s
+     - Every task passes
    * - ``mutants``
-     - 1,049 s
-     - 46 rows: 43 killed, 2 equivalent, 1 waived
+     - 851 s
+     - 58 rows: 55 killed, 2 equivalent, 1 waived
    * - ``test``
-     - 1,560 s
-     - 294 tests, all pass, 4,143 s of CPU time in all
+     - 2,153 s
+     - 424 tests: 405 pass and the 19 known issues fail, 3,716 s of CPU time
+       in all
    * - ``coverage``
-     - 1,672 s
-     - 294 tests in 35 builds, every threshold met
+     - 2,908 s
+     - 424 tests in 44 builds, every threshold met (99.5 % of lines, 99.1 %
+       of branches, 24 of 24 cover points)
 
 Every test therefore runs twice in CI, once in the simulator for its verdict
 and once under Verilator for coverage, and neither run can stand in for the

@@ -81,7 +81,9 @@ You need Verilator, slang, Python 3 and the tools of the flow in
 
 Continuous integration (`.ci/run`) runs `make lint elab formal test coverage mutants`
 side by side, sharing one job slot for each core of the machine
-([doc/verification.rst](doc/verification.rst) says which tool runs what).
+([doc/verification.rst](doc/verification.rst) says which tool runs what). On
+`f07d107`, in a fresh clone on 8 cores, the targets took 48.5 minutes side by
+side, coverage the longest, well above the ten minutes that CI aims at.
 
 `make synth` synthesizes and times the full-size design. Synthesis builds for a
 10 % late derate on its own estimate of the layout, as margin, and the report
@@ -139,9 +141,9 @@ wire.
 | Link encryption: full-rate stream never waits for its keystream | no flit but protected flits and IDE.MAC | 256-byte mode met (1,634 protected flits, 51 IDE.MAC); 528-bit mode missed (367 Retry flits beside 6,124 protected flits and 192 IDE.MAC) | `make test` (c2c256_ide_bw_read, c2c_ide_bw_read) |
 | Link encryption: key switch in traffic | no message lost or delayed beyond the IDE.Idle gap | 7 switches in each mode, reads at most 0 (528-bit) and 2 (256-byte) cycles past the end of the gap | `make test` (c2c_ide_switch_latency, c2c256_ide_switch_latency) |
 | Link encryption tests | every test passes | 62 of 79 top-level tests pass; the unit tests of the key, keystream, transmit and receive units pass except ide_tx_s14 and ide_key_stale_start | `make test` |
-| Line and branch coverage | at least 90 % | not yet measured with link encryption in the block; before it 99.3 % of lines, 98.9 % of branches, all 24 cover points; each link encryption unit at 100 % of lines and branches in its own unit tests (jy_ide_rx 192 of 193 lines, the missing one now excluded with its reason) | `make coverage` |
-| Formal proofs | every proof passes | the proofs of the link encryption units pass when run alone (no counter block twice or zero, the transmit epoch bookkeeping in both modes, the receive epoch and compare bookkeeping); the whole of make formal was not run to its end on the final tree | `make formal` |
-| One-line RTL faults | every fault caught, at most two waived | 58 rows, run unit by unit on the changed units of the current tree: the 12 rows of the link encryption units all killed (M055 by ide_stream_rx_masks, M056 replaced by M063 because its line is gone); the earlier 46 rows 43 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Line and branch coverage | at least 90 % | 99.5 % of lines (5,266 of 5,295), 99.1 % of branches (1,688 of 1,703), all 24 cover points, over the 424 tests in 44 builds (the 18 tests that fail as known issues give no coverage data), on `f07d107` in `.ci/run` | `make coverage` |
+| Formal proofs | every proof passes | every task passes on `f07d107` in `.ci/run`, among them the proofs of the link encryption units (no counter block twice or zero, the transmit epoch bookkeeping in both modes, the receive epoch and compare bookkeeping) | `make formal` |
+| One-line RTL faults | every fault caught, at most two waived | 58 rows on `f07d107` in `.ci/run`: 55 killed, 2 proved equivalent (M003, M011), 1 waived (M013) | `make mutants` |
 | Protocol models | no error or deadlock | all nine runs pass on `b4bd428`: the retry model, four sizes of the 256-byte flit retry model, the snoop and snoop pipeline models and the link encryption model, the longest (retry_safety) in 52 s; on the current tree the two sizes of the IDE.Idle gap model pass, and retry_safety hit its 300 s limit on a loaded machine and passed in 124 s when the same verifier was run again alone | `make model` |
 | Full-size design at 400 MHz, both flit modes, link encryption in, every input driven | no negative slack | on `5cc258d`: worst slack +22.1 ps (the receive keystream FIFO), no negative slack; 1,160,905 cells, 113,280 registers, area 170,581.1 (63,096.8 before link encryption); synthesis's own layout estimate misses its derated aim by 236 ps (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
 | Layout build, every net routed | every net routed | 1,288,515 of 1,288,515 signal nets | `make pnr` |
