@@ -71,7 +71,7 @@ extra_params = $(subst @,$(pkg_sep),$(subst $(comma), ,$(word 3,$(subst :, ,$(su
 # Verilator takes no enum names in parameter values
 verilator_params = $(addprefix -G,$(subst jy_pkg::ROLE_HOST,1,$(1)))
 
-.PHONY: all lint test elab coverage mutants formal model synth pnr format clean check-tools check-port-only check-flow-home
+.PHONY: all lint test elab coverage coverage-all coverage-rank mutants formal model synth pnr format clean check-tools check-port-only check-flow-home
 
 all: lint test elab
 
@@ -167,20 +167,37 @@ test:
 	  --first '$(SLOW_TESTS)' \
 	  $(if $(TESTS),--only '$(TESTS)')
 
-# Line, branch and cover-point coverage of the RTL under Verilator
+# Line, branch and cover-point coverage of the RTL under Verilator: the ranked test set in CI,
+# every test with coverage-all
+COVERAGE_SET ?= $(JY_ROOT)/dv/coverage/tests.txt
+coverage_cmd = $(PYTHON) $(JY_ROOT)/dv/coverage/run_coverage.py \
+  --tests $(JY_ROOT)/dv/tests/tests.txt \
+  --known $(JY_ROOT)/dv/tests/known_issues.txt \
+  --exclusions $(JY_ROOT)/dv/coverage/exclusions.txt \
+  --cover-points $(JY_ROOT)/dv/coverage/cover_points.txt \
+  --build $(1) \
+  --jobs $(JOBS) \
+  --timeout $(TEST_TIMEOUT) \
+  --build-timeout $(COVERAGE_BUILD_TIMEOUT) \
+  --verilator $(VERILATOR) \
+  $(if $(2),--set $(2)) \
+  $(if $(TESTS),--only '$(TESTS)')
+
 coverage:
 	@mkdir -p $(BUILD_DIR)/coverage
-	@$(PYTHON) $(JY_ROOT)/dv/coverage/run_coverage.py \
+	@$(call coverage_cmd,$(BUILD_DIR)/coverage,$(COVERAGE_SET))
+
+coverage-all:
+	@mkdir -p $(BUILD_DIR)/coverage-all
+	@$(call coverage_cmd,$(BUILD_DIR)/coverage-all,)
+
+# Choose the coverage test set again from the last coverage-all run
+coverage-rank:
+	@$(PYTHON) $(JY_ROOT)/dv/coverage/rank.py \
 	  --tests $(JY_ROOT)/dv/tests/tests.txt \
-	  --known $(JY_ROOT)/dv/tests/known_issues.txt \
-	  --exclusions $(JY_ROOT)/dv/coverage/exclusions.txt \
 	  --cover-points $(JY_ROOT)/dv/coverage/cover_points.txt \
-	  --build $(BUILD_DIR)/coverage \
-	  --jobs $(JOBS) \
-	  --timeout $(TEST_TIMEOUT) \
-	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) \
-	  --verilator $(VERILATOR) \
-	  $(if $(TESTS),--only '$(TESTS)')
+	  --build $(BUILD_DIR)/coverage-all \
+	  --out $(JY_ROOT)/dv/coverage/tests.txt
 
 # Mutants of the units in dv/mutants/units_in_ci.txt, each run on a copy of the tree
 mutants:

@@ -27,15 +27,22 @@ MODEL_DIRS = ("rtl/common/macros/",)
 # Builds with at least this many tests are compiled for speed, the rest for build time
 FAST_BUILD_TESTS = 4
 
+# Verilator's statement reordering spends most of the conversion on the unrolled loops of the
+# link encryption units (126 of 145 s for the receive unit's bench), so it is turned off. It
+# changes no result, only the order of independent statements in the generated code.
 VERILATOR_FLAGS = [
     "--binary",
     "--timing",
     "--assert",
     "--coverage-line",
     "--coverage-user",
+    "-fno-reorder",
     "-Wno-TIMESCALEMOD",
     "-Wno-fatal",
 ]
+
+# Peak memory of one build of a top-level bench, which sets how many builds may run at once
+BUILD_MEMORY_GB = 6
 
 print_lock = threading.Lock()
 
@@ -358,6 +365,38 @@ def ranges(numbers):
     return ",".join(str(low) if low == high else f"{low}-{high}" for low, high in spans)
 
 
+# Test set -----------------------------------------------------------------------------------
+
+def read_set(path, tests):
+    """Names of the tests to run, one a line; a name that is not in the test list is a problem."""
+    if not path.is_file():
+        return set(), [f"{path} not found"]
+    known_names = {test.name for test in tests}
+    chosen = set()
+    problems = []
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        name = text.split("#", 1)[0].strip()
+        if not name:
+            continue
+        if name not in known_names:
+            problems.append(f"{path.name}:{number}: test {name} is not in the test list")
+        chosen.add(name)
+    if not chosen:
+        problems.append(f"{path} names no test")
+    return chosen, problems
+
+
+def memory_gb():
+    """Total memory of the machine in whole GB, from /proc/meminfo."""
+    try:
+        for text in Path("/proc/meminfo").read_text().splitlines():
+            if text.startswith("MemTotal:"):
+                return int(text.split()[1]) // (1024 * 1024)
+    except (OSError, ValueError, IndexError):
+        pass
+    return BUILD_MEMORY_GB
+
+
 # Cover points -------------------------------------------------------------------------------
 
 def read_cover_points(path):
@@ -409,6 +448,8 @@ def main():
                         help="builds at once, half the jobs unless given")
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--only", default="", help="run only tests whose name matches")
+    parser.add_argument("--set", type=Path, default=None,
+                        help="run only the tests named in this file, one a line")
     args = parser.parse_args()
 
     started = time.monotonic()
@@ -438,6 +479,11 @@ def main():
     exclusions, exclusion_problems = read_exclusions(args.exclusions, root)
     cover_points, cover_problems = read_cover_points(args.cover_points)
     failures += problems + exclusion_problems + cover_problems
+    all_tests = len(tests)
+    if args.set is not None:
+        chosen, set_problems = read_set(args.set, tests)
+        failures += set_problems
+        tests = [test for test in tests if test.name in chosen]
     if args.only:
         tests = [test for test in tests if re.search(args.only, test.name)]
 
@@ -448,23 +494,27 @@ def main():
         if name not in builds:
             builds[name] = Build(name, test.filelist, test.top, [])
         builds[name].tests.append(test)
-    say(f"coverage: {len(tests)} tests in {len(builds)} builds, {args.jobs} jobs, "
+    say(f"coverage: {len(tests)} of {all_tests} tests in {len(builds)} builds, {args.jobs} jobs, "
         f"output in {args.build}")
 
     # Compile each build and run its tests as soon as it is ready, largest builds first
     results = {}
     order = sorted(builds.values(), key=lambda build: (build.top != "tb", -len(build.tests)))
-    # Hold the number of Verilator builds at once below the job count, because a build of the
-    # top-level bench with the link encryption units needs up to about 3 GB, and a build that runs
-    # out of memory fails the target. Threads are cheap, so there is one per build and test
-    # waiting, and the job slots and this limit decide what runs.
+    # Hold the number of Verilator builds at once below the job count and within the memory,
+    # because a build of the top-level bench with the link encryption units needs up to about
+    # 4 GB, and a build that runs out of memory fails the target. Threads are cheap, so there is
+    # one per build and test waiting, and the job slots and this limit decide what runs.
     slots = Slots()
-    build_limit = threading.Semaphore(args.build_jobs if args.build_jobs > 0 else max(1, args.jobs // 2))
+    build_jobs = args.build_jobs
+    if build_jobs <= 0:
+        build_jobs = max(1, min(args.jobs // 2, memory_gb() // BUILD_MEMORY_GB))
+    build_limit = threading.Semaphore(build_jobs)
 
     def limited_build(build):
         with build_limit:
             return slots.call(compile_build, build, args, root)
 
+    times = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs) + len(builds)) as pool:
         pending = {pool.submit(limited_build, build): ("build", build, None) for build in order}
         while pending:
@@ -476,6 +526,7 @@ def main():
                 except Exception as error:  # noqa: BLE001
                     verdict, detail, elapsed = "FAIL", f"runner error: {error}", 0.0
                 note = f" ({detail})" if detail else ""
+                times.append(f"{kind} {build.name if kind == 'build' else test.name} {elapsed:.1f}")
                 if kind == "build":
                     build.status, build.detail, build.seconds = verdict, detail, elapsed
                     say(f"build {verdict:4} {build.name} {elapsed:.0f} s{note}")
@@ -494,6 +545,8 @@ def main():
                     if test.name in known:
                         label = "KNOWN" if verdict == "FAIL" else "FIXED"
                     say(f"test  {label:5} {test.name} {elapsed:.1f} s{note}")
+
+    (args.build / "times.txt").write_text("\n".join(times) + "\n")
 
     # Sort the results
     known_failed = []
@@ -649,7 +702,8 @@ def main():
 
     # Tests
     report.append("")
-    report.append(f"Tests: {len(tests)} in {len(builds)} builds")
+    chosen_from = f"the set in {args.set.name}" if args.set is not None else "every test"
+    report.append(f"Tests: {len(tests)} of {all_tests} in {len(builds)} builds ({chosen_from})")
     for test in tests:
         if test.name in known and results[test.name][0] == "PASS":
             report.append(f"  known issue passes under Verilator: {test.name}")
