@@ -2108,7 +2108,7 @@ Coverage
 and reads the test plan's cover points. It compiles the testbench once for
 each file list and top module in ``dv/tests/tests.txt`` (defines come from the
 file list), with ``--coverage-line`` and ``--coverage-user`` and without toggle
-coverage. It then runs every test of the list on its seed
+coverage. It then runs each test of the coverage set on its seed
 (``+verilator+seed+N``), merges the data of each build and then of all builds
 with ``verilator_coverage``, and counts the files under ``rtl/``. The files in
 ``rtl/common/macros/`` are left out because they are testbench-side simulation
@@ -2116,7 +2116,9 @@ models of the PDK's RAM macros, not logic that is taped out. Builds and tests
 run in parallel on ``JOBS`` processes (``nproc`` by default). Where ``ccache``
 is on the path, the builds share the objects that each of them compiles alike
 (Verilator's runtime and the C model) through a cache in
-``build/coverage/.ccache``. ``TESTS``
+``build/coverage/.ccache``. No more builds run at once than half the jobs, or
+than the memory holds at 6 GB each, because the C++ compile of a top-level bench
+takes up to about 4 GB. ``TESTS``
 selects tests by name as for ``make test``, but such a run always fails,
 because files, exclusions and cover points that the other tests reach go
 unchecked. The figures are written to ``build/coverage/summary.txt``, and the
@@ -2147,6 +2149,44 @@ Builds with four or more tests are compiled at ``-O1``, and the others at
 ``-O0``, which halves their build time. Compiling the coverage set-up
 functions (``OPT_SLOW``) at any higher level takes several minutes per build,
 so they always use ``-O0``. The C model is compiled with the same levels.
+Verilator's statement reordering is turned off (``-fno-reorder``). It took 126
+of the 145 s that Verilator spent converting the bench of the receive
+encryption unit, on the unrolled loops of the link encryption units, and
+without it the conversion of the top-level bench fell from 275 s to 53 s. It
+only changes the order of independent statements: ``make coverage-all`` on
+``9abc787`` gave the same figures for every file as the run of every test on
+``f357bcb`` with the reordering on.
+
+Coverage test set
+~~~~~~~~~~~~~~~~~
+
+``make coverage`` runs only the tests named in ``dv/coverage/tests.txt``, and
+``make coverage-all`` runs every test of ``dv/tests/tests.txt`` into
+``build/coverage-all`` with the same checks. The set is chosen by
+``dv/coverage/rank.py`` (``make coverage-rank``) from the data of the last
+``make coverage-all`` run. It takes the points of the RTL that each test
+reached, matched as above, and leaves out first whole builds, the longest to
+build first, and then single tests, the longest first, as long as every point
+that any test reached is still reached by a test of the set. The tests of
+``dv/coverage/cover_points.txt`` always stay in the set. The script then checks
+that the set reaches exactly the points of the whole run and writes the list,
+whose header names the commit of the run, with each test's seconds in that run.
+``make coverage`` starts the top-level benches first, the bench whose longest
+test took longest first, because that test ends the bench's share of the run. ``make coverage`` therefore gives the
+same line, branch and cover-property figures as ``make coverage-all`` on that
+commit, at a fraction of its cost, and CI runs it. On ``9abc787`` the set
+holds 46 of the 424 tests in 17 of the 44 builds. ``make coverage`` on it took
+16.0 minutes with six jobs on an otherwise lightly loaded machine, against
+50.3 minutes for ``make coverage-all`` with six jobs beside other work, and
+gave the same count for every file and the same missed lines and branches.
+
+The set is chosen again with ``make coverage-all`` followed by
+``make coverage-rank`` after the RTL or the tests change. Between two choices
+a new test is not in the set, and a line that only a test outside the set
+reaches counts as missed in ``make coverage``, so its figures can fall below
+those of ``make coverage-all``, never above. Which of two tests that reach the
+same points is kept depends on their run times, so a choice on another machine
+can name other tests with the same reach.
 
 Exclusions
 ~~~~~~~~~~
@@ -2194,13 +2234,15 @@ is taken.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below are from the ``make coverage`` step of one run of
-``.ci/run`` (commit ``c424390``, in a fresh clone with an empty home folder):
-294 tests in 35 builds, all passing under Verilator, in 27.9 minutes with the
-eight job slots shared with the other targets of the run. The C host end is the far
-end of every top-level test except those of ``tb_far_rtl.f``, which with the
-unit tests reach the host-role code of ``jy_c2c_link``. The sideband error
-sweep runs as eleven parts, ``sideband_errors`` and ``sideband_errors_p1`` to
+The figures below are from ``make coverage-all`` on commit ``9abc787`` (every
+test, 424 in 44 builds, with six jobs). The 406 tests that pass under
+Verilator gave coverage data, and the 18 known failures of the link
+encryption gave none. ``make coverage`` on the test set chosen from this run
+gave the same line and branch figures and reached every cover point, with
+smaller counts. The C host end is the far end of every top-level test
+except those of ``tb_far_rtl.f``, which with the unit tests reach the
+host-role code of ``jy_c2c_link``. The sideband error sweep runs as eleven
+parts, ``sideband_errors`` and ``sideband_errors_p1`` to
 ``sideband_errors_p10`` (:ref:`lane-phy`), each within the test limit of the
 coverage build.
 
@@ -2224,17 +2266,32 @@ coverage build.
      - 7 of 7 (100.0 %)
      - 2 of 2 (100.0 %)
    * - ``jy_csr.sv``
-     - 284 of 285 (99.6 %)
-     - 78 of 78 (100.0 %)
+     - 289 of 290 (99.7 %)
+     - 82 of 82 (100.0 %)
+   * - ``jy_csr_ide.sv``
+     - 102 of 102 (100.0 %)
+     - 24 of 24 (100.0 %)
    * - ``jy_aes.sv``
-     - 31 of 31 (100.0 %)
+     - 10 of 10 (100.0 %)
      - 0 of 0 (100.0 %)
    * - ``jy_crypto_pkg.sv``
-     - 58 of 58 (100.0 %)
+     - 79 of 79 (100.0 %)
      - 8 of 8 (100.0 %)
    * - ``jy_ghash.sv``
      - 54 of 54 (100.0 %)
      - 14 of 14 (100.0 %)
+   * - ``jy_ide_key.sv``
+     - 150 of 150 (100.0 %)
+     - 50 of 50 (100.0 %)
+   * - ``jy_ide_rx.sv``
+     - 192 of 192 (100.0 %)
+     - 77 of 78 (98.7 %)
+   * - ``jy_ide_stream.sv``
+     - 95 of 95 (100.0 %)
+     - 46 of 46 (100.0 %)
+   * - ``jy_ide_tx.sv``
+     - 170 of 170 (100.0 %)
+     - 60 of 60 (100.0 %)
    * - ``jy_crc16.sv``
      - 3 of 3 (100.0 %)
      - 0 of 0 (100.0 %)
@@ -2251,32 +2308,32 @@ coverage build.
      - 6 of 6 (100.0 %)
      - 0 of 0 (100.0 %)
    * - ``jy_fec_rx.sv``
-     - 185 of 185 (100.0 %)
-     - 48 of 48 (100.0 %)
+     - 203 of 203 (100.0 %)
+     - 52 of 52 (100.0 %)
    * - ``jy_fec_tx.sv``
      - 22 of 22 (100.0 %)
      - 8 of 8 (100.0 %)
    * - ``jy_llctl.sv``
-     - 100 of 104 (96.2 %)
-     - 45 of 46 (97.8 %)
+     - 107 of 111 (96.4 %)
+     - 47 of 48 (97.9 %)
    * - ``jy_llctl_build.sv``
-     - 155 of 155 (100.0 %)
-     - 71 of 72 (98.6 %)
+     - 229 of 229 (100.0 %)
+     - 103 of 104 (99.0 %)
    * - ``jy_llctl_rx.sv``
-     - 149 of 152 (98.0 %)
-     - 58 of 58 (100.0 %)
+     - 179 of 182 (98.4 %)
+     - 76 of 76 (100.0 %)
    * - ``jy_llctl_rx256.sv``
-     - 153 of 153 (100.0 %)
-     - 42 of 42 (100.0 %)
+     - 161 of 161 (100.0 %)
+     - 44 of 44 (100.0 %)
    * - ``jy_llctl_rx_slots.sv``
      - 116 of 116 (100.0 %)
      - 64 of 64 (100.0 %)
    * - ``jy_llr.sv``
-     - 101 of 103 (98.1 %)
+     - 103 of 105 (98.1 %)
      - 41 of 42 (97.6 %)
    * - ``jy_llr_local.sv``
-     - 193 of 197 (98.0 %)
-     - 47 of 48 (97.9 %)
+     - 195 of 199 (98.0 %)
+     - 55 of 56 (98.2 %)
    * - ``jy_llr_remote.sv``
      - 72 of 72 (100.0 %)
      - 16 of 16 (100.0 %)
@@ -2332,11 +2389,11 @@ coverage build.
      - 3 of 3 (100.0 %)
      - 0 of 0 (100.0 %)
    * - ``jy_c2c_link.sv``
-     - 9 of 9 (100.0 %)
-     - 8 of 8 (100.0 %)
+     - 17 of 17 (100.0 %)
+     - 6 of 6 (100.0 %)
    * - ``jy_rst_ctrl.sv``
-     - 14 of 14 (100.0 %)
-     - 4 of 4 (100.0 %)
+     - 17 of 17 (100.0 %)
+     - 6 of 6 (100.0 %)
    * - ``jy_cachetrk.sv``
      - 17 of 18 (94.4 %)
      - 10 of 10 (100.0 %)
@@ -2344,8 +2401,8 @@ coverage build.
      - 151 of 151 (100.0 %)
      - 37 of 38 (97.4 %)
    * - ``jy_cachetrk_entries.sv``
-     - 158 of 168 (94.0 %)
-     - 59 of 60 (98.3 %)
+     - 161 of 168 (95.8 %)
+     - 60 of 60 (100.0 %)
    * - ``jy_cachetrk_pick.svh``
      - 21 of 21 (100.0 %)
      - 8 of 8 (100.0 %)
@@ -2359,8 +2416,8 @@ coverage build.
      - 40 of 40 (100.0 %)
      - 14 of 14 (100.0 %)
    * - Total
-     - 4,397 of 4,429 (99.3 %)
-     - 1,360 of 1,375 (98.9 %)
+     - 5,266 of 5,295 (99.5 %)
+     - 1,688 of 1,703 (99.1 %)
 
 The same run reached all 24 cover points. The table gives the counts of the
 cover properties in the RTL and of the flit monitors.
@@ -2374,28 +2431,28 @@ cover properties in the RTL and of the flit monitors.
      - Count
    * - ``beat_x8_last_c`` in ``jy_lphy_rx``
      - all
-     - 7,769
+     - 8,186
    * - ``beat_cut_c`` in ``jy_lphy_rx``
      - all
-     - 37
+     - 38
    * - ``filler_sent_c`` in ``jy_lphy_tx``
      - all
-     - 11,361
+     - 14,263
    * - ``beat_filler_c`` in ``jy_lphy_tx``
      - all
      - 1,531
    * - ``beat_x8_c`` in ``jy_lphy_tx``
      - all
-     - 7,872
+     - 8,281
    * - ``mode_chosen_c`` in ``jy_train``
      - all
-     - 86
+     - 114
    * - ``mode_mismatch_c`` in ``jy_train``
      - all
      - 10
    * - ``frame_error_c`` in ``jy_train``
      - all
-     - 137
+     - 146
    * - ``hello_limit_c`` in ``jy_train``
      - all
      - 6
@@ -2417,8 +2474,7 @@ cover properties in the RTL and of the flit monitors.
    * - All-data flits in the write stream
      - ``c2c_alldata``
      - 1,124
-   * - LLCRDs at the Ack Force Threshold across the far end's sequence
-       wrap
+   * - LLCRDs at the Ack Force Threshold across the far end's sequence wrap
      - ``c2c_wrap_ack``
      - 8
    * - Credit-only LLCRDs
@@ -2436,8 +2492,7 @@ cover properties in the RTL and of the flit monitors.
    * - Cache-class credits returned to a device without the cache classes
      - ``c2c_nocache_credits``
      - 160
-   * - Snoops that took the line of a DirtyEvict held on REQ with every
-       tracker entry busy
+   * - Snoops that took the line of a DirtyEvict held on REQ with every tracker entry busy
      - ``c2c_layout_held_evict``
      - 12
    * - Sideband frames that failed a check at the device during traffic
@@ -2447,9 +2502,8 @@ cover properties in the RTL and of the flit monitors.
      - ``c2c_sb_retry``
      - 1
 
-Every test runs under coverage, and none is dropped. Verilator draws its own
-random numbers, but every random stream of the testbench and the C model is
-seeded from its name and the test seed, and ``c2c_wrap_ack``,
+Verilator draws its own random numbers, but every random stream of the
+testbench and the C model is seeded from its name and the test seed, and ``c2c_wrap_ack``,
 ``c2c_replay_sweep`` and ``c2c_layout_held_evict`` place their case by
 construction, so all three pass under Verilator and reach their cover points,
 as in the simulator of ``make test``.

@@ -17,7 +17,8 @@ HEADER = """\
 # test (make coverage-all) on commit {commit}: these {kept} of {total} tests reach every
 # line, branch and cover point of the RTL that all {total} reached in that run, in
 # {kept_seconds:.0f} s of the {total_seconds:.0f} s of test runs and {builds_kept} of the {builds_total}
-# builds. Do not edit by hand: run make coverage-all, then make coverage-rank.
+# builds. Each line gives a test and its seconds in that run, which order the builds. Do not
+# edit by hand: run make coverage-all, then make coverage-rank.
 """
 
 
@@ -121,7 +122,9 @@ def main():
                          kept_seconds=sum(test_seconds.get(name, 0.0) for name in kept),
                          total_seconds=sum(test_seconds.values()),
                          builds_kept=len(builds_kept), builds_total=len(build_seconds))
-    text += "".join(f"{test.name}\n" for test in tests if test.name in kept)
+    width = max(len(name) for name in kept)
+    text += "".join(f"{test.name:{width}} {test_seconds.get(test.name, 0.0):7.1f}\n"
+                    for test in tests if test.name in kept)
     args.out.write_text(text)
     print(f"rank: {len(kept)} of {len(reached)} tests in {len(builds_kept)} builds reach all "
           f"{len(union_all)} reached points; written to {args.out}")

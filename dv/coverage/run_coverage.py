@@ -368,19 +368,31 @@ def ranges(numbers):
 # Test set -----------------------------------------------------------------------------------
 
 def read_set(path, tests):
-    """Names of the tests to run, one a line; a name that is not in the test list is a problem."""
+    """Tests to run, a name and its seconds in the run that chose it on each line.
+
+    Returns the seconds by name; a name that is not in the test list is a problem.
+    """
     if not path.is_file():
-        return set(), [f"{path} not found"]
+        return {}, [f"{path} not found"]
     known_names = {test.name for test in tests}
-    chosen = set()
+    chosen = {}
     problems = []
     for number, text in enumerate(path.read_text().splitlines(), start=1):
-        name = text.split("#", 1)[0].strip()
-        if not name:
+        words = text.split("#", 1)[0].split()
+        if not words:
             continue
-        if name not in known_names:
-            problems.append(f"{path.name}:{number}: test {name} is not in the test list")
-        chosen.add(name)
+        where = f"{path.name}:{number}"
+        if len(words) > 2:
+            problems.append(f"{where}: expected <test> [seconds]")
+            continue
+        try:
+            seconds = float(words[1]) if len(words) == 2 else 0.0
+        except ValueError:
+            problems.append(f"{where}: '{words[1]}' is not a number of seconds")
+            continue
+        if words[0] not in known_names:
+            problems.append(f"{where}: test {words[0]} is not in the test list")
+        chosen[words[0]] = seconds
     if not chosen:
         problems.append(f"{path} names no test")
     return chosen, problems
@@ -480,8 +492,10 @@ def main():
     cover_points, cover_problems = read_cover_points(args.cover_points)
     failures += problems + exclusion_problems + cover_problems
     all_tests = len(tests)
+    seconds = {}
     if args.set is not None:
         chosen, set_problems = read_set(args.set, tests)
+        seconds = chosen
         failures += set_problems
         tests = [test for test in tests if test.name in chosen]
     if args.only:
@@ -499,7 +513,11 @@ def main():
 
     # Compile each build and run its tests as soon as it is ready, largest builds first
     results = {}
-    order = sorted(builds.values(), key=lambda build: (build.top != "tb", -len(build.tests)))
+    # Start the top-level benches first, and among them those whose longest test took longest
+    # in the run that chose the set, since that test ends the build's share of the run
+    order = sorted(builds.values(), key=lambda build: (build.top != "tb",
+                                                       -max(seconds.get(test.name, 0.0) for test in build.tests),
+                                                       -len(build.tests)))
     # Hold the number of Verilator builds at once below the job count and within the memory,
     # because a build of the top-level bench with the link encryption units needs up to about
     # 4 GB, and a build that runs out of memory fails the target. Threads are cheap, so there is
