@@ -2176,9 +2176,10 @@ test took longest first, because that test ends the bench's share of the run. ``
 same line, branch and cover-property figures as ``make coverage-all`` on that
 commit, at a fraction of its cost, and CI runs it. On ``9abc787`` the set
 holds 46 of the 424 tests in 17 of the 44 builds. ``make coverage`` on it took
-16.0 minutes with six jobs on an otherwise lightly loaded machine, against
-50.3 minutes for ``make coverage-all`` with six jobs beside other work, and
+16.0 minutes with six jobs, against 50.3 minutes for ``make coverage-all``
+with six jobs, and
 gave the same count for every file and the same missed lines and branches.
+Both runs shared the machine with other work.
 
 The set is chosen again with ``make coverage-all`` followed by
 ``make coverage-rank`` after the RTL or the tests change. Between two choices
@@ -3065,19 +3066,19 @@ status, fails the run.
      - Every test of ``dv/tests/tests.txt`` once, on its seed
    * - ``coverage``
      - Verilator
-     - Every test of ``dv/tests/tests.txt`` once more, on the same seed, in
-       the coverage builds
+     - The tests of the coverage test set (``dv/coverage/tests.txt``) once
+       more, on the same seed, in the coverage builds
    * - ``mutants``
      - The simulator
      - The unchanged copy and every mutant of the units in CI, each against
        its test
 
-One run of ``.ci/run`` on commit ``f07d107``, in a fresh clone with an empty
-home folder on an 8-core machine that ran nothing else of size, passed in
-about 49 minutes: a few seconds for the packages and the tool check, then
-2,908 s for the six targets side by side. Each target's time below counts from
-the start of the targets, so it includes the time that it waited for a free
-slot.
+One run of ``.ci/run`` on commit ``c6368ca``, in a fresh clone with an empty
+home folder on an 8-core machine that other test and build runs shared (a load
+of 11 to 17), passed in about 31 minutes: a few seconds for the packages and
+the tool check, then 1,819 s for the six targets side by side. Each target's
+time below counts from the start of the targets, so it includes the time that
+it waited for a free slot.
 
 .. list-table::
    :header-rows: 1
@@ -3087,29 +3088,29 @@ slot.
      - Finished after
      - What ran
    * - ``elab``
-     - 29 s
+     - 63 s
      - Every shipped build and extra top
    * - ``lint``
-     - 360 s
+     - 869 s
      - Every run clean
-   * - ``formal``
-     - 780 s
-     - Every task passes
    * - ``mutants``
-     - 851 s
+     - 1,069 s
      - 58 rows: 55 killed, 2 equivalent, 1 waived
-   * - ``test``
-     - 2,153 s
-     - 424 tests: 405 pass and the 19 known issues fail, 3,716 s of CPU time
-       in all
+   * - ``formal``
+     - 1,255 s
+     - Every task passes
    * - ``coverage``
-     - 2,908 s
-     - 424 tests in 44 builds, every threshold met (99.5 % of lines, 99.1 %
-       of branches, 24 of 24 cover points)
+     - 1,571 s
+     - The 46 tests of the coverage test set in 17 builds, every threshold
+       met (99.5 % of lines, 99.1 % of branches, 24 of 24 cover points)
+   * - ``test``
+     - 1,819 s
+     - 424 tests: 405 pass and the 19 known issues fail, 3,954 s of CPU time
+       in all
 
-Every test therefore runs twice in CI, once in the simulator for its verdict
-and once under Verilator for coverage, and neither run can stand in for the
-other. The simulator counts no line or branch coverage, and its
+Every test therefore runs in the simulator for its verdict, and the tests of
+the coverage set run once more under Verilator for coverage. Neither run can
+stand in for the other. The simulator counts no line or branch coverage, and its
 Verilator-compatible front end builds the testbench without coverage points.
 A Verilator run cannot give the verdict of ``make test`` either, because
 Verilator runs in two states and does not check some sequence operators, so
