@@ -749,19 +749,27 @@ far end or its link layer was reset. After reset, this end takes the far end's
 flag as already set.
 
 The rules make sure that a reset gives the far end a rise even where the flag
-would otherwise have gone from 1 to 1:
+would otherwise have gone from 1 to 1, and that no single lost frame can hide
+it. One sideband bit error costs the far receiver at most two frames (see
+`Corrupted frames`_), so the flag goes out at 0 in enough frames that the far
+end takes at least one of them. It then stays at 1 until the link layer sends
+INIT.Param, which it can do only after training. A training sends at least
+twelve frames before ACTIVE, because each of its six states is left only after
+a whole frame in it, and the frame that starts at that moment still shows it.
 
-* A flag that falls is sent as 0 in at least one whole frame before it is
-  sent as 1 again. A link layer that is reset less than a frame time after it
-  sent INIT.Param therefore still gives the far end a rise, at most two frame
-  times (976 cycles) after the reset, where a frame that started while the
-  flag was still 1 could otherwise have hidden the fall.
-* The first two frames after a reset of the end (``rst_ni``) carry the flag at
-  0, whatever the link layer's flag is. A reset that cuts a frame leaves the
-  far receiver reading that frame, and it then misses the first frame after
-  the reset while it arms again, but it always takes the second. A reset of
-  one end at any time therefore reaches the far end as a rise, less than three
-  frame times (1,464 cycles) plus the sideband delay after the reset ends.
+* A flag that falls is sent as 0 in at least three frames before it is sent
+  as 1 again. A frame that starts in the cycle of the fall counts as the
+  first. A link layer that is reset less than a frame time after it sent
+  INIT.Param therefore still gives the far end a rise, and the first frame
+  with the flag at 1 after the fall starts at most four frame times
+  (1,952 cycles) after the link layer reset.
+* The first four frames after a reset of the end (``rst_ni``) carry the flag
+  at 0, whatever the link layer's flag is. A reset that cuts a frame leaves
+  the far receiver reading that frame, and it then misses the first frame
+  after the reset while it arms again, but it always takes a later one. Without
+  sideband errors a reset of one end therefore reaches the far end as a rise
+  less than five frame times (2,440 cycles) plus the sideband delay after the
+  reset ends.
 
 Two ends that leave reset together each miss the other's first frame and then
 see the flag at 0 and 1, so each pulses ``far_fresh_o`` once while its link
@@ -978,7 +986,7 @@ Verilator, on fixed seeds.
        cycles 5 to 480 cycles later (six offsets in all), before a frame with
        the flag at 0 has left it. The far end must take a valid frame with the
        flag at 0 and then one at 1, and pulse ``far_fresh_o`` once, within
-       three frame times plus the sideband delay of the end of the reset.
+       five frame times plus the sideband delay of the end of the reset.
 
 Every test of ``train`` checks the capable and enabled bits of each HELLO and
 LOCK frame taken.

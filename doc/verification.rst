@@ -84,9 +84,9 @@ Testbench
        maps, deskew, scrambler, striping and both gearboxes. It checks the
        device's training words and frames against the training sequence,
        and both lanes-good reports against the dead lanes that the
-       testbench gives it. After its reset it sends the fresh flag at 0 in
-       its first two frames, because a reset that cuts a frame leaves the
-       far receiver unarmed for the frame after it.
+       testbench gives it. It sends the fresh flag at 0 in its first four
+       frames after its reset and in three frames after the flag falls, as
+       the device does.
    * - ``dv/model/jy_hlink.c``
      - Link layer of the host end: INIT.Param, the packer, credits,
        acknowledgments and LLCRD, the replay buffer and both retry state
@@ -263,7 +263,7 @@ Plusargs
        the end that is reset, and check that no whole sideband frame of
        that end showed the fresh flag at 0 between the two. After the reset
        the other end must see whole frames with the flag at 0 and then 1,
-       the rise within three frame times (1,464 cycles) of the end of the
+       the rise within five frame times (2,440 cycles) of the end of the
        reset, and the link must be back within the far end's notice of the
        restart (1,018 cycles), the training bound (6,144 cycles) and 500
        cycles for INIT.Param, counted from the end of the reset

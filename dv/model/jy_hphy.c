@@ -358,19 +358,25 @@ static uint32_t sideband_message(void) {
   return message | (sideband_crc(message) << 24);
 }
 
+/* Frames with the fresh flag at 0 after a reset of this end and after a fall of the flag */
+#define FRESH_RESET_OWED 4
+#define FRESH_FALL_OWED 3
+
 /* Put the fresh flag of a frame into its message */
 static uint32_t with_fresh(uint32_t message, int fresh) {
   message = (message & 0xffffefu) | ((uint32_t)fresh << 4);
   return message | (sideband_crc(message) << 24);
 }
 
-/* A fallen flag goes out as 0 in one whole frame before it goes out as 1 again, so a link layer reset soon
-   after INIT.Param still shows the far end a rise. A reset of the whole end owes such frames too. */
+/* One sideband bit error costs the far receiver at most two frames, so enough frames carry the flag at 0
+   that the far end still takes one of them. A fallen flag goes out as 0 in three frames, counting a frame
+   that starts in the cycle of the fall, before it goes out as 1 again, so a link layer reset soon after
+   INIT.Param still shows the far end a rise. A reset of the whole end owes four such frames. */
 static int frame_fresh(void) {
   int fresh = hlink_fresh() && !phy.fresh_fall_owed;
   if (hlink_fresh() && phy.fresh_fall_owed) {
     model_note("hphy: fresh flag held at 0 in the frame at cycle %lld after a %s", (long long)phy.cycle,
-               phy.frames_sent < 2 ? "reset" : "fall");
+               phy.frames_sent < FRESH_RESET_OWED ? "reset" : "fall");
   }
   if (!fresh && phy.fresh_fall_owed) phy.fresh_fall_owed--;
   return fresh;
@@ -688,7 +694,7 @@ static int sideband_tx(void) {
   int fresh;
 
   /* Note every fall of the fresh flag */
-  if (phy.fresh_last && !hlink_fresh() && !phy.fresh_fall_owed) phy.fresh_fall_owed = 1;
+  if (phy.fresh_last && !hlink_fresh() && phy.fresh_fall_owed < FRESH_FALL_OWED) phy.fresh_fall_owed = FRESH_FALL_OWED;
   phy.fresh_last = hlink_fresh();
 
   if (phy.state == HT_RESET) return 1;
@@ -1317,10 +1323,11 @@ void hphy_reset(void) {
   phy.sb_sync[0] = 1;
   phy.sb_sync[1] = 1;
 
-  /* Send the fresh flag at 0 in the first two frames, so the far end sees a rise after every reset. A reset
-     that cuts a frame leaves the far receiver unarmed for the first frame after it. */
+  /* Send the fresh flag at 0 in the first four frames, so the far end sees a rise after every reset. A reset
+     that cuts a frame leaves the far receiver unarmed for the first frame after it, and one bit error can
+     cost two more. */
   phy.fresh_last = 1;
-  phy.fresh_fall_owed = 2;
+  phy.fresh_fall_owed = FRESH_RESET_OWED;
 
   /* After reset the previous training counts as x16 on every lane */
   phy.last_width = 16;

@@ -1734,8 +1734,8 @@ module tb;
 
   // Reset one end a planned time after its INIT.Param at bring-up, while its last whole sideband frame still
   // shows the fresh flag at 1. The other end must see the flag at 0 and then 1 in whole frames, and the link
-  // must come back by itself. The rise may come three frame times after the reset's end, because a reset that
-  // cuts a frame leaves the far receiver unarmed for the next one.
+  // must come back by itself. The rise may come five frame times after the reset's end, because the first four
+  // frames after a reset carry the flag at 0.
   task automatic run_after_init();
     int          side;
     string       name;
@@ -1775,9 +1775,9 @@ module tb;
              later.last_rise);
     if (later.zeros == earlier.zeros || later.rises == earlier.rises || later.last_rise < later.last_zero) begin
       $error("train: side %0d did not send the fresh flag at 0 and then 1 in whole frames after its reset", side);
-    end else if (later.last_rise > reset_end + 3 * FrameCycles) begin
+    end else if (later.last_rise > reset_end + 5 * FrameCycles) begin
       $error("train: the fresh flag of side %0d rose in a frame that ended %0d cycles after its reset, %s",
-             side, later.last_rise - reset_end, "more than three frame times");
+             side, later.last_rise - reset_end, "more than five frame times");
     end
     $display("tb: link back by %0d cycles after the reset ended, bound %0d", link_back_at - reset_end,
              ResetBackBound);

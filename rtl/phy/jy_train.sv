@@ -51,7 +51,8 @@ module jy_train
   localparam int unsigned TrainAttempts = 4;
   localparam int unsigned AttemptWidth = $clog2(TrainAttempts + 1);
   localparam int unsigned CountWidth = $clog2(PhyLanes + 1);
-  localparam int unsigned FreshResetOwed = 2;
+  localparam int unsigned FreshResetOwed = 4;
+  localparam int unsigned FreshFallOwed = 3;
   localparam int unsigned FreshOwedWidth = $clog2(FreshResetOwed + 1);
 
   // Sideband
@@ -73,6 +74,8 @@ module jy_train
   logic far_fresh_q;
   logic fresh_last_q;
   logic [FreshOwedWidth-1:0] fresh_owed_q;
+  logic [FreshOwedWidth-1:0] fresh_owed_d;
+  logic [FreshOwedWidth-1:0] fresh_fall_owed;
   logic far_consistent;
   logic far_restarted;
 
@@ -167,21 +170,28 @@ module jy_train
     return count;
   endfunction
 
-  // Count the frames still owed with the fresh flag at 0. A fallen flag is owed in one frame
-  // before it rises again, so a link layer reset within a frame of INIT.Param still reaches the
-  // far end as a rise. Reset leaves two owed, because the far receiver may still be reading a
-  // frame cut by the reset and then misses the first frame while it arms again.
+  // Count the frames still owed with the fresh flag at 0. One sideband bit error costs the far
+  // receiver at most two frames, so enough frames carry the flag at 0 that the far end still takes
+  // one of them. A fallen flag is owed in three frames before it rises again, counting a frame
+  // loaded in the cycle of the fall, so a link layer reset within a frame of INIT.Param still
+  // reaches the far end as a rise. Reset leaves four owed, because the far receiver may still be
+  // reading a frame cut by the reset and then misses the first frame while it arms again.
+  always_comb begin
+    fresh_owed_d = fresh_owed_q;
+    if (tx_load && fresh_owed_q != '0) fresh_owed_d = fresh_owed_q - 1'b1;
+    fresh_fall_owed = FreshOwedWidth'(FreshFallOwed) - FreshOwedWidth'(tx_load);
+    if (fresh_last_q && !ll_fresh_i && fresh_owed_d < fresh_fall_owed) begin
+      fresh_owed_d = fresh_fall_owed;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_last_q <= 1'b1;
       fresh_owed_q <= FreshOwedWidth'(FreshResetOwed);
     end else begin
       fresh_last_q <= ll_fresh_i;
-      if (tx_load && fresh_owed_q != '0) begin
-        fresh_owed_q <= fresh_owed_q - 1'b1;
-      end else if (!tx_load && fresh_last_q && !ll_fresh_i && fresh_owed_q == '0) begin
-        fresh_owed_q <= FreshOwedWidth'(1);
-      end
+      fresh_owed_q <= fresh_owed_d;
     end
   end
 
@@ -605,10 +615,15 @@ module jy_train
   /* verilator lint_off SYNCASYNCNET */
   `JY_ASSERT_KNOWN(state_known_a, state_q)
   `JY_ASSERT(fresh_owed_a, (fresh_owed_q != '0) |-> !tx_msg.fresh)
-  `JY_ASSERT(fresh_fall_a, (fresh_last_q && !ll_fresh_i && !tx_load) |=> (fresh_owed_q != '0))
+  `JY_ASSERT(fresh_fall_a, (fresh_last_q && !ll_fresh_i) |->
+                           !tx_msg.fresh ##1 (fresh_owed_q >= FreshOwedWidth'(FreshFallOwed - 1)))
+  `JY_ASSERT(fresh_fall_whole_a, (fresh_last_q && !ll_fresh_i && !tx_load) |=>
+                                 (fresh_owed_q >= FreshOwedWidth'(FreshFallOwed)))
   `JY_ASSERT(fresh_owed_range_a, fresh_owed_q <= FreshOwedWidth'(FreshResetOwed))
   `JY_ASSERT(fresh_reset_a, (tx_load && frame_state_q == TS_RESET) |->
-                            !tx_msg.fresh ##FrameTime (tx_load && !tx_msg.fresh))
+                            !tx_msg.fresh ##FrameTime (tx_load && !tx_msg.fresh)
+                            ##FrameTime (tx_load && !tx_msg.fresh)
+                            ##FrameTime (tx_load && !tx_msg.fresh))
   `JY_ASSERT_KNOWN(pattern_known_a, tx_pattern_o)
   `JY_ASSERT(up_only_data_a, phy_up_o == (tx_pattern_o == TP_DATA))
   `JY_ASSERT(sod_then_data_a, (tx_pattern_o == TP_SOD) |=> (tx_pattern_o == TP_DATA))

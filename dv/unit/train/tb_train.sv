@@ -828,9 +828,9 @@ module tb_train
     if (far_freshes[!side] != pulses_before + 1) begin
       `TB_ERROR(("%s saw %0d far fresh pulses, expected 1", far,
                  far_freshes[!side] - pulses_before));
-    end else if (far_fresh_cycle[!side] - released > 3 * LimitFrame + SidebandDelay) begin
+    end else if (far_fresh_cycle[!side] - released > 5 * LimitFrame + SidebandDelay) begin
       `TB_ERROR(("%s saw the far fresh pulse %0d cycles after the reset, bound %0d", far,
-                 far_fresh_cycle[!side] - released, 3 * LimitFrame + SidebandDelay));
+                 far_fresh_cycle[!side] - released, 5 * LimitFrame + SidebandDelay));
     end
     $display("  %s took %0d frames from %s after its reset: flag at 0 in frame %0d, 1 in frame %0d",
              far, heard_count, near, zero_at, rise_at);
