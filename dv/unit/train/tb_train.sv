@@ -19,11 +19,13 @@ module tb_train
   localparam int unsigned PhyLanes = Lanes + SpareLanes;
   localparam int unsigned WireCycles = 40;
   localparam int unsigned SidebandDelay = 40;
+  localparam int unsigned SlipCycles = 2;
   localparam int unsigned TrainBound = 20_000;
   localparam int unsigned LatencyBound = 1 + 1 + WireCycles + MaxSkew + 1 + 2;
   localparam longint WatchdogCycles = 600_000;
   localparam int unsigned SbBitCycles = jy_phy_pkg::SbBitCycles;
   localparam int unsigned FrameCycles = 48 * SbBitCycles;
+  localparam int FrameTime = 61 * SbBitCycles;
 
   // Time limits of the training states, in frame times of the 61-bit frame
   localparam int unsigned LimitFrame = 488;
@@ -45,6 +47,7 @@ module tb_train
   logic rst_a_n = 1'b0;
   logic rst_b_n = 1'b0;
   longint cycle = 0;
+  longint watchdog_cycles = WatchdogCycles;
   int unsigned errors = 0;
 
   logic [PhyLanes-1:0][LaneWidth-1:0] a_to_wire;
@@ -60,6 +63,14 @@ module tb_train
   logic [SidebandDelay-1:0] sb_a_line = '1;
   logic [SidebandDelay-1:0] sb_b_line = '1;
   logic sb_flip_a = 1'b0;
+  logic [1:0] sb_burst = '0;
+  longint burst_from[2];
+  longint burst_until[2];
+  logic [1:0] sb_early = '0;
+  longint early_from[2];
+  longint early_until[2];
+  logic sb_to_a;
+  logic sb_to_b;
   bit sb_check = 1'b0;
   longint sb_valid_b = 0;
 
@@ -130,7 +141,7 @@ module tb_train
       .lane_data_i      (wire_to_a),
       .lane_lock_i      (lock_a),
       .lane_data_o      (a_to_wire),
-      .sb_rx_i          (sb_b_line[SidebandDelay-1] || cut_b_line[SidebandDelay-1]),
+      .sb_rx_i          (sb_to_a),
       .sb_tx_o          (sb_a),
       .phy_reinit_req_i (reinit_a),
       .retrain_request_i(retrain_a),
@@ -155,7 +166,7 @@ module tb_train
       .lane_data_i      (wire_to_b),
       .lane_lock_i      (lock_b),
       .lane_data_o      (b_to_wire),
-      .sb_rx_i          (sb_a_line[SidebandDelay-1] || cut_a_line[SidebandDelay-1]),
+      .sb_rx_i          (sb_to_b),
       .sb_tx_o          (sb_b),
       .phy_reinit_req_i (reinit_b),
       .retrain_request_i(retrain_b),
@@ -190,10 +201,55 @@ module tb_train
       .rx_lock_o(lock_a)
   );
 
-  // Sideband wires, each with its own delay, and bit errors on A's line
+  // Sideband wires, each with its own delay and bit errors
   always @(posedge clk) begin
-    sb_a_line <= {sb_a_line[SidebandDelay-2:0], (rst_a_n ? sb_a : 1'b1) ^ sb_flip_a};
-    sb_b_line <= {sb_b_line[SidebandDelay-2:0], rst_b_n ? sb_b : 1'b1};
+    sb_a_line <= {sb_a_line[SidebandDelay-2:0], (rst_a_n ? sb_a : 1'b1) ^ sb_flip_a ^ sb_burst[0]};
+    sb_b_line <= {sb_b_line[SidebandDelay-2:0], (rst_b_n ? sb_b : 1'b1) ^ sb_burst[1]};
+  end
+
+  // Take the receive end of each wire a few stages early while its slip is on
+  assign sb_to_a = sb_b_line[SidebandDelay-1-SlipCycles*sb_early[1]] ||
+      cut_b_line[SidebandDelay-1];
+  assign sb_to_b = sb_a_line[SidebandDelay-1-SlipCycles*sb_early[0]] ||
+      cut_a_line[SidebandDelay-1];
+
+  // Log frames sent and taken, and far fresh pulses, by a count of rising edges
+  longint frame_clock = 0;
+  longint sent_at[2][$];
+  jy_phy_pkg::sb_body_t sent_body[2][$];
+  longint taken_at[2][$];
+  jy_phy_pkg::sb_body_t taken_body[2][$];
+  longint pulse_at[2][$];
+
+  always @(posedge clk) begin
+    if (rst_a_n && u_a.u_train.tx_load) begin
+      sent_at[0].push_back(frame_clock);
+      sent_body[0].push_back(u_a.u_train.tx_msg);
+    end
+    if (rst_b_n && u_b.u_train.tx_load) begin
+      sent_at[1].push_back(frame_clock);
+      sent_body[1].push_back(u_b.u_train.tx_msg);
+    end
+    if (rst_a_n && u_a.u_train.rx_valid) begin
+      taken_at[0].push_back(frame_clock);
+      taken_body[0].push_back(u_a.u_train.rx_msg);
+    end
+    if (rst_b_n && u_b.u_train.rx_valid) begin
+      taken_at[1].push_back(frame_clock);
+      taken_body[1].push_back(u_b.u_train.rx_msg);
+    end
+    if (rst_a_n && far_fresh_a) pulse_at[0].push_back(frame_clock);
+    if (rst_b_n && far_fresh_b) pulse_at[1].push_back(frame_clock);
+    frame_clock++;
+  end
+
+  // Invert each line while the edge count is in its error window. A window set at a falling edge
+  // must start at a later count, to avoid a race with this block.
+  always @(negedge clk) begin
+    for (int side = 0; side < 2; side++) begin
+      sb_burst[side] = frame_clock >= burst_from[side] && frame_clock < burst_until[side];
+      sb_early[side] = frame_clock >= early_from[side] && frame_clock < early_until[side];
+    end
   end
 
   // Order of progress, a failed end counting as not started
@@ -327,7 +383,7 @@ module tb_train
       if (latency > longint'(LatencyBound))
         `TB_ERROR(("flit latency %0d over %0d", latency, LatencyBound));
     end
-    if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
+    if (cycle > watchdog_cycles) $fatal(1, "watchdog: no end after %0d cycles", watchdog_cycles);
   end
 
   // Each beat arrives with the index that the far end sent it at
@@ -858,6 +914,349 @@ module tb_train
     reset_after_init(1'b1, 480);
   endtask
 
+  // Frames that carry the fresh flag at 0 after a reset of the end, and after the flag falls
+  localparam int unsigned FreshResetFrames = 4;
+  localparam int unsigned FreshFallFrames = 3;
+
+  // Frame timing in counts of frame_clock: a frame start to the valid pulse of its far end (line
+  // register, wire, synchronizer, start bit to stop bit sample, valid), and the release of a reset
+  // to the first frame start
+  localparam int FrameLatency = 1 + SidebandDelay + 2 + 4 + 42 * SbBitCycles + 4;
+  localparam int ResetToFrame = 7;
+  localparam int ResetCycles = 6;
+
+  // Frames checked after each event, and the error shapes placed on one of them
+  localparam int unsigned FreshFrames = 8;
+  localparam int unsigned HitShapes = 8;
+  localparam int unsigned HitStartEarly = 4;
+  localparam int unsigned HitIdle = 6;
+  localparam int unsigned HitIdleLate = 7;
+  localparam int SlipOffset = 55 * SbBitCycles;
+
+  int base_lost = 0;
+  int unsigned fresh_cases = 0;
+  int unsigned cost_counts[3] = '{0, 0, 0};
+
+  // First cycle from the frame start, length and name of each error shape
+  function automatic void hit_shape(int unsigned shape, output int offset, output int width,
+                                    output string name);
+    unique case (shape)
+      0: begin
+        offset = 6 * SbBitCycles;
+        width = SbBitCycles;
+        name = "fresh bit";
+      end
+      1: begin
+        offset = 6 * SbBitCycles + 3;
+        width = 2;
+        name = "fresh bit sample, 2 cycles";
+      end
+      2: begin
+        offset = 6 * SbBitCycles + 1;
+        width = 5;
+        name = "fresh bit, 5 cycles";
+      end
+      3: begin
+        offset = 0;
+        width = SbBitCycles;
+        name = "first start bit";
+      end
+      4: begin
+        offset = 0;
+        width = SbBitCycles;
+        name = "first start bit, next frame 2 cycles early";
+      end
+      5: begin
+        offset = 42 * SbBitCycles;
+        width = SbBitCycles;
+        name = "stop bit";
+      end
+      6: begin
+        offset = 50 * SbBitCycles;
+        width = SbBitCycles;
+        name = "idle bit 50";
+      end
+      default: begin
+        offset = 60 * SbBitCycles;
+        width = SbBitCycles;
+        name = "last idle bit";
+      end
+    endcase
+  endfunction
+
+  // List frame numbers
+  function automatic string frame_list(bit frames[FreshFrames], bit value);
+    string text;
+    text = "";
+    for (int frame = 0; frame < FreshFrames; frame++) begin
+      if (frames[frame] == value) text = {text, $sformatf(" %0d", frame)};
+    end
+    return (text == "") ? " none" : text;
+  endfunction
+
+  // One case of the fresh flag rules. The near end drops its flag 2 cycles after a frame start, as
+  // INIT.Param does, or in the cycle of the start. After delay cycles it is either reset or raises
+  // the flag again (LL_Reset). Frames are numbered from the first one sent after the reset, or
+  // loaded at or after the fall, and one error of the given shape hits frame hit (none for a
+  // negative shape). The far end must take the flag at 0 and then at 1, and pulse far_fresh_o once.
+  task automatic fresh_case(bit side, bit reset, int unsigned delay, bit fall_in_load, int hit,
+                            int shape);
+    string near;
+    string far;
+    string what;
+    string shape_name;
+    int offset;
+    int width;
+    longint start;
+    longint fall;
+    longint rise;
+    longint first;
+    int first_index;
+    int unsigned retrains_before[2];
+    bit taken[FreshFrames];
+    bit last_heard;
+    int zero_at;
+    int rise_at;
+    int lost;
+    int far_pulses;
+    int near_pulses;
+    near = side ? "B" : "A";
+    far = side ? "A" : "B";
+    fresh_cases++;
+    if (shape < 0) begin
+      shape_name = "no error";
+    end else begin
+      hit_shape(shape, offset, width, shape_name);
+      shape_name = $sformatf("%s of frame %0d", shape_name, hit);
+    end
+    what = $sformatf("%s %s %0d cycles after a fall %s, %s", near,
+                     reset ? "reset" : "raises its flag", delay,
+                     fall_in_load ? "in a frame start" : "2 cycles into a frame", shape_name);
+
+    // Start from the flag at 1 as the far end last heard it
+    last_heard = side ? (heard_fresh_a.size() != 0 && heard_fresh_a[$]) :
+        (heard_fresh_b.size() != 0 && heard_fresh_b[$]);
+    if (!last_heard)
+      `TB_ERROR(("%s: %s has not heard %s's flag at 1 before the fall", what, far, near));
+    for (int end_index = 0; end_index < 2; end_index++) begin
+      sent_at[end_index].delete();
+      sent_body[end_index].delete();
+      taken_at[end_index].delete();
+      taken_body[end_index].delete();
+      pulse_at[end_index].delete();
+    end
+    retrains_before = retrains;
+    rise = 0;
+
+    // Wait for the near end's next frame start, and place the error of a flag fall
+    if (side) while (!u_b.u_train.tx_load) wait_cycles(1);
+    else while (!u_a.u_train.tx_load) wait_cycles(1);
+    start = frame_clock;
+    if (!reset) begin
+      first = fall_in_load ? start : start + FrameTime;
+      if (shape >= 0) place_error(what, side, first, hit, shape);
+    end
+
+    // Drop the flag
+    if (!fall_in_load) wait_cycles(2);
+    fall = frame_clock;
+    if (side) fresh_b = 1'b0;
+    else fresh_a = 1'b0;
+    wait_cycles(delay);
+
+    // Reset the near end with a fresh link layer, or raise its flag
+    if (reset) begin
+      u_a.tolerate = 1'b1;
+      u_b.tolerate = 1'b1;
+      if (side) begin
+        rst_b_n = 1'b0;
+        fresh_b = 1'b1;
+      end else begin
+        rst_a_n = 1'b0;
+        fresh_a = 1'b1;
+      end
+      first = frame_clock + ResetCycles + ResetToFrame;
+      if (shape >= 0) place_error(what, side, first, hit, shape);
+      wait_cycles(ResetCycles);
+      rst_a_n = 1'b1;
+      rst_b_n = 1'b1;
+      wait_down();
+      expect_up(what, 1'b0, 200);
+    end else begin
+      rise = frame_clock;
+      if (side) fresh_b = 1'b1;
+      else fresh_a = 1'b1;
+    end
+    while (frame_clock < first + (FreshFrames - 1) * FrameTime + FrameLatency + 4)
+      wait_cycles(1);
+
+    // Find frame 0 and check the flags sent against the rules
+    first_index = -1;
+    for (int index = 0; index < sent_at[side].size(); index++) begin
+      if (sent_at[side][index] == first) first_index = index;
+    end
+    if (first_index < 0 || sent_at[side].size() < first_index + FreshFrames) begin
+      `TB_ERROR(("%s: %s sent no frame %0d cycles after the %s, or too few after it", what, near,
+                 reset ? ResetCycles + ResetToFrame : first - fall, reset ? "reset" : "fall"));
+      return;
+    end
+    for (int frame = 0; frame < FreshFrames; frame++) begin
+      bit expected;
+      int index;
+      index = first_index + frame;
+      if (reset) expected = frame >= FreshResetFrames;
+      else expected = frame >= FreshFallFrames && sent_at[side][index] >= rise;
+      if (sent_body[side][index].fresh !== expected)
+        `TB_ERROR(("%s: %s sent the flag at %0b in frame %0d (cycle %0d), expected %0b", what,
+                   near, sent_body[side][index].fresh, frame, sent_at[side][index], expected));
+    end
+
+    // Match every frame that the far end took to a frame sent, and follow the flag
+    zero_at = -1;
+    rise_at = -1;
+    foreach (taken[frame]) taken[frame] = 1'b0;
+    for (int take = 0; take < taken_at[!side].size(); take++) begin
+      int match;
+      int frame;
+      if (taken_at[!side][take] < start + FrameLatency - SlipCycles) continue;
+      match = -1;
+      for (int index = 0; index < sent_at[side].size(); index++) begin
+        if (taken_at[!side][take] - sent_at[side][index] inside
+            {[FrameLatency - SlipCycles : FrameLatency + SlipCycles]})
+          match = index;
+      end
+      if (match < 0) begin
+        `TB_ERROR(("%s: %s took frame %h at cycle %0d, which %s did not send", what, far,
+                   taken_body[!side][take], taken_at[!side][take], near));
+        continue;
+      end
+      if (taken_body[!side][take] != sent_body[side][match])
+        `TB_ERROR(("%s: %s took frame %h, %s sent %h", what, far, taken_body[!side][take], near,
+                   sent_body[side][match]));
+      frame = match - first_index;
+      if (frame < 0) continue;
+      if (frame < FreshFrames) taken[frame] = 1'b1;
+      if (zero_at < 0 && !taken_body[!side][take].fresh) zero_at = frame;
+      if (zero_at >= 0 && rise_at < 0 && taken_body[!side][take].fresh) rise_at = frame;
+    end
+
+    // Check the far end's pulse, and that the near end saw none
+    far_pulses = pulse_at[!side].size();
+    near_pulses = pulse_at[side].size();
+    if (zero_at < 0) begin
+      `TB_ERROR(("%s: %s took no frame with the flag at 0 from %s (fall at cycle %0d, lost:%s)",
+                 what, far, near, fall, frame_list(taken, 1'b0)));
+    end else if (rise_at < 0) begin
+      `TB_ERROR(("%s: %s took the flag at 0 in frame %0d but no rise after it (fall at cycle %0d)",
+                 what, far, zero_at, fall));
+    end
+    if (far_pulses != 1)
+      `TB_ERROR(("%s: %s pulsed far_fresh_o %0d times, expected once (fall at cycle %0d)", what,
+                 far, far_pulses, fall));
+    if (near_pulses != 0)
+      `TB_ERROR(("%s: %s pulsed far_fresh_o %0d times, expected never", what, near, near_pulses));
+    if (!reset && (retrains != retrains_before || !(up_a && up_b)))
+      `TB_ERROR(("%s: link retrained or down after a flag rise", what));
+
+    // Count the frames lost, and those that the error cost beyond the error-free run
+    lost = 0;
+    foreach (taken[frame]) lost += !taken[frame];
+    if (shape < 0) begin
+      base_lost = lost;
+      if (lost > (reset ? 1 : 0))
+        `TB_ERROR(("%s: %0d frames lost without an error", what, lost));
+      $display("  %s: lost frames%s, flag 0 in frame %0d and 1 in frame %0d", what,
+               frame_list(taken, 1'b0), zero_at, rise_at);
+    end else begin
+      if (lost - base_lost > 2 || lost < base_lost) begin
+        `TB_ERROR(("%s: the error cost %0d frames, at most 2 expected", what, lost - base_lost));
+      end else begin
+        cost_counts[lost-base_lost]++;
+      end
+      $display("  %s: lost frames%s, %0d to the error, flag 0 in frame %0d and 1 in frame %0d",
+               what, frame_list(taken, 1'b0), lost - base_lost, zero_at, rise_at);
+    end
+  endtask
+
+  // Set the error window of one line for an error on frame hit, counted from the frame that starts
+  // at first. The window must start after the current count.
+  task automatic place_error(string what, bit side, longint first, int hit, int unsigned shape);
+    int offset;
+    int width;
+    string name;
+    longint frame_start;
+    hit_shape(shape, offset, width, name);
+    frame_start = first + longint'(hit) * FrameTime;
+    if (frame_start + 1 + offset <= frame_clock) begin
+      `TB_ERROR(("%s: error placed at %0d, before the current cycle %0d", what,
+                 frame_start + 1 + offset, frame_clock));
+      return;
+    end
+    burst_from[side]  = frame_start + 1 + offset;
+    burst_until[side] = frame_start + 1 + offset + width;
+
+    // Take idle cycles out of the line after a read one bit late, so that the receiver is not yet
+    // armed at the next start bit and the error costs two frames, the worst case of one error. Put
+    // them back in the idle bits of a frame after the last one that can carry the flag at 0.
+    if (shape == HitStartEarly) begin
+      early_from[side]  = frame_start + 1 + SidebandDelay + SlipOffset;
+      early_until[side] = first + (FreshFrames - 2) * FrameTime + 1 + SidebandDelay +
+          SlipOffset;
+    end
+  endtask
+
+  // Reset one end at offsets across the frame of its INIT.Param, the first or second half of them,
+  // with one error in the idle bits before the first frame after the reset or in one of the five
+  // frames that follow
+  task automatic run_fresh_resets(bit side, bit half);
+    int unsigned delays[] = '{3, 60, 170, 300, 338, 418, 462, 466, 482};
+    foreach (delays[index]) begin
+      if ((index >= 5) != half) continue;
+      $display("reset of %s %0d cycles after its INIT.Param", side ? "B" : "A", delays[index]);
+      fresh_case(side, 1'b1, delays[index], 1'b0, 0, -1);
+      for (int hit = -1; hit < 5; hit++) begin
+        for (int shape = 0; shape < HitShapes; shape++) begin
+          if (hit >= 0 || shape == HitIdleLate)
+            fresh_case(side, 1'b1, delays[index], 1'b0, hit, shape);
+        end
+      end
+    end
+  endtask
+
+  // Raise the flag of one end again at offsets after its INIT.Param, with one error in the idle
+  // bits before the first frame after the fall or in one of the four frames that follow
+  task automatic run_fresh_falls(bit side);
+    int unsigned delays[] = '{5, 200, 485, 486, 700, 1200, 2000};
+    foreach (delays[index]) begin
+      $display("LL_Reset of %s %0d cycles after its INIT.Param", side ? "B" : "A", delays[index]);
+      fresh_case(side, 1'b0, delays[index], 1'b0, 0, -1);
+      for (int hit = -1; hit < 4; hit++) begin
+        for (int shape = 0; shape < HitShapes; shape++) begin
+          if (hit >= 0 || shape >= HitIdle)
+            fresh_case(side, 1'b0, delays[index], 1'b0, hit, shape);
+        end
+      end
+    end
+    $display("LL_Reset of %s 5 cycles after an INIT.Param in a frame start", side ? "B" : "A");
+    fresh_case(side, 1'b0, 5, 1'b1, 0, -1);
+    for (int hit = 0; hit < 4; hit++) begin
+      for (int shape = 0; shape < HitShapes; shape++) fresh_case(side, 1'b0, 5, 1'b1, hit, shape);
+    end
+  endtask
+
+  // Bring both ends up, then run one part of the fresh flag cases
+  task automatic run_fresh_errors(int part);
+    $display("bring-up, both ends leave reset together");
+    wait_cycles(4);
+    rst_a_n = 1'b1;
+    rst_b_n = 1'b1;
+    expect_up("bring-up", 1'b0, 200);
+    if (part < 4) run_fresh_resets(part[0], part[1]);
+    else run_fresh_falls(part[0]);
+    $display("%0d cases, errors that cost 0, 1 and 2 frames: %0d, %0d, %0d", fresh_cases,
+             cost_counts[0], cost_counts[1], cost_counts[2]);
+  endtask
+
   // Bit errors on the lanes in every search, then stuck lanes
   task automatic run_lane_errors();
     logic [PhyLanes-1:0] all_lanes;
@@ -911,8 +1310,13 @@ module tb_train
     int unsigned dead_a;
     int unsigned dead_b;
     int unsigned far_freshes_before[2];
+    int part;
     if ($value$plusargs("seed=%d", seed_value)) process::self().srandom(seed_value);
     for (int side = 0; side < 2; side++) begin
+      burst_from[side] = 0;
+      burst_until[side] = 0;
+      early_from[side] = 0;
+      early_until[side] = 0;
       restarts[side] = 0;
       last_limit_state[side] = 0;
       last_limit_cycles[side] = 0;
@@ -982,6 +1386,17 @@ module tb_train
     // Only resets soon after INIT.Param in this run
     if ($test$plusargs("reset_after_init")) begin
       run_reset_after_init();
+      errors += u_a.errors + u_b.errors;
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // Only the fresh flag rules under sideband errors in this run
+    if ($value$plusargs("fresh_errors=%d", part)) begin
+      if (part < 0 || part > 5) $fatal(1, "+fresh_errors=%0d is not a part from 0 to 5", part);
+      watchdog_cycles = 4_000_000;
+      run_fresh_errors(part);
       errors += u_a.errors + u_b.errors;
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED");
