@@ -72,7 +72,7 @@ enum { HA_CRC, HA_ACK, HA_ECHO, HA_FREEBUF, HA_WRPTR, HA_WRAP, HA_DROP, HA_RESET
 static const char *const haction_names[] = {"crc", "ack", "echo", "freebuf", "wrptr", "wrap", "drop", "reset"};
 
 #define MAX_HFAULTS 16
-#define RESET_HOLD_CYCLES 3000
+#define RESET_HOLD_CYCLES 4500
 
 typedef struct {
   int kind;
@@ -1909,7 +1909,8 @@ void hlink_tick(int64_t cycle) {
     ide_clear(1);
 
     /* Stay down, as a device draining its trackers would, so that the far end's flits are dropped unseen. The
-       far end sees the rise within two frame times and its own rise takes two more to come back here. */
+       first frame with the flag at 1 starts within four frame times, one sideband bit error can cost two more
+       frames, and the far end's own rise takes about two frame times to come back here. */
     hl->down_until = cycle + RESET_HOLD_CYCLES;
   }
 
