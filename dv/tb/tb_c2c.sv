@@ -212,6 +212,8 @@ module tb;
 
   // Resets placed after an INIT.Param at bring-up, and the checks of the drain status and LL_CAP
   int     reset_after_init = -1;
+  int     reset_into_frame = -1;
+  longint ll_reset_written = -1;
   int     reset_cycles = 4;
   longint link_back_bound = LinkUpBound;
   bit     drain_check = 1'b0;
@@ -407,6 +409,7 @@ module tb;
   ) sb_faults_to_far (
     .clk_i  (clk),
     .cycle_i(cycle),
+    .rst_ni (por_rst_n && rst_n),
     .line_i (dev_sb_tx),
     .flip_o (sb_flip_to_far)
   );
@@ -416,6 +419,7 @@ module tb;
   ) sb_faults_to_dev (
     .clk_i  (clk),
     .cycle_i(cycle),
+    .rst_ni (far_rst_n),
     .line_i (far_sb_tx),
     .flip_o (sb_flip_to_dev)
   );
@@ -1221,6 +1225,7 @@ module tb;
       // Messages that the device sends until the write completes still belong to the old session
       "ll_reset": begin
         apb_write(RegLlCtrlLo, 32'h1);
+        ll_reset_written = cycle;
         jy_model_event("device_down");
         check_drain_busy();
         if (ide && ide_first_write) begin
@@ -1516,7 +1521,7 @@ module tb;
     end
     link_up_cycle = cycle;
     $display("tb: link up at the host end at cycle %0d", cycle);
-    if (reset_after_init >= 0) run_after_init();
+    if (reset_after_init >= 0 || reset_into_frame >= 0) run_after_init();
 
     // Run until the model has seen every transaction complete
     wait_device_up();
@@ -1568,6 +1573,8 @@ module tb;
     $display("tb: %0d snoops took a line whose DirtyEvict was held on REQ with the tracker full", cache_held_snoops);
     $display("tb: %0d and %0d sideband bit errors toward the host end and the device, %0d frame errors at the device",
              sb_faults_to_far.errors, sb_faults_to_dev.errors, sb_frames_dropped);
+    sb_faults_to_far.check_case();
+    sb_faults_to_dev.check_case();
     if (check_training && $value$plusargs("expect_restarts=%d", value) && train_restarts != value) begin
       $error("train: %0d training restart(s) before link up, expected %0d", train_restarts, value);
     end
@@ -1687,6 +1694,7 @@ module tb;
   // Settings of the reset, drain and LL_CAP checks
   initial begin
     void'($value$plusargs("reset_after_init=%d", reset_after_init));
+    void'($value$plusargs("reset_into_frame=%d", reset_into_frame));
     void'($value$plusargs("reset_cycles=%d", reset_cycles));
     drain_check = $test$plusargs("drain_check");
     cap_check = $test$plusargs("ll_cap_check");
@@ -1720,6 +1728,9 @@ module tb;
   localparam longint InitAllowance = 500;
   localparam longint ResetBackBound = SbNotice + TrainBound + InitAllowance;
   localparam longint FrameCycles = 488;
+
+  // The sideband monitor times a frame by its stop bit sample, 340 cycles after the frame starts
+  localparam longint StopSample = 340;
   localparam int     ResetSync = 2;
 
   // The link must be back by the deadline that a reset placed after INIT.Param sets
@@ -1732,18 +1743,25 @@ module tb;
     end
   end
 
-  // Reset one end a planned time after its INIT.Param at bring-up, while its last whole sideband frame still
-  // shows the fresh flag at 1. The other end must see the flag at 0 and then 1 in whole frames, and the link
-  // must come back by itself. The rise may come five frame times after the reset's end, because the first four
-  // frames after a reset carry the flag at 0.
+  // Reset one end or its link layer a planned time after its INIT.Param at bring-up, while its last whole
+  // sideband frame still shows the fresh flag at 1. The time is counted from the INIT.Param, or from the start
+  // of the first sideband frame after it. The other end must see the flag at 0 and then 1 in whole frames, and
+  // the link must come back by itself. The rise must come within five frame times of the end of a reset, because
+  // the first four frames after it carry the flag at 0, and in a frame that starts within four frame times of
+  // LL_Reset. Each sideband bit error still to come may add two frame times to the training.
   task automatic run_after_init();
     int          side;
     string       name;
     longint      init_at;
+    longint      frame_at;
+    longint      sb_errors;
     fresh_seen_t earlier;
     fresh_seen_t later;
     longint      reset_end;
-    if (event_name != "rst" && event_name != "far") $fatal(1, "tb: +reset_after_init needs +event=rst or far");
+    longint      far_clears;
+    if (event_name != "rst" && event_name != "far" && event_name != "ll_reset") begin
+      $fatal(1, "tb: +reset_after_init and +reset_into_frame need +event=rst, far or ll_reset");
+    end
     side = event_name == "far" ? 1 : 0;
     name = $sformatf("lanes_init_at_%0d", side);
     for (int waited = 0; jy_model_get(name) <= 0; waited++) begin
@@ -1751,7 +1769,20 @@ module tb;
       @(posedge clk);
     end
     init_at = jy_model_get(name);
-    while (cycle < init_at + reset_after_init) @(posedge clk);
+    if (reset_into_frame >= 0) begin
+      frame_at = -1;
+      while (frame_at < 0) begin
+        frame_at = side ? sb_faults_to_dev.first_start_after(init_at) : sb_faults_to_far.first_start_after(init_at);
+        if (frame_at < 0) @(posedge clk);
+        if (cycle > init_at + 2 * FrameCycles) begin
+          $fatal(1, "tb: side %0d started no sideband frame after INIT.Param", side);
+        end
+      end
+      $display("tb: side %0d started its first sideband frame after INIT.Param at cycle %0d", side, frame_at);
+      while (cycle < frame_at + reset_into_frame) @(posedge clk);
+    end else begin
+      while (cycle < init_at + reset_after_init) @(posedge clk);
+    end
 
     // Check that the case is reached: no whole frame with the flag at 0 since INIT.Param
     earlier = fresh_seen(side);
@@ -1763,24 +1794,40 @@ module tb;
     end
 
     // Reset, and wait for the link within the bound, polled every 100 cycles
-    link_back_bound = ResetBackBound;
-    back_deadline = cycle + reset_cycles + ResetSync + ResetBackBound + 100;
+    sb_errors = sb_faults_to_far.errors_planned() + sb_faults_to_dev.errors_planned() - sb_faults_to_far.errors
+        - sb_faults_to_dev.errors;
+    link_back_bound = ResetBackBound + SbErrorDelay * sb_errors;
+    back_deadline = cycle + reset_cycles + ResetSync + link_back_bound + 100;
+`ifndef JY_FAR_RTL
+    far_clears = jy_hend_get("link.far_resets");
+`endif
     run_event();
     back_deadline = -1;
     link_back_at = cycle;
-    reset_end = (side ? far_release : dev_release) + ResetSync;
+    if (event_name == "ll_reset") reset_end = ll_reset_written;
+    else reset_end = (side ? far_release : dev_release) + ResetSync;
     later = fresh_seen(side);
     $display("tb: after the reset side %0d sent %0d whole frame(s) with the fresh flag at 0 and %0d rise(s), %s %0d",
              side, later.zeros - earlier.zeros, later.rises - earlier.rises, "the last rise ending at cycle",
              later.last_rise);
     if (later.zeros == earlier.zeros || later.rises == earlier.rises || later.last_rise < later.last_zero) begin
       $error("train: side %0d did not send the fresh flag at 0 and then 1 in whole frames after its reset", side);
+    end else if (event_name == "ll_reset" && later.last_rise > reset_end + 4 * FrameCycles + StopSample) begin
+      $error("train: the fresh flag of side %0d rose in a frame that started %0d cycles after LL_Reset, %s", side,
+             later.last_rise - StopSample - reset_end, "more than four frame times");
     end else if (later.last_rise > reset_end + 5 * FrameCycles) begin
       $error("train: the fresh flag of side %0d rose in a frame that ended %0d cycles after its reset, %s",
              side, later.last_rise - reset_end, "more than five frame times");
     end
     $display("tb: link back by %0d cycles after the reset ended, bound %0d", link_back_at - reset_end,
-             ResetBackBound);
+             link_back_bound);
+
+    // Check that the C host end cleared its link layer on the device's rise
+`ifndef JY_FAR_RTL
+    if (side == 0 && jy_hend_get("link.far_resets") == far_clears) begin
+      $error("far end: the host end kept its link layer through the device's %s", event_name);
+    end
+`endif
   endtask
 
   // Hold the cache's flush acknowledgment and read LINK_STATUS.DRAIN_BUSY while the flush waits, then give the
