@@ -123,11 +123,18 @@ the test or run that covers it.
        from the host reads stale replay buffer contents.
      - medium
      - After a reset or LL_Reset the sideband announces a fresh link layer,
-       and the far end clears its own link layer and reinitializes instead of
+       in enough frames that one sideband bit error cannot hide it, and the
+       far end clears its own link layer and reinitializes instead of
        retraining with its state kept.
-     - Device reset and LL_Reset tests in mid-traffic
+     - Device reset and LL_Reset tests in mid-traffic, and resets and
+       LL_Reset soon after INIT.Param with sideband bit errors
      - Passed in ``make test``: c2c_reset_rst, c2c_reset_por,
-       c2c_reset_far, c2c_ll_reset
+       c2c_reset_far, c2c_ll_reset, the c2c_rst_fresh_sb_error,
+       c2c_host_reset_fresh_sb_error, c2c_ll_reset_fresh_sb_error and
+       c2c_host_ll_reset_fresh_sb_error tests and
+       train_fresh_sideband_errors. LL_Reset during DESKEW or DESKEWED and
+       in the cycle of INIT.Param are open (known issues
+       ll_reset_in_training and ll_reset_at_init)
    * - DR10
      - During link down the cache holds a snoop response and the subordinate
        holds an R beat because ready is low. After LL_Reset both are taken

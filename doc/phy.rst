@@ -753,23 +753,24 @@ would otherwise have gone from 1 to 1, and that no single lost frame can hide
 it. One sideband bit error costs the far receiver at most two frames (see
 `Corrupted frames`_), so the flag goes out at 0 in enough frames that the far
 end takes at least one of them. It then stays at 1 until the link layer sends
-INIT.Param, which it can do only after training. A training sends at least
-twelve frames before ACTIVE, because each of its six states is left only after
-a whole frame in it, and the frame that starts at that moment still shows it.
+INIT.Param. After a reset, and after LL_Reset while the PHY is up, the link
+layer can do that only after a whole training, which sends at least twelve
+frames before ACTIVE, because each of its six states is left only after a
+whole frame in it, and the frame that starts at that moment still shows it.
 
 * A flag that falls is sent as 0 in at least three frames before it is sent
-  as 1 again. A frame that starts in the cycle of the fall counts as the
-  first. A link layer that is reset less than a frame time after it sent
-  INIT.Param therefore still gives the far end a rise, and the first frame
-  with the flag at 1 after the fall starts at most four frame times
-  (1,952 cycles) after the link layer reset.
+  as 1 again. A frame that the transmitter loads in the cycle of the fall
+  counts as the first. A link layer that is reset less than a frame time
+  after it sent INIT.Param therefore still gives the far end a rise, and the
+  first frame with the flag at 1 after the fall starts at most four frame
+  times (1,952 cycles) after the link layer reset.
 * The first four frames after a reset of the end (``rst_ni``) carry the flag
   at 0, whatever the link layer's flag is. A reset that cuts a frame leaves
   the far receiver reading that frame, and it then misses the first frame
-  after the reset while it arms again, but it always takes a later one. Without
-  sideband errors a reset of one end therefore reaches the far end as a rise
-  less than five frame times (2,440 cycles) plus the sideband delay after the
-  reset ends.
+  after the reset while it arms again, and without errors it takes the
+  second. A reset of one end therefore reaches the far end as a rise less
+  than five frame times (2,440 cycles) plus the sideband delay after the
+  reset ends, and one sideband bit error can add two frame times.
 
 Two ends that leave reset together each miss the other's first frame and then
 see the flag at 0 and 1, so each pulses ``far_fresh_o`` once while its link
@@ -987,6 +988,24 @@ Verilator, on fixed seeds.
        the flag at 0 has left it. The far end must take a valid frame with the
        flag at 0 and then one at 1, and pulse ``far_fresh_o`` once, within
        five frame times plus the sideband delay of the end of the reset.
+   * - ``train_fresh_sideband_errors``, ``train_fresh_sideband_errors_p1``
+       to ``train_fresh_sideband_errors_p5``
+     - One sideband bit error on the frames that announce a reset or a
+       fall of the fresh flag, each end in turn. The flag falls 2 cycles
+       after a frame starts, or in the cycle of a start, and the end is
+       reset 3 to 482 cycles later (nine offsets, parts 0 to 3) or raises
+       its flag again 5 to 2,000 cycles later (parts 4 and 5). One error of
+       eight shapes hits one of the first five frames after a reset or the
+       first four after a fall: the fresh bit for 8, 5 and 2 cycles, the
+       first start bit, the first start bit with the next frame 2 cycles
+       early, the stop bit, and an idle bit, which costs the next frame.
+       The near end must send the flag at 0 as `Fresh link layer`_ says,
+       the far end must take only frames that were sent, take the flag at
+       0 and then at 1, and pulse ``far_fresh_o`` exactly once, training
+       must come back after a reset, and an error may cost at most two
+       frames more than the same case without it. Shortening the line by
+       2 cycles for the next frame is more than synchronizer jitter can
+       do, and is used only to make one error cost two frames.
 
 Every test of ``train`` checks the capable and enabled bits of each HELLO and
 LOCK frame taken.

@@ -75,7 +75,10 @@ Testbench
        the training state in each, and inverts the line for one bit time
        on the frame bits that a test plans. It also checks the framing and
        CRC of every frame and counts the whole frames that show the fresh
-       flag at 0 and the rises of the flag.
+       flag at 0 and the rises of the flag. It follows the sender's reset,
+       numbers the frames started after a reset and after the first
+       INIT.Param, and logs each with its fresh flag and the errors made on
+       it.
    * - ``tb_host_agent``
      - Passes messages between the RTL far end's class ports and the model
        (``tb_far_rtl.f`` only).
@@ -259,14 +262,20 @@ Plusargs
    * - ``+reset_cycles=N``
      - Cycles that ``rst`` and ``far`` hold their reset low, 4 by default
    * - ``+reset_after_init=C``
-     - Run ``rst`` or ``far`` at bring-up, C cycles after the INIT.Param of
-       the end that is reset, and check that no whole sideband frame of
-       that end showed the fresh flag at 0 between the two. After the reset
-       the other end must see whole frames with the flag at 0 and then 1,
-       the rise within five frame times (2,440 cycles) of the end of the
-       reset, and the link must be back within the far end's notice of the
-       restart (1,018 cycles), the training bound (6,144 cycles) and 500
-       cycles for INIT.Param, counted from the end of the reset
+     - Run ``rst``, ``far`` or ``ll_reset`` at bring-up, C cycles after the
+       INIT.Param of the end that is reset, and check that no whole sideband
+       frame of that end showed the fresh flag at 0 between the two. After
+       the reset the other end must see whole frames with the flag at 0 and
+       then 1, the rise within five frame times (2,440 cycles) of the end of
+       a reset or in a frame that starts within four frame times (1,952
+       cycles) of LL_Reset, and the link must be back within the far end's
+       notice of the restart (1,018 cycles), the training bound (6,144
+       cycles), 976 cycles for each planned sideband error and 500 cycles
+       for INIT.Param, counted from the end of the reset. After a device
+       reset or LL_Reset the C host end must have cleared its link layer
+   * - ``+reset_into_frame=C``
+     - As ``+reset_after_init``, but C cycles into the first sideband frame
+       that the end starts after its INIT.Param
    * - ``+drain_check``
      - With ``ll_reset`` or ``error_ll_reset``, the cache holds
        ``cache_flush_ack_i`` low. LINK_STATUS.DRAIN_BUSY must read 1 20 and
@@ -376,7 +385,16 @@ Plusargs
        (6 to 60, where 0 and 1 are the start bits and 42 the stop bit) of
        that frame and of the FRAMES - 1 frames after it. The bit moves on by
        STEP in each frame. A planned error that is never made fails the
-       test
+       test. STATE may also be ``reset``, for the Nth frame that side S
+       starts after its reset, or ``init``, for the Nth frame that it starts
+       after its first INIT.Param (frame B is 1). With either, the test
+       fails at its end unless it reached its case: after a reset, the reset
+       cut a frame and frame 1 started before that frame's stop bit, so the
+       far receiver misses frame 1; after INIT.Param, the frame before B was
+       whole with the flag at 1 and the flag was 1 again by frame 4. Each
+       error must fall on its frame and bit, and the frames after the reset
+       or INIT.Param must carry the fresh flag at 0 as Lane PHY, Fresh link
+       layer says
    * - ``+far_hold=N``, ``+far_hold_checks=K``
      - The host end stays in reset for N cycles after its first release.
        With K checks, the device's CNT_TRAIN_RESTART, LINK_STATUS (HELLO in
@@ -1041,6 +1059,38 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        the fresh flag at 0 and then 1, log ``UE_FAR_RESET``, clear its
        session and come back within the bound
      - Fresh link layer after a reset
+   * - ``c2c_rst_fresh_sb_error_f2``, ``c2c_rst_fresh_sb_error_f23``,
+       ``c2c_rst_fresh_sb_error_f34``
+     - ``rst_ni`` held low for 6 cycles 150 cycles into the first sideband
+       frame that the device starts after its INIT.Param
+       (``+reset_into_frame``), so the host end misses the first frame
+       after the reset, and bit errors on the fresh flag of frame 2, of
+       frames 2 and 3, and of frames 3 and 4 after the reset. The host end
+       must take a frame with the flag at 0, clear its link layer, and the
+       link must come back within its bound
+     - Fresh link layer after a reset, with one sideband error
+   * - ``c2c_host_reset_fresh_sb_error``,
+       ``c2c_host_reset_fresh_sb_error_f23``
+     - The same for a reset of the host end, with errors on its frame 2 and
+       its frames 2 and 3. The device must log ``UE_FAR_RESET`` and come
+       back
+     - Fresh link layer after a reset, with one sideband error
+   * - ``c2c_ll_reset_fresh_sb_error_b``, ``c2c_ll_reset_fresh_sb_error_bc``,
+       ``c2c_ll_reset_fresh_sb_error_ef``
+     - LL_Reset written at once after the device's INIT.Param
+       (``+reset_after_init=0``), about 50 cycles into the sideband frame in
+       which the fresh flag fell, and bit errors on the fresh flag of frame
+       B (the next frame), of B and C, and of E and F, the first two frames
+       that may carry the flag at 1 again. The host end must see the rise,
+       clear its link layer, and the link must come back
+     - Fresh link layer after LL_Reset, with one sideband error
+   * - ``c2c_host_ll_reset_fresh_sb_error``,
+       ``c2c_host_ll_reset_fresh_sb_error_bc``,
+       ``c2c_host_ll_reset_fresh_sb_error_ef``
+     - The host end's link layer reset 20 cycles after its INIT.Param
+       (``+host_faults=init.1.reset=20``), with the same errors on its
+       frames. The device must log ``UE_FAR_RESET`` and come back
+     - Fresh link layer after LL_Reset, with one sideband error
    * - ``c2c_ll_reset``
      - LL_Reset in mid-traffic with reads and snoops outstanding
      - DR9, DR10
