@@ -22,8 +22,8 @@ borders between units.
 
 The reduction is smaller than the parameters suggest. The lane datapath, the
 receive queues, the packer and link encryption do not depend on the three
-parameters. The full-size design synthesizes to 1,160,905 cells (``make
-synth``) and the layout build to 1,015,669 logic cells and 105 RAM macros (the
+parameters. The full-size design synthesizes to 1,161,132 cells (``make
+synth``) and the layout build to 1,018,174 logic cells and 105 RAM macros (the
 synthesis step of ``make pnr``), of which link encryption takes about four
 fifths. The layout build is therefore far above the 40,000 cells of the
 requirements, and it is laid out in one piece. No unit-by-unit layout was run.
@@ -206,9 +206,12 @@ pins for recovery and removal like any other pin. The false paths from
 Results
 -------
 
-These figures come from one complete run of ``make pnr`` on commit
-``5cc258d`` with ``PNR_CORES=8``, on a machine of 8 cores and 24 GB with
-no other large job running (two small jobs of a few minutes ran beside it). The layout build holds link
+These figures come from ``make pnr`` on commit ``80189b2`` with
+``PNR_CORES=8``, on a machine of 8 cores and 24 GB, run in two parts on the
+same build folder: ``PNR_STEPS="synthesis layout"``, then
+``PNR_STEPS="equivalence_rtl equivalence_layout gates"``, so that the proof
+against the RTL did not share the memory of routing. Up to three test jobs of
+the simulator ran beside the layout stages. The layout build holds link
 encryption, the reset control whose functional reset is one flop, and the
 input drive. The layout build's 64-entry replay buffer cannot hold the least
 wrap value of the 256-byte flit mode, so this build does not advertise the
@@ -223,22 +226,22 @@ mode (``Flit256Cap`` is 0), and synthesis removes most of the mode's logic.
      - Result
    * - Signal nets routed
      - every net
-     - 1,288,515 of 1,288,515
+     - 1,278,117 of 1,278,117
    * - Router DRC violations
      - none
      - 0
    * - Worst setup slack, slow corner (WC)
      - not negative
-     - 116.7 ps (``m_axi_bvalid_i`` to ``m_axi_bready_o``)
+     - 176.7 ps (``m_axi_bvalid_i`` to ``m_axi_bready_o``)
    * - Worst hold slack, slow corner (WC)
      - not negative
-     - 32.8 ps
+     - 25.9 ps
    * - Worst setup slack, fast corner (BC)
      - not negative
-     - 270.8 ps
+     - 316.2 ps
    * - Worst hold slack, fast corner (BC)
      - not negative
-     - 13.0 ps
+     - 13.3 ps
    * - Port delays
      - a minimum and a maximum on every data port
      - 3,753 of 3,753 port bits, all counted from ``u_rst_ctrl.por_sync_q``
@@ -247,11 +250,11 @@ mode (``Flit256Cap`` is 0), and synthesis removes most of the mode's logic.
      - 1,811 of 1,811 (``BUFx2_ASAP7_75t_R``)
    * - Cells, synthesized
      -
-     - 1,015,669 logic cells and 105 RAM macros, worst slack +120.8 ps in
+     - 1,018,174 logic cells and 105 RAM macros, worst slack +147.1 ps in
        synthesis's own report
    * - Logic cells after layout (without fill and tap cells)
      -
-     - 1,281,274
+     - 1,270,859
    * - RAM macros placed
      - every macro
      - 105 of 105
@@ -260,37 +263,38 @@ mode (``Flit256Cap`` is 0), and synthesis removes most of the mode's logic.
      - 0
    * - Synthesized netlist against the RTL
      - proven
-     - proven from reset in 1,057 s on 2 threads beside the layout stages,
+     - proven from reset in 372 s on 8 threads after the layout stages,
        with the rule on pulses at clocks and clears off (see below)
    * - Routed netlist against the synthesized netlist
      - proven
-     - proven, in 19 s
+     - proven, in 22 s
    * - Clock pins of flip-flops and RAM macros, both netlists
      - every one from ``clk_i`` through buffers and inverters
-     - 100,085 of 100,085
+     - 100,086 of 100,086
    * - Clear and preset pins, both netlists
      - every one from the reset control or a tie, through buffers and
        inverters
-     - 19,221 from ``warm_second_q``, 131 from ``por_sync_q``, 3 from
-       ``por_rst_ni``, 19,355 tied inactive, none from another gate
+     - 19,222 from ``warm_second_q``, 131 from ``por_sync_q``, 3 from
+       ``por_rst_ni``, 19,356 tied inactive, none from another gate
    * - ``gates_mem_basic``
      - passes
-     - passes, in 26.8 s
+     - passes, in 18.8 s
    * - ``gates_x_start``
      - passes
-     - passes, in 2.7 s
+     - passes, in 2.4 s
 
-The two rows of clock and clear pins come from the report of ``make pnr``
-with ``PNR_STEPS=none`` on commit ``02b4925``, which read the results of that
-run again after the check was added. On the results of the earlier run on
-commit ``31de79e``, whose functional reset was formed by a gate, the same
-check misses in both netlists (19,221 clear pins behind a ``NOR2x1``).
+On the results of an earlier run on commit ``31de79e``, whose functional
+reset was formed by a gate, the check of clock and clear pins misses in both
+netlists (19,221 clear pins behind a ``NOR2x1``).
 
-Each stage took, in seconds: synthesis 147, reading the netlist 8, floorplan
-121, placement 255, clock tree 220, routing 256 and the final stage 251, about
-21 minutes in all. The proof against the RTL ran beside them. Memory was not
-measured per step, but while routing ran beside the proof, the machine had as
-little as 1.9 GB of its 24 GB free. A run of the layout stages on commit
+Each stage took, in seconds: synthesis 227, reading the netlist 12, floorplan
+274, placement 310, clock tree 180, routing 415 and the final stage 314,
+about 29 minutes in all, then the proof against the RTL 372, the proof of the
+routed netlist 22 and the gate-level runs 19. Memory was not measured per
+step. In an earlier run on commit ``5cc258d``, with the proof against the RTL
+beside the layout stages on 2 threads, the stages took about 21 minutes, the
+proof 1,057 s, and the machine had as little as 1.9 GB of its 24 GB free
+while routing ran beside the proof. A run of the layout stages on commit
 ``31de79e``, with the reset control whose functional reset was an AND of two
 flops and without the proof beside it, took about 13 minutes and met every
 figure as well (WC setup 147.1 ps, BC hold 3.3 ps).
@@ -302,8 +306,9 @@ inputs, because a port's minimum delay of 20 ps is less than the 50 ps clock
 uncertainty plus the hold time of the flip-flops it reaches. In this run the
 worst setup path runs from ``m_axi_bvalid_i`` to ``m_axi_bready_o`` through
 the port budgets, and the worst recovery path is the functional reset from
-``u_rst_ctrl.warm_second_q`` (580.1 ps). The clear of ``warm_second_q`` from
-``por_sync_q`` is timed for removal with 27.5 ps at the fast corner.
+``u_rst_ctrl.warm_second_q`` (571.5 ps, to ``u_ide_key.powers_q``). The clear
+of ``warm_second_q`` from ``por_sync_q`` is the worst removal path of the
+final report, with 59.9 ps.
 
 Equivalence
 ~~~~~~~~~~~

@@ -242,12 +242,17 @@ behind the port, and the thin input groups are those whose ports fan out
 widely. The same change takes ``por_rst_ni`` and ``rst_ni`` as asynchronous
 into the reset control (see `Timing exceptions`_).
 
-``make synth`` on the current RTL and constraints (commit ``5cc258d``, default
-seed and derate, two threads) meets 400 MHz with a worst slack of +22.1 ps at
-a bit of the receive keystream FIFO, no negative slack, 1,160,905 cells,
-113,280 registers and area 170581.1. Synthesis's own estimate misses the
-derated aim by 236 ps, on the path from ``cache_dat_valid_i`` to
-``cache_dat_ready_o``. The group slacks of that run were not read out.
+``make synth`` on the current RTL and constraints (commit ``80189b2``, default
+seed and derate, four threads) meets 400 MHz with a worst slack of +41.4 ps at
+a bit of the packer's beat assignment (``u_pack.asg_pos_entry_q[7]``), no
+negative slack, 1,161,132 cells, 113,282 registers and area 170628.5. The
+other 19 of the 20 worst endpoints of its report are bits of the receive
+keystream FIFO, from +47.4 ps. Synthesis's own estimate misses the derated aim
+by 153 ps, on the path from ``cache_srsp_valid_i`` to ``cache_srsp_ready_o``.
+The group slacks of that run were not read out. The run before it, on commit
+``5cc258d``, whose RTL differs only in the fresh flag counter of the sideband,
+gave +22.1 ps at the receive keystream FIFO, 1,160,905 cells and area
+170581.1.
 
 The input drive was measured on commit ``eabf39e`` (default seed and derate,
 two threads), which holds the input drive and the reset control of the time,
@@ -335,10 +340,10 @@ groups lose 52 to 66 ps. The cache request compare gains 108 ps, which the
 drive cannot give, so that figure shows the spread of synthesis between two
 netlists.
 
-The layout build was synthesized by ``make pnr`` on commit ``5cc258d``. It
-meets 400 MHz as the report times it, with +120.8 ps worst slack, no negative
-slack, 1,015,669 logic cells, 105 RAM macros, 99,884 registers and area
-146345.7, and its layout meets setup and hold at both corners (see
+The layout build was synthesized by ``make pnr`` on commit ``80189b2``. It
+meets 400 MHz as the report times it, with +147.1 ps worst slack, no negative
+slack, 1,018,174 logic cells, 105 RAM macros, 99,885 registers and area
+146604.5, and its layout meets setup and hold at both corners (see
 :ref:`layout`).
 
 Packer loop and the groups that moved
