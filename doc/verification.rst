@@ -3123,12 +3123,13 @@ status, fails the run.
      - The unchanged copy and every mutant of the units in CI, each against
        its test
 
-One run of ``.ci/run`` on commit ``c6368ca``, in a fresh clone with an empty
-home folder on an 8-core machine that other test and build runs shared (a load
-of 11 to 17), passed in about 31 minutes: a few seconds for the packages and
-the tool check, then 1,819 s for the six targets side by side. Each target's
-time below counts from the start of the targets, so it includes the time that
-it waited for a free slot.
+One run of ``.ci/run`` on commit ``a1ee7cd``, in a fresh clone with an empty
+home folder on an 8-core machine with no other job running, passed with
+1,334 s for the six targets side by side, after the packages and the tool
+check. Each target's time below counts from the start of the targets, so it
+includes the time that it waited for a free slot. An earlier run on commit
+``c6368ca``, on an 8-core machine shared with other runs (a load of 11 to 17),
+took 1,819 s.
 
 .. list-table::
    :header-rows: 1
@@ -3138,24 +3139,24 @@ it waited for a free slot.
      - Finished after
      - What ran
    * - ``elab``
-     - 63 s
+     - 31 s
      - Every shipped build and extra top
    * - ``lint``
-     - 869 s
+     - 350 s
      - Every run clean
    * - ``mutants``
-     - 1,069 s
+     - 821 s
      - 58 rows: 55 killed, 2 equivalent, 1 waived
    * - ``formal``
-     - 1,255 s
+     - 822 s
      - Every task passes
    * - ``coverage``
-     - 1,571 s
+     - 1,042 s
      - The 46 tests of the coverage test set in 17 builds, every threshold
        met (99.5 % of lines, 99.1 % of branches, 24 of 24 cover points)
    * - ``test``
-     - 1,819 s
-     - 424 tests: 405 pass and the 19 known issues fail, 3,954 s of CPU time
+     - 1,334 s
+     - 441 tests: 422 pass and the 19 known issues fail, 4,863 s of CPU time
        in all
 
 Every test therefore runs in the simulator for its verdict, and the tests of

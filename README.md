@@ -83,9 +83,9 @@ You need Verilator, slang, Python 3 and the tools of the flow in
 Continuous integration (`.ci/run`) runs `make lint elab formal test coverage mutants`
 side by side, sharing one job slot for each core of the machine
 ([doc/verification.rst](doc/verification.rst) says which tool runs what). On
-`c6368ca`, in a fresh clone on 8 cores that other runs shared, the targets took
-30.3 minutes side by side, the tests the longest, above the ten minutes that CI
-aims at.
+`a1ee7cd`, in a fresh clone on 8 cores with no other job running, the targets
+took 22.2 minutes side by side, the tests the longest, above the ten minutes
+that CI aims at.
 
 `make synth` synthesizes and times the full-size design. Synthesis builds for a
 10 % late derate on its own estimate of the layout, as margin, and the report
@@ -146,8 +146,8 @@ wire.
 | Link encryption: key switch in traffic | no message lost or delayed beyond the IDE.Idle gap | 7 switches in each mode, reads at most 0 (528-bit) and 2 (256-byte) cycles past the end of the gap | `make test` (c2c_ide_switch_latency, c2c256_ide_switch_latency) |
 | Link encryption tests | every test passes | 62 of 79 top-level tests pass; the unit tests of the key, keystream, transmit and receive units pass except ide_tx_s14 and ide_key_stale_start | `make test` |
 | Line and branch coverage | at least 90 % | 99.5 % of lines (5,266 of 5,295), 99.1 % of branches (1,688 of 1,703), all 24 cover points, over the 424 tests in 44 builds on `9abc787` (the 18 tests that fail as known issues give no coverage data); the same figures from the 46 tests of the coverage test set | `make coverage-all`, `make coverage` |
-| Formal proofs | every proof passes | every task passes on `c6368ca` in `.ci/run`, among them the proofs of the link encryption units (no counter block twice or zero, the transmit epoch bookkeeping in both modes, the receive epoch and compare bookkeeping) | `make formal` |
-| One-line RTL faults | every fault caught, at most two waived | 58 rows on `c6368ca` in `.ci/run`: 55 killed, 2 proved equivalent (M003, M011), 1 waived (M013) | `make mutants` |
+| Formal proofs | every proof passes | every task passes on `a1ee7cd` in `.ci/run`, among them the proofs of the link encryption units (no counter block twice or zero, the transmit epoch bookkeeping in both modes, the receive epoch and compare bookkeeping) | `make formal` |
+| One-line RTL faults | every fault caught, at most two waived | 58 rows on `a1ee7cd` in `.ci/run`: 55 killed, 2 proved equivalent (M003, M011), 1 waived (M013) | `make mutants` |
 | Protocol models | no error or deadlock | all nine runs pass on `b4bd428`: the retry model, four sizes of the 256-byte flit retry model, the snoop and snoop pipeline models and the link encryption model, the longest (retry_safety) in 52 s; on the current tree the two sizes of the IDE.Idle gap model pass, and retry_safety hit its 300 s limit on a loaded machine and passed in 124 s when the same verifier was run again alone | `make model` |
 | Full-size design at 400 MHz, both flit modes, link encryption in, every input driven | no negative slack | on `80189b2`: worst slack +41.4 ps (the packer's beat assignment; the receive keystream FIFO +47.4 ps), no negative slack; 1,161,132 cells, 113,282 registers, area 170,628.5 (63,096.8 before link encryption); synthesis's own layout estimate misses its derated aim by 153 ps (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
 | Layout build, every net routed | every net routed | 1,278,117 of 1,278,117 signal nets | `make pnr` |
