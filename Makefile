@@ -12,6 +12,7 @@ TEST_TIMEOUT ?= 600
 # Verilator builds of the benches with the link encryption units take up to about 20 minutes on a loaded machine
 COVERAGE_BUILD_TIMEOUT ?= 3600
 TESTS ?=
+TEST_LIST ?= $(JY_ROOT)/dv/tests/tests.txt
 
 include $(JY_ROOT)/tools/tools.mk
 
@@ -159,7 +160,7 @@ test:
 	  --model-build-cmd '$(SIM_MODEL_BUILD_CMD)' \
 	  --model-load '$(SIM_MODEL_LOAD)' \
 	  --error-pattern '$(SIM_ERROR_PATTERN)' \
-	  --tests $(JY_ROOT)/dv/tests/tests.txt \
+	  --tests $(TEST_LIST) \
 	  --known $(JY_ROOT)/dv/tests/known_issues.txt \
 	  --build $(BUILD_DIR)/tests \
 	  --jobs $(JOBS) \
