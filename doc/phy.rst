@@ -605,6 +605,14 @@ whole sequence again. The link layer keeps its state, and flits cut off in the
 gearboxes are recovered by its replay. The receiver stops delivering flits as
 soon as the far end's lock words reach it, so no garbled flit is delivered.
 
+``phy_reinit_req_i`` restarts training from HELLO in every other state as
+well, so that LL_Reset while the lanes train still gives the far end a whole
+training in which to hear the fresh flag. The request wins over every other
+move of its cycle, so ``phy_up_o`` never rises in the cycle after it. Outside
+ACTIVE such a restart is neither a retrain nor a failed attempt, and it gives
+no ``train_restart`` pulse. A far end that is further on restarts too when it
+sees the HELLO frames (the third rule above).
+
 A lane that failed shows up in the report of the next training, and the maps
 move around it. ``corr_events_o.repair`` pulses when training ends at x16 with
 a spare in use and the reports differ from those of the previous training.
@@ -753,10 +761,12 @@ would otherwise have gone from 1 to 1, and that no single lost frame can hide
 it. One sideband bit error costs the far receiver at most two frames (see
 `Corrupted frames`_), so the flag goes out at 0 in enough frames that the far
 end takes at least one of them. It then stays at 1 until the link layer sends
-INIT.Param. After a reset, and after LL_Reset while the PHY is up, the link
-layer can do that only after a whole training, which sends at least twelve
-frames before ACTIVE, because each of its six states is left only after a
-whole frame in it, and the frame that starts at that moment still shows it.
+INIT.Param. After a reset, and after LL_Reset in any state of the link layer
+and of the training, the link layer can do that only after a whole training,
+because LL_Reset restarts training from HELLO (see `Retrain, repair and
+degrade`_). A whole training sends at least twelve frames before ACTIVE,
+because each of its six states is left only after a whole frame in it, and
+the frame that starts at that moment still shows it.
 
 * A flag that falls is sent as 0 in at least three frames before it is sent
   as 1 again. A frame that the transmitter loads in the cycle of the fall

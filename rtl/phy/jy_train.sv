@@ -403,15 +403,24 @@ module jy_train
     if (failure) begin
       state_d = (int'(attempts_q) == TrainAttempts - 1) ? TS_FAILED : TS_HELLO;
     end
+
+    // Restart on a PHY reinitialization request in any state. The request overrides every other
+    // move, so that LL_Reset while the lanes train still gives the far end a whole training to
+    // hear the fresh link layer in. Outside ACTIVE it is neither a retrain nor a failed attempt.
+    if (phy_reinit_req_i) begin
+      failure  = 1'b0;
+      time_out = 1'b0;
+      state_d  = TS_HELLO;
+    end
   end
 
   // Enter a state, or HELLO again
-  assign enter = (state_d != state_q) || time_out;
+  assign enter = (state_d != state_q) || time_out || phy_reinit_req_i;
 
   // Spell out the move from MAP to DESKEW for the width register. Lost lock, failures and time
   // limits never end MAP, so this term leaves the lane watch off the width register's path.
   assign map_complete = (state_q == TS_MAP) && announced_q &&
-      (map_index_q == LaneIdWidth'(PhyLanes)) && !far_restarted;
+      (map_index_q == LaneIdWidth'(PhyLanes)) && !far_restarted && !phy_reinit_req_i;
 
   // Compare the timer one cycle early, so the limit reaches the sequencer from a register
   assign limited = (state_q inside {TS_HELLO, TS_LOCK, TS_REPORT, TS_DESKEW, TS_DESKEWED,
@@ -643,6 +652,10 @@ module jy_train
   `JY_ASSERT(restart_pulse_a, corr_events_o.train_restart |=> !corr_events_o.train_restart)
   `JY_ASSERT(restart_cause_a, corr_events_o.train_restart |-> $past(time_out))
   `JY_ASSERT(failed_leaves_a, (state_q == TS_FAILED && time_out) |-> (state_d == TS_HELLO))
+  `JY_ASSERT(reinit_hello_a, phy_reinit_req_i |=> (state_q == TS_HELLO) && !phy_up_o)
+  `JY_ASSERT(reinit_quiet_a, (phy_reinit_req_i && state_q != TS_ACTIVE) |=>
+                             !corr_events_o.retrain && !corr_events_o.train_restart &&
+                             !uncorr_event_o.valid && $stable(attempts_q))
   `JY_ASSERT(hello_search_a, (state_d == TS_HELLO && enter) |=> !align_enable_o)
   `JY_ASSERT(mode_up_stable_a, (state_q == TS_ACTIVE) |-> $stable(flit256_o))
   `JY_ASSERT(mode_fresh_only_a, $changed(flit256_o) |-> $past(ll_fresh_i) &&
