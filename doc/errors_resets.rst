@@ -46,8 +46,9 @@ The retry rules are given in :ref:`link-layer` and the training rules in
      - Correctable status, PHY reinitialization count
    * - Retrain
      - A lane in use lost lock, software asked for a retrain, or LL_Reset was
-       written. The lanes retrain, with the link layer state kept except
-       after LL_Reset.
+       written while the lanes were up. The lanes retrain, with the link layer
+       state kept except after LL_Reset. LL_Reset while the lanes train
+       restarts the training without this event.
      - Correctable status
    * - Repair
      - Training found a failed lane and mapped its logical lane onto a spare.
@@ -196,7 +197,10 @@ these reasons announces itself as fresh over the sideband, so the far end
 clears its own link layer instead of treating the restart as a retrain. This
 extends the LL_Reset bit of the CXL.cache/CXL.mem link layer notes (section
 CXL Link Layer Control and Status Register), because you do not need to
-quiesce traffic before you write LL_Reset.
+quiesce traffic before you write LL_Reset. LL_Reset restarts the training of
+the lanes from the start in every training state, so the far end hears the
+flag, and answers a flag of its own, while this end's link layer is still
+down.
 
 Resets
 ------

@@ -430,6 +430,13 @@ it. The local state machine therefore moves to REQ whenever the PHY goes down,
 and sends a Retry.Req once the PHY is up again. The replay buffer and every
 sequence number are kept across the retrain.
 
+A clear of the link layer keeps that request when the clear comes in the cycle
+of the fall or while the PHY is down, as after LL_Reset before this end sent
+INIT.Param. The far end then keeps its session, and it must replay its
+INIT.Param for this end, whose receive side was cleared. Only the clear that
+follows a far end's fresh link layer drops the request, because the far end
+has started a new session and has nothing to replay.
+
 Remote retry
 ~~~~~~~~~~~~
 
@@ -710,7 +717,9 @@ trackers have drained. A fresh far end seen while this end was initializing or
 active is logged as ``UE_FAR_RESET``. LL_RESET_BUSY in the link status register
 rises when LL_Reset is seen and falls once the link layer has been cleared.
 The link layer announces itself as fresh from a reset or restart until it has
-sent its INIT.Param. An INIT.Param that the far end sent while this end was in
+sent its INIT.Param. An INIT.Param that leaves in the cycle of LL_Reset or of a
+far restart still takes the flag to 0 for one cycle before DOWN raises it
+again, so the far end hears a fall and a rise. An INIT.Param that the far end sent while this end was in
 ERROR is replayed on the Retry.Req that follows the retrain.
 
 Verification

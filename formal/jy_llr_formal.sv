@@ -11,6 +11,7 @@ module jy_llr_formal
   input logic                     clk_i,
   input logic                     rst_ni,
   input logic                     ll_clear_i,
+  input logic                     ll_clear_far_i,
   input logic                     phy_up_i,
   input logic                     wr_valid_i,
   input logic                     wr_commit_i,
@@ -98,6 +99,7 @@ module jy_llr_formal
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .ll_clear_i           (ll_clear_i),
+    .ll_clear_far_i       (ll_clear_far_i),
     .phy_up_i             (phy_up_i),
     .flit256_i            (Flit256),
     .wr_valid_i           (wr_valid_i),
@@ -142,6 +144,8 @@ module jy_llr_formal
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .ll_clear_i      (ll_clear_i),
+    .ll_clear_far_i  (ll_clear_far_i),
+    .phy_up_i        (phy_up_i),
     .flit256_i       (Flit256),
     .wr_valid_i      (wr_valid_i),
     .wr_commit_i     (wr_commit_i),
@@ -157,7 +161,11 @@ module jy_llr_formal
     .replaying_q     (u_dut.u_remote.replaying_q),
     .req_valid       (u_dut.req_valid),
     .req_in_range    (u_dut.req_in_range),
-    .rx_req          (u_dut.rx_req)
+    .rx_req          (u_dut.rx_req),
+    .retrain_start   (u_dut.retrain_start),
+    .req_sent        (u_dut.req_sent),
+    .ack_taken       (u_dut.ack_taken),
+    .request         (u_dut.request)
   );
 
   // Keep the receive counts of a cycle with a refused Retry.Ack

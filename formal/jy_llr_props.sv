@@ -10,6 +10,8 @@ module jy_llr_props
   input logic                                clk_i,
   input logic                                rst_ni,
   input logic                                ll_clear_i,
+  input logic                                ll_clear_far_i,
+  input logic                                phy_up_i,
   input logic                                flit256_i,
   input logic                                wr_valid_i,
   input logic                                wr_commit_i,
@@ -25,7 +27,11 @@ module jy_llr_props
   input logic                                replaying_q,
   input logic                                req_valid,
   input logic                                req_in_range,
-  input retry_req_slot_t                     rx_req
+  input retry_req_slot_t                     rx_req,
+  input logic                                retrain_start,
+  input logic                                req_sent,
+  input logic                                ack_taken,
+  input logic                                request
 );
 
   localparam int unsigned AddrWidth = (LlrbDepth > 1) ? $clog2(LlrbDepth) : 1;
@@ -138,7 +144,19 @@ module jy_llr_props
     else mode_q <= flit256_i;
   end
 
+  // Owe a Retry.Req from each retrain until it goes out or a Retry.Ack ends the retry. A clear
+  // after a far restart drops it, and so does any other clear while the PHY is up.
+  logic owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) owed_q <= 1'b0;
+    else if (ll_clear_i) owed_q <= !ll_clear_far_i && (retrain_start || (owed_q && !phy_up_i));
+    else owed_q <= retrain_start || (owed_q && !req_sent && !ack_taken);
+  end
+
 `ifdef FORMAL
+  always @(posedge clk_i) if (rst_ni) assert (!owed_q || request);
+  always @(posedge clk_i) if (rst_ni) cover (owed_q && ll_clear_i && !phy_up_i);
   always @(posedge clk_i) if (rst_ni) assert (!replay_valid_o || replay_match);
   always @(posedge clk_i) if (rst_ni) assert (replay_done);
   always @(posedge clk_i) if (rst_ni) assert (free_o >= SeqCountWidth'(1));
@@ -153,6 +171,9 @@ module jy_llr_props
       cover (wr_valid_i && ack_rcvd_valid_i && held_count == last_seq - 1);
   always @(posedge clk_i) if (rst_ni) cover (replay_ran_q && !replaying_q && held_count == last_seq);
 `else
+  request_owed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q |-> request)
+  else $error("assertion %m failed");
   replay_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o |-> replay_match)
   else $error("assertion %m failed");

@@ -23,6 +23,7 @@ module jy_llctl
     output logic                                                  phy_retrain_o,
     output logic                                                  ll_clear_o,
     output logic                                                  llr_clear_o,
+    output logic                                                  llr_clear_far_o,
     output logic                                                  rx_clear_o,
     output logic                                                  tx_clear_o,
     output logic                                                  link_down_o,
@@ -420,7 +421,7 @@ module jy_llctl
     init_sent_d = init_sent_q || init_send || beat_init_send;
     good_seen_d = good_seen_q || rx_good;
     granted_d = granted_q;
-    fresh_d = fresh_q && !init_send && !beat_init_send;
+    fresh_d = fresh_q || (state_q == LL_DOWN);
     reset_busy_d = reset_start || (reset_busy_q && (state_q != LL_DOWN));
     credit_grant_o = 1'b0;
     uncorr_d = rx_uncorr;
@@ -463,6 +464,10 @@ module jy_llctl
       fresh_d = 1'b1;
     end
     if (state_q == LL_ERROR) uncorr_d = '0;
+
+    // Drop the flag for every INIT.Param that leaves, also in a cycle that restarts the link
+    // layer. DOWN raises it in the next cycle, so the far end still hears a fall and a rise.
+    if (init_send || beat_init_send) fresh_d = 1'b0;
 
     if (state_d != state_q && (state_d == LL_DOWN || state_d == LL_ERROR)) begin
       init_sent_d = 1'b0;
@@ -533,6 +538,23 @@ module jy_llctl
     else llr_clear_wait_q <= (rx_clear_o || llr_clear_wait_q) && flit_open;
   end
 
+  // Mark a replay buffer clear that follows a far restart. Only such a clear drops the Retry.Req
+  // owed after a retrain, because the far end has started a new session and has nothing to replay.
+  logic far_entry_q;
+  logic far_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      far_entry_q <= 1'b0;
+      far_wait_q  <= 1'b0;
+    end else begin
+      far_entry_q <= far_restart;
+      far_wait_q  <= (far_entry_q || far_wait_q) && flit_open;
+    end
+  end
+
+  assign llr_clear_far_o = (far_entry_q || far_wait_q) && !flit_open;
+
   assign link_down_o = (state_q != LL_ACTIVE);
   assign ll_active_o = (state_q == LL_ACTIVE);
   assign ll_fresh_o = fresh_q;
@@ -558,6 +580,42 @@ module jy_llctl
   `JY_ASSERT(ack_pick_a, ack_count_d == ((llcrd_send || trailer_send) ? SeqCountWidth'(rx_accept) :
              ack_count_q - ((load && ak_send) ? SeqCountWidth'(AckPerAkCount) : '0)
              + SeqCountWidth'(rx_accept)))
+
+  // Check the fresh flag
+  `JY_ASSERT(init_drops_fresh_a, (init_send || beat_init_send) |=> !ll_fresh_o)
+  `JY_ASSERT(down_raises_fresh_a, (state_q == LL_DOWN) |=> ll_fresh_o)
+  `JY_ASSERT(far_clear_in_clear_a, llr_clear_far_o |-> llr_clear_o)
+
+`ifdef JY_ASSERT_ON
+  // Follow each LL_Reset to a rise of the PHY after its retrain request
+  logic phy_up_q;
+  logic reset_asked_q;
+  logic reset_owed_q;
+  logic reset_rise;
+
+  assign reset_rise = reset_asked_q && phy_up_i && !phy_up_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phy_up_q      <= 1'b0;
+      reset_asked_q <= 1'b0;
+      reset_owed_q  <= 1'b0;
+    end else begin
+      phy_up_q <= phy_up_i;
+      if (reset_start) begin
+        reset_asked_q <= 1'b0;
+        reset_owed_q  <= 1'b1;
+      end else begin
+        if (phy_retrain_o) reset_asked_q <= 1'b1;
+        if (reset_rise) reset_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  `JY_ASSERT(reset_asks_retrain_a, reset_start |=> phy_retrain_o)
+  `JY_ASSERT(reset_waits_phy_a,
+             (state_q == LL_DOWN && state_d == LL_INIT) |-> !reset_owed_q || reset_rise)
+`endif
 
   // Check the receive side
   `JY_ASSERT(accept_in_normal_a, rx_accept |-> llr_normal_i)

@@ -9,6 +9,7 @@ module jy_llr_local
   input  logic                                clk_i,
   input  logic                                rst_ni,
   input  logic                                ll_clear_i,
+  input  logic                                ll_clear_far_i,
   input  logic                                phy_up_i,
   input  logic                                retrain_i,
   input  logic                                rx_retryable_good_i,
@@ -321,6 +322,13 @@ module jy_llr_local
 
   assign rx_discard_o = (local_q != LOCAL_NORMAL) || (discard_q != '0);
 
+  // Keep the request owed after a retrain through a clear of this end alone, whether the clear
+  // comes with the fall of the PHY or while it is down. The far end then keeps its session and
+  // must replay its INIT.Param. A clear after a far restart drops the request.
+  logic request_kept;
+
+  assign request_kept = !ll_clear_far_i && (retrain_i || (!phy_up_i && local_q == LOCAL_REQ));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       local_q <= LOCAL_NORMAL;
@@ -337,7 +345,7 @@ module jy_llr_local
       corr_q <= '0;
       uncorr_q <= '0;
     end else if (ll_clear_i) begin
-      local_q <= LOCAL_NORMAL;
+      local_q <= request_kept ? LOCAL_REQ : LOCAL_NORMAL;
       eseq_q <= '0;
       rx_wrap_q <= SeqWidth'(DefaultWrap);
       wrap_known_q <= 1'b0;
@@ -406,6 +414,12 @@ module jy_llr_local
   assign num_free_buf_rcvd_o = free_buf_rcvd;
   assign corr_events_o = corr_q;
   assign uncorr_event_o = uncorr_q;
+
+  // Request after every retrain unless the far end restarted
+  `JY_ASSERT(retrain_requests_a, (retrain_i && !(ll_clear_i && ll_clear_far_i)) |=> request_o)
+  `JY_ASSERT(clear_keeps_request_a,
+             (ll_clear_i && !ll_clear_far_i && !phy_up_i && request_o) |=> request_o)
+  `JY_ASSERT(far_clear_drops_request_a, (ll_clear_i && ll_clear_far_i) |=> normal_o)
 
   // Receive state
   `JY_ASSERT(local_state_legal_a, local_q inside {LOCAL_NORMAL, LOCAL_REQ, LOCAL_WAIT})

@@ -87,6 +87,7 @@ module jy_c2c_link
   // Link layer
   logic                                   ll_clear;
   logic                                   llr_clear;
+  logic                                   llr_clear_far;
   logic                                   rx_clear;
   logic                                   tx_clear;
   logic [NumClasses-1:0]                  pack_valid;
@@ -315,6 +316,7 @@ module jy_c2c_link
     .phy_retrain_o          (ll_retrain),
     .ll_clear_o             (ll_clear),
     .llr_clear_o            (llr_clear),
+    .llr_clear_far_o        (llr_clear_far),
     .rx_clear_o             (rx_clear),
     .tx_clear_o             (tx_clear),
     .link_down_o            (link_down_o),
@@ -441,6 +443,7 @@ module jy_c2c_link
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .ll_clear_i          (llr_clear),
+    .ll_clear_far_i      (llr_clear_far),
     .phy_up_i            (phy_up),
     .flit256_i           (flit256),
     .wr_valid_i          (llr_wr_valid),
