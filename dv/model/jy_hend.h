@@ -92,7 +92,9 @@ int64_t hlink_get(const char *name);
 
 /*
  * Planned faults of the host end's link layer, "kind.N.action[=value]" entries
- * separated by commas, and the final check that each one fired.
+ * separated by commas, and the final check that each one fired. Besides the
+ * flit kinds, "due" counts the times INIT.Param becomes due, and "hello" to
+ * "active" count the entries into those training states.
  */
 void hlink_plan(const char *text);
 int hlink_final(void);

@@ -13,6 +13,10 @@
 /* The host agent learns what the wire attacker changed; a test without the host agent links without it */
 void host_attacked(int index, const port_msg_t *msg, unsigned chunk, unsigned bit) __attribute__((weak));
 
+/* Faults planned on training states follow the PHY of the host end, which a loopback of two link layers leaves out */
+#pragma weak hphy_state
+static int (*const phy_state_of)(void) = hphy_state;
+
 #define LLRB_MAX 256
 #define RETRY_FRAMES 4
 #define RETRY_TIMEOUT 512
@@ -61,15 +65,18 @@ enum {
   UE_REINIT_LIMIT, UE_TRAIN_FAIL, UE_FAR_RESET, UE_ACK_RANGE, UE_RETRY_ACK, UE_WRAP_VALUE
 };
 
-/* Kinds of flit a planned fault waits for, counted at this end's transmitter */
+/* Kinds of flit a planned fault waits for, counted at this end's transmitter, then the moments that INIT.Param
+   becomes due and the entries into the training states from HELLO to ACTIVE */
 enum {
   HK_INIT, HK_PROTO, HK_ALLDATA, HK_LLCRD, HK_FRAME, HK_REQ, HK_ACK, HK_IDLE, HK_REPLAY, HK_IDESTART, HK_IDEIDLE,
-  HK_IDEMAC, NUM_HKINDS
+  HK_IDEMAC, HK_DUE, HK_HELLO, HK_LOCK, HK_REPORT, HK_MAP, HK_DESKEW, HK_DESKEWED, HK_ACTIVE, NUM_HKINDS
 };
 static const char *const hkind_names[NUM_HKINDS] = {"init", "proto", "alldata", "llcrd", "frame", "req", "ack", "idle",
-                                                    "replay", "idestart", "ideidle", "idemac"};
-enum { HA_CRC, HA_ACK, HA_ECHO, HA_FREEBUF, HA_WRPTR, HA_WRAP, HA_DROP, HA_RESET };
-static const char *const haction_names[] = {"crc", "ack", "echo", "freebuf", "wrptr", "wrap", "drop", "reset"};
+                                                    "replay", "idestart", "ideidle", "idemac", "due", "hello", "lock",
+                                                    "report", "map", "deskew", "deskewed", "active"};
+enum { HA_CRC, HA_ACK, HA_ECHO, HA_FREEBUF, HA_WRPTR, HA_WRAP, HA_DROP, HA_RESET, HA_LLRESET, HA_HOLD, HA_RETRAIN };
+static const char *const haction_names[] = {"crc", "ack", "echo", "freebuf", "wrptr", "wrap", "drop", "reset",
+                                            "llreset", "hold", "retrain"};
 
 #define MAX_HFAULTS 16
 #define RESET_HOLD_CYCLES 4500
@@ -82,6 +89,7 @@ typedef struct {
   int has_value;
   int64_t seen;
   int64_t fired_cycle;
+  int reached;
 } hfault_t;
 
 /* A message waiting in a transmit class queue */
@@ -142,9 +150,24 @@ typedef struct {
   int state;
   int phy_up;
   int fresh;
+  int64_t fell_cycle;
+  int far_restarted;
   int reset_due;
   int64_t reset_cycle;
   int64_t down_until;
+
+  /* Planned LL_Reset, INIT.Param hold and retrain, and the training state they follow */
+  int ll_reset_due;
+  int64_t ll_reset_cycle;
+  int ll_reset_fault;
+  int retrain_due;
+  int64_t retrain_mark;
+  int await_phy;
+  int64_t init_mark;
+  int64_t init_hold_until;
+  int retrain_planned;
+  int64_t retrain_cycle;
+  int train_state;
   int init_sent;
   int init_received;
   int init_due;
@@ -249,6 +272,8 @@ typedef struct {
   int tx_data_set;
   int tx_sz;
   int tx_be;
+  int64_t beat_cycle;
+  unsigned beat_index;
 
   /* 256-byte flits: beats gathered on receive, and the hold that releases checked flits in order */
   flit256_t rx_flit;
@@ -418,6 +443,7 @@ static void enter_down(void) {
   clear_session();
   hl->state = LL_DOWN;
   hl->fresh = 1;
+  hl->far_restarted = 0;
 }
 
 void hlink_start(void) {
@@ -477,16 +503,22 @@ void hlink_reset(void) {
   hl->flit256 = 0;
   hl->wrap = hl->wrap528;
   hl->ue_cause = UE_NONE;
+  hl->retrain_due = 0;
+  hl->await_phy = 0;
+  hl->fell_cycle = -1;
   enter_down();
   ide_clear(0);
 }
 
 static int action_fits(int action, int kind) {
   switch (action) {
-    case HA_CRC: return 1;
+    case HA_CRC: return kind < HK_DUE;
     case HA_ACK: return kind == HK_LLCRD;
     case HA_WRAP: return kind == HK_INIT;
     case HA_RESET: return kind == HK_INIT;
+    case HA_LLRESET: return kind == HK_INIT || kind >= HK_DUE;
+    case HA_HOLD: return kind == HK_DUE;
+    case HA_RETRAIN: return kind > HK_DUE;
     case HA_DROP: return kind == HK_FRAME || kind == HK_REQ || kind == HK_ACK || kind == HK_IDLE;
     default: return kind == HK_ACK;
   }
@@ -563,6 +595,36 @@ static hfault_t *fault_for(int kind) {
   return found;
 }
 
+/* Schedule what a fault on INIT.Param, on its becoming due or on a training state asks for */
+static void plan_action(hfault_t *fault, int64_t cycle) {
+  switch (fault->action) {
+    case HA_LLRESET:
+      hl->ll_reset_due = 1;
+      hl->ll_reset_cycle = cycle + fault->value;
+      hl->ll_reset_fault = (int)(fault - hl->faults);
+      break;
+    case HA_HOLD: hl->init_hold_until = cycle + fault->value; break;
+    case HA_RETRAIN:
+      hl->retrain_planned = 1;
+      hl->retrain_cycle = cycle + fault->value;
+      break;
+    default: break;
+  }
+}
+
+/* Count a moment that faults of this kind wait for, and act on every fault that it fires */
+static void plan_point(int kind, int64_t cycle) {
+  for (int i = 0; i < hl->fault_count; i++) {
+    hfault_t *fault = &hl->faults[i];
+    if (fault->kind != kind || fault->fired_cycle >= 0) continue;
+    if (++fault->seen < fault->occurrence) continue;
+    fault->fired_cycle = cycle;
+    model_note("hlink: fault %s at host %s %lld, cycle %lld", haction_names[fault->action], hkind_names[kind],
+               (long long)fault->occurrence, (long long)cycle);
+    plan_action(fault, cycle);
+  }
+}
+
 /* Control flits */
 static void control_header(hflit_t *flit, unsigned type, unsigned subtype) {
   memset(flit, 0, sizeof *flit);
@@ -631,11 +693,14 @@ static void send_init(hflit_t *flit) {
     hl->reset_due = 1;
     hl->reset_cycle = hl->cycle + fault->value;
   }
+  if (fault && fault->action == HA_LLRESET) plan_action(fault, hl->cycle + 1);
   seal(flit, 0);
   store(flit);
+  hl->init_mark = hl->flits_sent;
   hl->init_sent = 1;
   hl->init_due = 0;
   hl->fresh = 0;
+  hl->fell_cycle = hl->cycle + 1;
 }
 
 /* LLCRD with every pending acknowledgment and credit */
@@ -916,7 +981,7 @@ static int choose_source(hflit_t *flit, unsigned *replay_index) {
   }
 
   if (hl->state == LL_INIT) {
-    if (hl->init_due && !hl->init_sent && free_entries() >= 4) {
+    if (hl->init_due && !hl->init_sent && free_entries() >= 4 && hl->cycle + 1 >= hl->init_hold_until) {
       send_init(flit);
       return SRC_INIT;
     }
@@ -1150,6 +1215,8 @@ void hlink_tx_beat(uint32_t *beat, unsigned index) {
     }
   }
   if (index != hl->tx_beat) model_error("hlink: beat %u taken where beat %u was due", index, hl->tx_beat);
+  hl->beat_cycle = hl->cycle + 1;
+  hl->beat_index = index;
   if (hl->tx256 == TX256_PACK) {
     pack_beat(index, 1);
     if (index == BEATS_PER_FLIT256 - 1) close_flit();
@@ -1818,11 +1885,15 @@ void hlink_rx_flit(const hflit_t *flit, int64_t last_cycle) {
   entry->cycle = hl->cycle + 1 + RX_CHECK_DELAY;
 }
 
-void hlink_phy_up(void) { hl->phy_up = 1; }
+void hlink_phy_up(void) {
+  hl->phy_up = 1;
+  hl->await_phy = 0;
+}
 
-/* Flits in flight are lost, so the local state machine asks again once the PHY is back. The remaining beats of a
-   flit in progress still go out while the lanes stay in data mode, because the lanes must never carry part of a
-   flit. */
+/* Flits in flight are lost, so the local state machine asks again once the PHY is back, also from DOWN, where the
+   device may have kept its session through this end's LL_Reset. Only a device that restarted has nothing to replay.
+   The remaining beats of a flit in progress still go out while the lanes stay in data mode, because the lanes must
+   never carry part of a flit. */
 void hlink_phy_down(void) {
   finish_flit256(1);
   hl->tx_cut = hlink_tx_in_flit();
@@ -1837,21 +1908,31 @@ void hlink_phy_down(void) {
   hl->frames_sent = 0;
   hl->ack_due = 0;
   hl->replaying = 0;
-  if ((hl->state == LL_INIT || hl->state == LL_ACTIVE) && hl->local != LR_REQ) {
+  if (hl->state != LL_ERROR && !(hl->state == LL_DOWN && hl->far_restarted) && hl->local != LR_REQ) {
     hl->local = LR_REQ;
     hl->req_due = 1;
   }
 }
 
-int hlink_fresh(void) { return hl->fresh; }
+/* The flag reads 0 until the PHY has sampled it once after INIT.Param, so a link layer reset in the same cycle
+   still shows the PHY a fall */
+int hlink_fresh(void) { return hl->fresh && hl->cycle > hl->fell_cycle; }
 
 void hlink_far_fresh(void) {
+  /* Drop the Retry.Req that a retrain in DOWN left due */
+  if (hl->state == LL_DOWN) {
+    hl->far_restarted = 1;
+    hl->local = LR_NORMAL;
+    hl->req_due = 0;
+    return;
+  }
   if (hl->state != LL_INIT && hl->state != LL_ACTIVE) return;
   hl->far_resets++;
   model_note("hlink: the device announced a fresh link layer at cycle %lld; restarting", (long long)hl->cycle);
   hl->last_cause = UE_FAR_RESET;
   if (!hl->ue_cause) hl->ue_cause = UE_FAR_RESET;
   enter_down();
+  hl->far_restarted = 1;
   ide_clear(1);
 }
 
@@ -1883,8 +1964,49 @@ static void deliver_messages(void) {
   }
 }
 
+/* Training state name for the notes */
+static const char *train_state_name(int state) {
+  if (state >= HT_HELLO && state <= HT_ACTIVE) return hkind_names[HK_HELLO + state - HT_HELLO];
+  return state == HT_FAILED ? "failed" : "reset";
+}
+
+/* Take LL_Reset as planned. The link layer goes down at once and asks the PHY to retrain, and it stays down until
+   the PHY has come up again. Note whether the case that the fault was planned for was reached. */
+static void ll_reset(int64_t cycle) {
+  hfault_t *fault = &hl->faults[hl->ll_reset_fault];
+  int train = hl->train_state;
+  const char *init = hl->init_sent ? "sent" : hl->init_due ? "due and not sent" : "not yet due";
+  switch (fault->kind) {
+    case HK_INIT: fault->reached = hl->init_sent && hl->flits_sent == hl->init_mark; break;
+    case HK_DUE: fault->reached = !hl->init_sent && hl->init_received; break;
+    default: fault->reached = train == HT_HELLO + fault->kind - HK_HELLO; break;
+  }
+  if (hl->flit256 && hl->beat_cycle == cycle) {
+    model_note("hlink: LL_Reset at cycle %lld as planned, in the cycle of beat %u, training in %s, INIT.Param %s, "
+               "INIT.Param %sreceived", (long long)cycle, hl->beat_index, train_state_name(train), init,
+               hl->init_received ? "" : "not ");
+  } else {
+    model_note("hlink: LL_Reset at cycle %lld as planned, training in %s, INIT.Param %s, INIT.Param %sreceived",
+               (long long)cycle, train_state_name(train), init, hl->init_received ? "" : "not ");
+  }
+  enter_down();
+  ide_clear(1);
+  hl->await_phy = 1;
+  hl->retrain_due = 1;
+  hl->retrain_mark = hl->flits_sent;
+}
+
 void hlink_tick(int64_t cycle) {
   hl->cycle = cycle;
+
+  /* Count entries into the training states for the faults planned on them */
+  if (phy_state_of) {
+    int train = phy_state_of();
+    if (train != hl->train_state && train >= HT_HELLO && train <= HT_ACTIVE) {
+      plan_point(HK_HELLO + train - HT_HELLO, cycle);
+    }
+    hl->train_state = train;
+  }
 
   /* CRC check and sequencing of arrived flits */
   while (hl->rx_pipe_count && hl->rx_pipe[hl->rx_pipe_head].cycle <= cycle) {
@@ -1914,12 +2036,43 @@ void hlink_tick(int64_t cycle) {
     hl->down_until = cycle + RESET_HOLD_CYCLES;
   }
 
+  /* Take LL_Reset as planned */
+  if (hl->ll_reset_due && cycle >= hl->ll_reset_cycle) {
+    hl->ll_reset_due = 0;
+    ll_reset(cycle);
+  }
+
+  /* Retrain for LL_Reset once the flit on its way has left the lanes whole, so an INIT.Param sent in the cycle of
+     LL_Reset still reaches the device */
+  if (hl->retrain_due && !hlink_tx_in_flit() && (!hl->phy_up || hl->flits_sent > hl->retrain_mark)) {
+    hfault_t *fault = &hl->faults[hl->ll_reset_fault];
+    hl->retrain_due = 0;
+    if (fault->kind == HK_INIT && !hl->phy_up) fault->reached = 0;
+    model_note("hlink: lanes retrained for LL_Reset at cycle %lld", (long long)cycle);
+    hphy_retrain();
+  }
+
+  /* Retrain as planned */
+  if (hl->retrain_planned && cycle >= hl->retrain_cycle) {
+    hl->retrain_planned = 0;
+    model_note("hlink: retrain at cycle %lld as planned", (long long)cycle);
+    hphy_retrain();
+  }
+
+  /* Note the end of a planned INIT.Param hold */
+  if (hl->init_hold_until && cycle == hl->init_hold_until) {
+    model_note("hlink: INIT.Param hold ends at cycle %lld", (long long)cycle);
+  }
+
   switch (hl->state) {
     case LL_DOWN:
-      if (hl->phy_up && cycle >= hl->down_until) hl->state = LL_INIT;
+      if (hl->phy_up && cycle >= hl->down_until && !hl->await_phy) hl->state = LL_INIT;
       break;
     case LL_INIT:
-      if (hl->good_flits && !hl->init_sent) hl->init_due = 1;
+      if (hl->good_flits && !hl->init_sent && !hl->init_due) {
+        hl->init_due = 1;
+        plan_point(HK_DUE, cycle);
+      }
       if (hl->init_sent && hl->init_received) {
         hl->state = LL_ACTIVE;
         for (int c = 0; c < NUM_CLASSES; c++) hl->rx_return[c] += hl->advertised[c];
@@ -2512,10 +2665,17 @@ int hlink_final(void) {
   }
   failed |= ide_final();
   for (int i = 0; i < hl->fault_count; i++) {
-    if (hl->faults[i].fired_cycle < 0) {
-      model_error("hlink: planned fault %s at host %s %lld never fired (%lld seen)",
-                  haction_names[hl->faults[i].action], hkind_names[hl->faults[i].kind],
-                  (long long)hl->faults[i].occurrence, (long long)hl->faults[i].seen);
+    const hfault_t *fault = &hl->faults[i];
+    if (fault->fired_cycle < 0) {
+      model_error("hlink: planned fault %s at host %s %lld never fired (%lld seen)", haction_names[fault->action],
+                  hkind_names[fault->kind], (long long)fault->occurrence, (long long)fault->seen);
+      failed = 1;
+    } else if (fault->action == HA_LLRESET && !fault->reached) {
+      model_error("hlink: planned LL_Reset at host %s %lld missed its case (%s)", hkind_names[fault->kind],
+                  (long long)fault->occurrence,
+                  fault->kind == HK_INIT ? "within the flit of INIT.Param, which leaves whole before the retrain"
+                  : fault->kind == HK_DUE ? "with this end's INIT.Param held and the device's received"
+                                          : "in that training state");
       failed = 1;
     }
   }

@@ -1403,9 +1403,8 @@ int hphy_state(void) { return phy.state; }
 
 int hphy_width(void) { return phy.width; }
 
-/* Retrain on a PHY reinitialization request, also the way out of FAILED */
+/* Retrain from HELLO in every state, on a PHY reinitialization request or LL_Reset, also the way out of FAILED */
 void hphy_retrain(void) {
-  if (phy.state != HT_ACTIVE && phy.state != HT_FAILED) return;
   model_note("hphy: retrain requested in %s at cycle %lld", state_names[phy.state], (long long)phy.cycle);
   if (phy.state == HT_ACTIVE) phy.retrains++;
   phy.attempts = 0;
