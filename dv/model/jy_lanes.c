@@ -92,6 +92,7 @@ static const char *const kind_names[NUM_KINDS] = {
   "init", "proto", "alldata", "llcrd", "frame", "req", "ack", "idle", "replay", "full", "wrap", "wrapack",
   "idestart", "ideidle", "idemac", "idefirst", "cachereq", "cachersp", "cachedata", "memreq", "memdata"};
 static void plan_flit(int side, unsigned kinds);
+static void drop_cut_at_session(int side);
 
 /* 256-byte flit sessions, defined with the physical layer below */
 static int mode256[2];
@@ -378,6 +379,7 @@ static void take_control(int side, const uint32_t *flit, int retry, unsigned *ki
     self->session++;
     self->wrap = flit_bits(flit, 20, 8);
     refusing[side] = 0;
+    drop_cut_at_session(side);
     req_mark[side] = -1;
     ack_mark[side] = -1;
     *kinds |= 1u << FK_INIT;
@@ -1432,6 +1434,11 @@ static struct {
   int init_committed;
   int64_t cycle;
 } cut[2];
+
+/* A new session in the 528-bit mode ends a 256-byte flit cut before it, unless a Retry.Ack already asked for it */
+static void drop_cut_at_session(int side) {
+  if (!cut[side].acked) cut[side].pending = 0;
+}
 
 /* Cut flits by kind, each with a mask of the beats at which they were cut */
 static struct {
