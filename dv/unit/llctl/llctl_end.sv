@@ -78,6 +78,7 @@ module llctl_end
   // Link layer under test
   logic                                                  ll_clear;
   logic                                                  llr_clear;
+  logic                                                  llr_clear_far;
   logic                                                  tx_clear;
   logic                                                  link_down;
   logic                                                  pack_go;
@@ -154,6 +155,7 @@ module llctl_end
     .phy_retrain_o          (),
     .ll_clear_o             (ll_clear),
     .llr_clear_o            (llr_clear),
+    .llr_clear_far_o        (llr_clear_far),
     .rx_clear_o             (),
     .tx_clear_o             (tx_clear),
     .link_down_o            (link_down),
@@ -279,6 +281,7 @@ module llctl_end
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .ll_clear_i           (llr_clear),
+    .ll_clear_far_i       (llr_clear_far),
     .phy_up_i             (phy_up_i),
     .flit256_i            (Flit256),
     .wr_valid_i           (llr_wr_valid),

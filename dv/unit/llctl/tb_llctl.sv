@@ -296,6 +296,189 @@ module tb_llctl
     end
   end
 
+  // Reset the link layer of end a around its first INIT.Param, which LL_Init_Stall holds back
+  // until then. With init_ll_reset the LL_Reset comes in the cycle that sends the INIT.Param,
+  // and the PHY falls once end b has taken it. With early_ll_reset it comes before, and order
+  // puts the fall of the PHY in the cycle of end a's replay buffer clear (same), before the
+  // clear (after), or at the retrain request with a second LL_Reset while the PHY is down
+  // (twice). The sideband is played by the testbench: a rise of either end's fresh flag
+  // reaches the other end while the PHY is down.
+  localparam int unsigned StallCycles = 300;
+  localparam int unsigned ReleaseCycles = 600;
+  localparam int unsigned ComeBackCycles = 20000;
+
+  string       order;
+  bit          restart_run = 1'b0;
+  bit          in_restart = 1'b0;
+  logic [1:0]  fresh_q = 2'b11;
+  logic [1:0]  fresh_rose = 2'b00;
+  logic        phy_up_q = 1'b0;
+  int unsigned clears_before_fall = 0;
+  int unsigned clears_at_fall = 0;
+  int unsigned clears_while_down = 0;
+  int unsigned fresh_low_cycles = 0;
+  bit          fresh_high_at_up = 1'b0;
+  bit          came_back = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && restart_run) begin
+      for (int e = 0; e < 2; e++) begin
+        logic fresh;
+        fresh = (e == 0) ? end_a.ll_fresh : end_b.ll_fresh;
+        if (fresh && !fresh_q[e]) fresh_rose[e] = 1'b1;
+      end
+      if (in_restart) begin
+        if (end_a.u_llctl.llr_clear_o) begin
+          if (phy_up) clears_before_fall++;
+          else if (phy_up_q) clears_at_fall++;
+          else clears_while_down++;
+        end
+        if (!end_a.ll_fresh) fresh_low_cycles++;
+      end
+    end
+    fresh_q <= {end_b.ll_fresh, end_a.ll_fresh};
+    phy_up_q <= phy_up;
+  end
+
+  initial begin
+    if (!$value$plusargs("order=%s", order)) order = "same";
+    wait (rst_n);
+    if (scenario inside {"init_ll_reset", "early_ll_reset"}) begin
+      restart_run = 1'b1;
+      wait (end_a.status.wrap_rcvd != '0);
+      $display("tb_llctl: a holds the INIT.Param of b at cycle %0d, its own stalled", cycle);
+      repeat (StallCycles) @(posedge clk);
+      #0.1;
+      if (scenario == "init_ll_reset") begin
+        csr.ll_init_stall = 1'b0;
+        #0.05;
+        while (!end_a.u_llctl.init_send) begin
+          @(posedge clk);
+          #0.1;
+        end
+        csr.ll_reset = 1'b1;
+        in_restart = 1'b1;
+        $display("tb_llctl: LL_Reset on end a in the cycle of its INIT.Param, cycle %0d", cycle);
+        for (int wait_cycles = 0; wait_cycles < 4 * WireCycles && end_b.status.wrap_rcvd == '0;
+             wait_cycles++) begin
+          @(posedge clk);
+        end
+        $display("tb_llctl: b %s the INIT.Param of a at cycle %0d",
+                 end_b.status.wrap_rcvd != '0 ? "took" : "did not take", cycle);
+        @(posedge clk);
+        #0.1 phy_up = 1'b0;
+      end else begin
+        csr.ll_reset = 1'b1;
+        in_restart = 1'b1;
+        $display("tb_llctl: LL_Reset on end a before its INIT.Param, cycle %0d, order %s", cycle,
+                 order);
+        if (order == "after") begin
+          phy_up = 1'b0;
+        end else if (order == "same") begin
+          do begin
+            @(posedge clk);
+            #0.1;
+          end while (!end_a.u_llctl.llr_clear_o);
+          phy_up = 1'b0;
+        end else begin
+          do begin
+            @(posedge clk);
+            #0.1;
+          end while (!end_a.u_llctl.phy_retrain_o);
+          @(posedge clk);
+          #0.1 phy_up = 1'b0;
+        end
+      end
+      $display("tb_llctl: PHY down at cycle %0d", cycle);
+      repeat (10) @(posedge clk);
+      #0.1 csr.ll_reset = 1'b0;
+
+      // Reset end a again while the lanes train
+      if (order == "twice" && scenario == "early_ll_reset") begin
+        repeat (40) @(posedge clk);
+        #0.1 csr.ll_reset = 1'b1;
+        $display("tb_llctl: second LL_Reset on end a at cycle %0d", cycle);
+        repeat (10) @(posedge clk);
+        #0.1 csr.ll_reset = 1'b0;
+        repeat (40) @(posedge clk);
+      end else begin
+        repeat (90) @(posedge clk);
+      end
+
+      // Pass the rises of the fresh flags over the sideband
+      if (fresh_rose[0]) begin
+        far_fresh[1] = 1'b1;
+        $display("tb_llctl: b hears a fresh link layer at a, cycle %0d", cycle);
+      end
+      repeat (50) @(posedge clk);
+      if (fresh_rose[1]) begin
+        far_fresh[0] = 1'b1;
+        $display("tb_llctl: a hears a fresh link layer at b, cycle %0d", cycle);
+      end
+      repeat (50) @(posedge clk);
+      #0.1 phy_up = 1'b1;
+      far_fresh = 2'b00;
+      fresh_high_at_up = end_a.ll_fresh;
+      in_restart = 1'b0;
+      $display("tb_llctl: PHY up at cycle %0d", cycle);
+
+      if (scenario == "early_ll_reset") begin
+        repeat (ReleaseCycles) @(posedge clk);
+        #0.1 csr.ll_init_stall = 1'b0;
+        $display("tb_llctl: INIT.Param of a released at cycle %0d", cycle);
+      end
+      for (int wait_cycles = 0; wait_cycles < ComeBackCycles && !came_back; wait_cycles++) begin
+        @(posedge clk);
+        came_back = end_a.u_llctl.ll_active_o && end_b.u_llctl.ll_active_o;
+      end
+      if (!came_back) begin
+        int unsigned failures;
+        failures = 1;
+        $error("tb_llctl: link not back %0d cycles after the PHY came up", ComeBackCycles);
+        check_restart_results(failures);
+        $error("tb_llctl: %0d failures", failures);
+        $finish;
+      end
+    end
+  end
+
+  // Check how the link layer came back from the reset around INIT.Param
+  task automatic check_restart_results(ref int unsigned failures);
+    $display("tb_llctl: clears of a before the fall %0d, at the fall %0d, while down %0d",
+             clears_before_fall, clears_at_fall, clears_while_down);
+    $display("tb_llctl: fresh flag of a at 0 for %0d cycles, %0d at PHY up", fresh_low_cycles,
+             fresh_high_at_up);
+    $display("tb_llctl: Retry.Req a %0d b %0d, far resets a %0d b %0d, sessions a %0d b %0d",
+             end_a.retry_reqs, end_b.retry_reqs, end_a.far_resets, end_b.far_resets,
+             end_a.sessions, end_b.sessions);
+    if (scenario == "init_ll_reset") begin
+      if (fresh_low_cycles == 0 || !fresh_high_at_up) begin
+        failures++;
+        $error("tb_llctl: the fresh flag of a did not fall and rise around LL_Reset");
+      end
+      if (end_b.far_resets != 1 || end_a.sessions != 1 || end_b.sessions != 2) begin
+        failures++;
+        $error("tb_llctl: expected b to restart once, with one session at a and two at b");
+      end
+    end else begin
+      if ((order == "same" && clears_at_fall == 0) ||
+          (order == "after" && (clears_while_down == 0 || clears_before_fall + clears_at_fall != 0)) ||
+          (order == "twice" && clears_while_down == 0)) begin
+        failures++;
+        $error("tb_llctl: the clear of a did not meet the fall of the PHY in order %s", order);
+      end
+      if (end_a.retry_reqs == 0) begin
+        failures++;
+        $error("tb_llctl: a sent no Retry.Req after the retrain");
+      end
+      if (end_a.far_resets != 0 || end_b.far_resets != 0 || end_a.sessions != 1 ||
+          end_b.sessions != 1) begin
+        failures++;
+        $error("tb_llctl: expected b to keep its session and one session at each end");
+      end
+    end
+  endtask
+
   // Fill the replay buffer of end a while its flits are held on the wire, let end b send so
   // that end a owes acknowledgments, and start encryption at end a. The gap of IDE.Idle flits
   // then runs out of room and needs the acknowledgments of end b, and end a must acknowledge
@@ -482,6 +665,7 @@ module tb_llctl
     csr.rx_credits[CiMemReqRsp] = CrdMemReqRspDefault;
     csr.rx_credits[CiMemData] = CrdMemDataDefault;
     csr_b = csr;
+    if (scenario inside {"init_ll_reset", "early_ll_reset"}) csr.ll_init_stall = 1'b1;
     phase[0] = 0;
     phase[1] = 17;
     take = '0;
@@ -669,7 +853,8 @@ module tb_llctl
     end
     if (!(scenario inside {"basic", "late_drain", "ll_reset", "data_owed_reserve", "ack_range",
                            "ak_range", "retry_ack_echo", "retry_ack_free", "ide_tx",
-                           "retry_plain_crc", "drain_error", "ide_gap"}) &&
+                           "retry_plain_crc", "drain_error", "ide_gap", "init_ll_reset",
+                           "early_ll_reset"}) &&
         ((scenario == "retry_ack_stale" ? end_a.retry_reqs : end_b.retry_reqs) == 0 ||
          corrupted == 0)) begin
       failures++;
@@ -684,6 +869,7 @@ module tb_llctl
       failures++;
       $error("tb_llctl: unexpected retry timeout");
     end
+    if (scenario inside {"init_ll_reset", "early_ll_reset"}) check_restart_results(failures);
     if (scenario inside {"ll_reset", "ll_reset_cap"} &&
         (end_b.far_resets != 1 || end_a.sessions != 2 || end_b.sessions != 2)) begin
       failures++;

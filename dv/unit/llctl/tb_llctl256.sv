@@ -356,6 +356,208 @@ module tb_llctl256
     end
   end
 
+  // Reset the link layer of end a around its first INIT.Param, which LL_Init_Stall holds back
+  // until then. With init_ll_reset the LL_Reset comes in the cycle of the last beat of the flit
+  // that carries the INIT.Param, and the PHY falls once end b has taken it. With early_ll_reset
+  // it comes at the first beat of a flit, so that the clear waits for the flit, and order puts
+  // the fall of the PHY in the cycle of end a's replay buffer clear (same), in the next cycle
+  // (after), or in the cycle after the retrain request with a second LL_Reset while the PHY is
+  // down (twice). The sideband is played by the testbench: a rise of either end's fresh flag
+  // reaches the other end while the PHY is down.
+  localparam int unsigned StallCycles = 300;
+  localparam int unsigned ReleaseCycles = 600;
+  localparam int unsigned ComeBackCycles = 20000;
+
+  string       order;
+  bit          restart_run = 1'b0;
+  bit          in_restart = 1'b0;
+  logic [1:0]  fresh_q = 2'b11;
+  logic [1:0]  fresh_rose = 2'b00;
+  logic        phy_up_q = 1'b0;
+  int unsigned clears_before_fall = 0;
+  int unsigned clears_at_fall = 0;
+  int unsigned clears_while_down = 0;
+  int unsigned fresh_low_cycles = 0;
+  int unsigned reset_cycle = 0;
+  int unsigned clear_cycle = 0;
+  bit          fresh_high_at_up = 1'b0;
+  bit          came_back = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && restart_run) begin
+      for (int e = 0; e < 2; e++) begin
+        logic fresh;
+        fresh = (e == 0) ? end_a.ll_fresh : end_b.ll_fresh;
+        if (fresh && !fresh_q[e]) fresh_rose[e] = 1'b1;
+      end
+      if (in_restart) begin
+        if (end_a.u_llctl.llr_clear_o) begin
+          if (clear_cycle == 0) clear_cycle = cycle;
+          if (phy_up) clears_before_fall++;
+          else if (phy_up_q) clears_at_fall++;
+          else clears_while_down++;
+        end
+        if (!end_a.ll_fresh) fresh_low_cycles++;
+      end
+    end
+    fresh_q <= {end_b.ll_fresh, end_a.ll_fresh};
+    phy_up_q <= phy_up;
+  end
+
+  initial begin
+    if (!$value$plusargs("order=%s", order)) order = "same";
+    wait (rst_n);
+    if (scenario inside {"init_ll_reset", "early_ll_reset"}) begin
+      restart_run = 1'b1;
+      wait (end_a.status.wrap_rcvd != '0);
+      $display("tb_llctl256: a holds the INIT.Param of b at cycle %0d, its own stalled", cycle);
+      repeat (StallCycles) @(posedge clk);
+      #0.1;
+      if (scenario == "init_ll_reset") begin
+        csr.ll_init_stall = 1'b0;
+        #0.05;
+        while (!end_a.u_llctl.beat_init_send) begin
+          @(posedge clk);
+          #0.1;
+        end
+        csr.ll_reset = 1'b1;
+        in_restart = 1'b1;
+        $display("tb_llctl256: LL_Reset on end a in the last beat of its INIT.Param, cycle %0d",
+                 cycle);
+        for (int wait_cycles = 0; wait_cycles < 4 * WireCycles && end_b.status.wrap_rcvd == '0;
+             wait_cycles++) begin
+          @(posedge clk);
+        end
+        $display("tb_llctl256: b %s the INIT.Param of a at cycle %0d",
+                 end_b.status.wrap_rcvd != '0 ? "took" : "did not take", cycle);
+        @(posedge clk);
+        #0.1;
+      end else begin
+        // Reset at the first beat of a flit, so that the clear waits for its last beat
+        while (!(end_a.u_llctl.u_build.beat_load && end_a.u_llctl.u_build.beat_first)) begin
+          @(posedge clk);
+          #0.1;
+        end
+        csr.ll_reset = 1'b1;
+        in_restart = 1'b1;
+        reset_cycle = cycle;
+        $display("tb_llctl256: LL_Reset on end a before its INIT.Param, cycle %0d, order %s",
+                 cycle, order);
+        if (order == "same") begin
+          do begin
+            @(posedge clk);
+            #0.1;
+          end while (!end_a.u_llctl.llr_clear_o);
+        end else if (order == "after") begin
+          @(posedge clk);
+          #0.1;
+        end else begin
+          do begin
+            @(posedge clk);
+            #0.1;
+          end while (!end_a.u_llctl.phy_retrain_o);
+          @(posedge clk);
+          #0.1;
+        end
+      end
+      phy_up = 1'b0;
+      data_on = 1'b0;
+      $display("tb_llctl256: PHY down at cycle %0d", cycle);
+      repeat (10) @(posedge clk);
+      #0.1 csr.ll_reset = 1'b0;
+
+      // Reset end a again while the lanes train
+      if (order == "twice" && scenario == "early_ll_reset") begin
+        repeat (40) @(posedge clk);
+        #0.1 csr.ll_reset = 1'b1;
+        $display("tb_llctl256: second LL_Reset on end a at cycle %0d", cycle);
+        repeat (10) @(posedge clk);
+        #0.1 csr.ll_reset = 1'b0;
+        repeat (40) @(posedge clk);
+      end else begin
+        repeat (90) @(posedge clk);
+      end
+
+      // Pass the rises of the fresh flags over the sideband
+      if (fresh_rose[0]) begin
+        far_fresh[1] = 1'b1;
+        $display("tb_llctl256: b hears a fresh link layer at a, cycle %0d", cycle);
+      end
+      repeat (50) @(posedge clk);
+      if (fresh_rose[1]) begin
+        far_fresh[0] = 1'b1;
+        $display("tb_llctl256: a hears a fresh link layer at b, cycle %0d", cycle);
+      end
+      repeat (50) @(posedge clk);
+      #0.2 phy_up = 1'b1;
+      data_on = 1'b1;
+      far_fresh = 2'b00;
+      fresh_high_at_up = end_a.ll_fresh;
+      in_restart = 1'b0;
+      $display("tb_llctl256: PHY up at cycle %0d", cycle);
+
+      if (scenario == "early_ll_reset") begin
+        repeat (ReleaseCycles) @(posedge clk);
+        #0.1 csr.ll_init_stall = 1'b0;
+        $display("tb_llctl256: INIT.Param of a released at cycle %0d", cycle);
+      end
+      for (int wait_cycles = 0; wait_cycles < ComeBackCycles && !came_back; wait_cycles++) begin
+        @(posedge clk);
+        came_back = end_a.u_llctl.ll_active_o && end_b.u_llctl.ll_active_o;
+      end
+      if (!came_back) begin
+        int unsigned failures;
+        failures = 1;
+        $error("tb_llctl256: link not back %0d cycles after the PHY came up", ComeBackCycles);
+        check_restart_results(failures);
+        $error("tb_llctl256: %0d failures", failures);
+        $finish;
+      end
+    end
+  end
+
+  // Check how the link layer came back from the reset around INIT.Param
+  task automatic check_restart_results(ref int unsigned failures);
+    $display("tb_llctl256: clears of a before the fall %0d, at the fall %0d, while down %0d",
+             clears_before_fall, clears_at_fall, clears_while_down);
+    $display("tb_llctl256: fresh flag of a at 0 for %0d cycles, %0d at PHY up", fresh_low_cycles,
+             fresh_high_at_up);
+    $display("tb_llctl256: Retry.Req a %0d b %0d, far resets a %0d b %0d, sessions a %0d b %0d",
+             end_a.retry_reqs, end_b.retry_reqs, end_a.far_resets, end_b.far_resets,
+             end_a.sessions, end_b.sessions);
+    if (scenario == "init_ll_reset") begin
+      if (fresh_low_cycles == 0 || !fresh_high_at_up) begin
+        failures++;
+        $error("tb_llctl256: the fresh flag of a did not fall and rise around LL_Reset");
+      end
+      if (end_b.far_resets != 1 || end_a.sessions != 1 || end_b.sessions != 2) begin
+        failures++;
+        $error("tb_llctl256: expected b to restart once, with one session at a and two at b");
+      end
+    end else begin
+      $display("tb_llctl256: first clear of a %0d cycles after LL_Reset", clear_cycle - reset_cycle);
+      if (clear_cycle < reset_cycle + 2) begin
+        failures++;
+        $error("tb_llctl256: the clear of a did not wait for an open flit");
+      end
+      if ((order == "same" && clears_at_fall == 0) ||
+          (order == "after" && (clears_while_down == 0 || clears_before_fall + clears_at_fall != 0)) ||
+          (order == "twice" && clears_while_down == 0)) begin
+        failures++;
+        $error("tb_llctl256: the clear of a did not meet the fall of the PHY in order %s", order);
+      end
+      if (end_a.retry_reqs == 0) begin
+        failures++;
+        $error("tb_llctl256: a sent no Retry.Req after the retrain");
+      end
+      if (end_a.far_resets != 0 || end_b.far_resets != 0 || end_a.sessions != 1 ||
+          end_b.sessions != 1) begin
+        failures++;
+        $error("tb_llctl256: expected b to keep its session and one session at each end");
+      end
+    end
+  endtask
+
   // Stop the stream at a given beat position of end a, then retrain
   int unsigned retrains = 0;
   int unsigned owed_stops = 0;
@@ -461,6 +663,7 @@ module tb_llctl256
     csr.rx_credits[CiMemReqRsp] = CrdMemReqRspDefault;
     csr.rx_credits[CiMemData] = CrdMemDataDefault;
     csr_b = csr;
+    if (scenario inside {"init_ll_reset", "early_ll_reset"}) csr.ll_init_stall = 1'b1;
     take = '0;
     take_beat = '0;
     rx_valid = '0;
@@ -575,6 +778,7 @@ module tb_llctl256
              held_restarts, normal_restarts);
     $display("tb_llctl256: %0d stops, %0d finished beats with chunks owed", retrains, owed_finishes);
     failures += end_a.errors + end_b.errors + end_a.uncorr_seen + end_b.uncorr_seen + seal_errors;
+    if (scenario inside {"init_ll_reset", "early_ll_reset"}) check_restart_results(failures);
     if (scenario == "ide_gap") begin
       failures += end_a.u_ide.gap_failures();
     end else if (end_a.u_ide.enable) begin

@@ -1305,6 +1305,257 @@ module tb_train
     lane_errors = 1'b0;
   endtask
 
+  // Training states that the sideband message does not name above
+  localparam int unsigned StateReset = 0;
+  localparam int unsigned StateMap = 4;
+
+  function automatic int unsigned train_state(bit side);
+    return side ? int'(u_b.u_train.state_q) : int'(u_a.u_train.state_q);
+  endfunction
+
+  // The end leaves its state at the next edge unless a request comes first
+  function automatic bit leaving(bit side);
+    return side ? (u_b.u_train.state_d != u_b.u_train.state_q) :
+        (u_a.u_train.state_d != u_a.u_train.state_q);
+  endfunction
+
+  function automatic bit phy_up(bit side);
+    return side ? up_b : up_a;
+  endfunction
+
+  // Wait until each end has taken the other's flag at 0, as after INIT.Param at both ends
+  task automatic wait_flags_heard(string step);
+    int unsigned waited;
+    waited = 0;
+    while (!(heard_fresh_a.size() != 0 && !heard_fresh_a[$] && heard_fresh_b.size() != 0 &&
+             !heard_fresh_b[$]) && waited < 6 * LimitFrame) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (heard_fresh_a.size() == 0 || heard_fresh_a[$] || heard_fresh_b.size() == 0 ||
+        heard_fresh_b[$])
+      `TB_ERROR(("%s: the flags at 0 did not reach both ends", step));
+  endtask
+
+  // One LL_Reset at the near end while it trains. The near end pulses phy_reinit_req_i for one
+  // cycle and raises its fresh flag, and the far end's link layer raises its own flag on its
+  // far_fresh_o pulse. With toggle_mode the near end's 256-byte flit enable changes before the
+  // training, and the far end's is set. The near end must show HELLO in the next cycle, a far end
+  // that was not in LOCK must pass through HELLO, each end must pulse far_fresh_o exactly once
+  // before the last rise of phy_up_o at either end, and the mode must be chosen afresh.
+  task automatic ll_reset_case(bit side, int unsigned state, bit at_change, bit far_starts,
+                               bit toggle_mode);
+    string near;
+    string far;
+    string step;
+    string place;
+    int unsigned waited;
+    int unsigned delay;
+    int unsigned far_state;
+    int unsigned near_retrains;
+    int unsigned near_restarts;
+    int unsigned fails_before[2];
+    int unsigned pulses_before[2];
+    longint requested;
+    longint up_at[2];
+    longint pulse_cycle[2];
+    bit moving;
+    bit far_hello;
+    bit was_down[2];
+    bit was_up[2];
+    near = side ? "B" : "A";
+    far  = side ? "A" : "B";
+    step = $sformatf("LL_Reset of %s in state %0d%s", near, state, at_change ? " as it leaves" : "");
+    $display("%s, retrain started by %s", step, far_starts ? far : near);
+    u_a.tolerate = 1'b1;
+    u_b.tolerate = 1'b1;
+
+    // Change the near enable while the link is up, so that no HELLO or LOCK frame is in flight
+    if (toggle_mode) begin
+      if (side) begin
+        flit256_en_a = 1'b1;
+        flit256_en_b = !flit256_en_b;
+      end else begin
+        flit256_en_a = !flit256_en_a;
+        flit256_en_b = 1'b1;
+      end
+    end
+
+    // Take the near end into the state
+    if (state == StateReset) begin
+      if (side) rst_b_n = 1'b0;
+      else rst_a_n = 1'b0;
+      wait_cycles(6);
+    end else if (state == StateFailed) begin
+      for (int lane = 0; lane < 11; lane++) begin
+        if (side) u_a_to_b.dead[lane] = 1'b1;
+        else u_b_to_a.dead[lane] = 1'b1;
+      end
+    end else if (state != StateActive) begin
+      if (side ^ far_starts) retrain_b = 1'b1;
+      else retrain_a = 1'b1;
+      wait_cycles(1);
+      retrain_a = 1'b0;
+      retrain_b = 1'b0;
+    end
+    waited = 0;
+    while (!(train_state(side) == state &&
+             (state != StateFailed || train_state(!side) == StateFailed)) &&
+           waited < TrainBound) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (train_state(side) != state) begin
+      `TB_ERROR(("%s: %s never reached the state", step, near));
+      return;
+    end
+    if (state == StateFailed) begin
+      if (train_state(!side) != StateFailed) `TB_ERROR(("%s: %s did not fail", step, far));
+      for (int lane = 0; lane < PhyLanes; lane++) begin
+        u_a_to_b.dead[lane] = 1'b0;
+        u_b_to_a.dead[lane] = 1'b0;
+      end
+    end
+
+    // Stay a random time, or until the cycle in which the state is left
+    if (state != StateReset) begin
+      delay = at_change ? TrainBound : $urandom_range(400);
+      while (delay != 0 && !leaving(side)) begin
+        wait_cycles(1);
+        delay--;
+      end
+      if (at_change && !leaving(side)) begin
+        `TB_ERROR(("%s: %s did not leave the state", step, near));
+        return;
+      end
+    end
+
+    // Request in this cycle, with the reset of the RESET case released in it
+    moving = state != StateReset && leaving(side);
+    far_state = train_state(!side);
+    fails_before = fails;
+    pulses_before = far_freshes;
+    near_retrains = retrains[side];
+    near_restarts = restarts[side];
+    requested = cycle;
+    if (side) begin
+      rst_b_n = 1'b1;
+      reinit_b = 1'b1;
+      fresh_b = 1'b1;
+    end else begin
+      rst_a_n = 1'b1;
+      reinit_a = 1'b1;
+      fresh_a = 1'b1;
+    end
+    wait_cycles(1);
+    reinit_a = 1'b0;
+    reinit_b = 1'b0;
+    place = $sformatf("%s in state %0d%s, %s in state %0d", near, state,
+                      moving ? " in its last cycle" : "", far, far_state);
+    if (train_state(side) != StateHello || phy_up(side))
+      `TB_ERROR(("%s: %s shows state %0d and up %0b in the cycle after the request (%s)", step,
+                 near, train_state(side), phy_up(side), place));
+
+    // Follow both ends up, the far link layer taking the near end's rise as a fresh far end
+    up_at = '{-1, -1};
+    pulse_cycle = '{-1, -1};
+    was_down = '{!up_a, !up_b};
+    was_up = '{up_a, up_b};
+    far_hello = 1'b0;
+    waited = 0;
+    while (!(up_a && up_b && was_down[0] && was_down[1]) && waited < 2 * TrainBound) begin
+      if (far_fresh_a && pulse_cycle[0] < 0) pulse_cycle[0] = cycle;
+      if (far_fresh_b && pulse_cycle[1] < 0) pulse_cycle[1] = cycle;
+      if (up_a && !was_up[0]) up_at[0] = cycle;
+      if (up_b && !was_up[1]) up_at[1] = cycle;
+      if (!up_a) was_down[0] = 1'b1;
+      if (!up_b) was_down[1] = 1'b1;
+      was_up = '{up_a, up_b};
+      if (train_state(!side) == StateHello) far_hello = 1'b1;
+      if (side ? far_fresh_a : far_fresh_b) begin
+        if (side) fresh_a = 1'b1;
+        else fresh_b = 1'b1;
+      end
+      wait_cycles(1);
+      waited++;
+    end
+    if (!(up_a && up_b && was_down[0] && was_down[1])) begin
+      `TB_ERROR(("%s: not up again %0d cycles after the request (%s, states %0d %0d)", step,
+                 waited, place, status_a.train_state, status_b.train_state));
+      return;
+    end
+    if (up_a && !was_up[0]) up_at[0] = cycle;
+    if (up_b && !was_up[1]) up_at[1] = cycle;
+
+    // Check the rises against the last rise of phy_up_o at each end. The far end can still come
+    // up on this end's frames from before the request, and it goes down again on the HELLO frames.
+    for (int index = 0; index < 2; index++) begin
+      string name;
+      name = index ? "B" : "A";
+      if (far_freshes[index] != pulses_before[index] + 1) begin
+        `TB_ERROR(("%s: %s pulsed far_fresh_o %0d times, expected once (%s)", step, name,
+                   far_freshes[index] - pulses_before[index], place));
+      end else if (pulse_cycle[index] < 0 || pulse_cycle[index] >= up_at[0] ||
+                   pulse_cycle[index] >= up_at[1]) begin
+        `TB_ERROR(("%s: %s took the far rise at cycle %0d, up at %0d and %0d (%s)", step, name,
+                   pulse_cycle[index], up_at[0], up_at[1], place));
+      end
+    end
+    if (!far_hello && far_state != StateLock)
+      `TB_ERROR(("%s: %s did not restart from HELLO (%s)", step, far, place));
+    if (fails != fails_before) `TB_ERROR(("%s: training failed after the request (%s)", step, place));
+    if (restarts[side] != near_restarts)
+      `TB_ERROR(("%s: %s counted a training restart (%s)", step, near, place));
+    if (retrains[side] != near_retrains + (state == StateActive))
+      `TB_ERROR(("%s: %s counted %0d retrains (%s)", step, near, retrains[side] - near_retrains,
+                 place));
+    $display("  %s: far rise at %s %0d cycles and at %s %0d cycles after the request, %s up after %0d",
+             place, far, pulse_cycle[!side] - requested, near, pulse_cycle[side] - requested, near,
+             up_at[side] - requested);
+
+    // Run flits in the mode chosen afresh, then send INIT.Param at both ends
+    expect_up(step, 1'b0, 200);
+    expect_mode(step, flit256_en_a && flit256_en_b);
+    fresh_a = 1'b0;
+    fresh_b = 1'b0;
+    wait_flags_heard(step);
+    wait_cycles($urandom_range(LimitFrame));
+  endtask
+
+  // LL_Reset at each end in every training state, and in the cycle in which each state is left
+  task automatic run_ll_reset_states(bit toggle_mode);
+    int unsigned states[] = '{
+        StateReset,
+        StateHello,
+        StateLock,
+        StateReport,
+        StateMap,
+        StateDeskew,
+        StateDeskewed,
+        StateActive,
+        StateFailed
+    };
+    int unsigned cases;
+    cases = 0;
+    $display("bring-up, both ends leave reset together, 256-byte flits %s",
+             toggle_mode ? "enabled" : "disabled");
+    flit256_en_a = toggle_mode;
+    flit256_en_b = toggle_mode;
+    bring_up();
+    wait_flags_heard("bring-up");
+    for (int side = 0; side < 2; side++) begin
+      foreach (states[index]) begin
+        ll_reset_case(side[0], states[index], 1'b0, cases[0], toggle_mode);
+        cases++;
+        if (states[index] inside {[StateHello : StateDeskewed]}) begin
+          ll_reset_case(side[0], states[index], 1'b1, cases[0], toggle_mode);
+          cases++;
+        end
+      end
+    end
+    $display("%0d LL_Reset cases, retrains %0d/%0d", cases, retrains[0], retrains[1]);
+  endtask
+
   initial begin
     int seed_value;
     int unsigned dead_a;
@@ -1386,6 +1637,16 @@ module tb_train
     // Only resets soon after INIT.Param in this run
     if ($test$plusargs("reset_after_init")) begin
       run_reset_after_init();
+      errors += u_a.errors + u_b.errors;
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // Only LL_Reset in each training state in this run
+    if ($value$plusargs("ll_reset_states=%d", part)) begin
+      watchdog_cycles = 4_000_000;
+      run_ll_reset_states(part != 0);
       errors += u_a.errors + u_b.errors;
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED");
