@@ -225,6 +225,23 @@ module tb;
   longint far_release = -1;
   longint link_back_at = -1;
   localparam logic [ApbDataWidth-1:0] CapInitFields = 32'h00ff_00f0;
+
+  // LL_Reset at the device's INIT.Param, before it with INIT.Param held back, and in a training state
+  bit     init_stall = 1'b0;
+  int     stall_wait = 300;
+  int     stall_gap = 0;
+  int     stall_hold = 500;
+  int     init_lag = -1;
+  int     train_target = 6;
+  int     train_offset = 0;
+  bit     train_mode_change = 1'b0;
+  longint far_init_at = -1;
+  longint case_clear = -1;
+  longint case_reset = -1;
+  longint case_far_clears = 0;
+  longint device_inits[$];
+  longint device_init_last = 0;
+  longint host_hello_at = -1;
   localparam logic [ApbDataWidth-1:0] FarWrap = LlrbDepth - 1;
 
   // Random streams of the lane set-up and the single bit errors
@@ -249,6 +266,9 @@ module tb;
   corr_events_t               far_corr_events;
   uncorr_event_t              far_uncorr_event;
   logic                       far_class_absent;
+  logic                       far_ll_reset = 1'b0;
+  logic                       far_init_stall = 1'b0;
+  logic                       far_retrain = 1'b0;
 `endif
 
   // Device under test
@@ -553,6 +573,9 @@ module tb;
     far_ctrl.ack_force_threshold = far_ack_timer[7:0];
     far_ctrl.flush_timer = far_ack_timer[17:8];
     far_ctrl.flit256_en = far_flit256;
+    far_ctrl.ll_reset = far_ll_reset;
+    far_ctrl.ll_init_stall = far_init_stall;
+    far_ctrl.retrain_request = far_retrain;
   end
 `endif
 
@@ -1073,9 +1096,18 @@ module tb;
   task automatic wait_link_up();
     longint start;
     start = cycle;
-    if (event_resets_device || event_name == "far") begin
+    if ((event_resets_device && !is_case_reset(event_name)) || event_name == "far") begin
       while (far_link_down !== 1'b1 && cycle - start < 5000) @(posedge clk);
       if (far_link_down !== 1'b1) $error("tb: the host end did not see %s", event_name);
+    end
+
+    // After LL_Reset at INIT.Param or in training the far end may still hold the old session, so wait for the
+    // INIT.Param of the new one
+    while (is_case_reset(event_name) && !case_session_started()) begin
+      @(posedge clk);
+      if (cycle - start > link_back_bound) begin
+        $fatal(1, "tb: no INIT.Param of a new session %0d cycles after %s", link_back_bound, event_name);
+      end
     end
     while (far_link_down !== 1'b0) begin
       @(posedge clk);
@@ -1179,7 +1211,8 @@ module tb;
     jy_model_set("device_up", 0);
     // A device taken down by an error tells the model once the error is logged, and LL_Reset once it is written
     if (event_resets_device && event_name != "error_ll_reset" && event_name != "error_rst"
-        && event_name != "ll_reset" && event_name != "mode_ll_reset" && event_name != "ide_error") begin
+        && event_name != "ll_reset" && event_name != "mode_ll_reset" && event_name != "ide_error"
+        && !is_case_reset(event_name)) begin
       jy_model_event("device_down");
     end
     if (cap_check) check_cap_before_event();
@@ -1283,6 +1316,13 @@ module tb;
         $display("tb: outage over at cycle %0d, %0d and %0d bit errors", cycle, to_far.errors_injected,
                  to_dev.errors_injected);
       end
+      "stall_at_init": run_stall_at_init();
+      "stall_before_init": run_stall_before_init();
+      "train_ll_reset": run_train_ll_reset();
+`ifdef JY_FAR_RTL
+      "far_stall_at_init": run_far_stall_at_init();
+      "far_train_ll_reset": run_far_train_ll_reset();
+`endif
       "retrain": apb_write(RegTrainCtrl, 32'h1);
       "kill_lane": begin
         to_far.dead[event_lane] = 1'b1;
@@ -1306,6 +1346,7 @@ module tb;
     if (cap_check) check_cap_new_session();
     if (event_resets_device || event_name == "far") ide_bring_up();
     if (check_lanes) check_lane_registers({"after ", event_name});
+    if (is_case_reset(event_name)) check_case_reset();
   endtask
 
   // Model errors become simulator errors
@@ -1358,7 +1399,7 @@ module tb;
     if (!$value$plusargs("proto_allowed=%h", proto_allowed)) proto_allowed = '0;
     event_resets_device = event_name == "rst" || event_name == "por" || event_name == "ll_reset"
         || event_name == "error_ll_reset" || event_name == "error_rst" || event_name == "mode_ll_reset"
-        || event_name == "ide_error";
+        || event_name == "ide_error" || is_case_reset(event_name);
     if (event_name != "") jy_model_set("link_events", 1);
     if ($value$plusargs("dead_lanes=%h", value)) begin
       for (int lane = 0; lane < PhyLanes; lane++) begin
@@ -1459,6 +1500,15 @@ module tb;
     void'($value$plusargs("event_req_delay=%d", event_req_delay));
     void'($value$plusargs("event_init=%d", event_init));
     void'($value$plusargs("expect_error_beat=%d", expect_error_beat));
+    init_stall = $test$plusargs("init_stall");
+    void'($value$plusargs("stall_wait=%d", stall_wait));
+    void'($value$plusargs("stall_gap=%d", stall_gap));
+    void'($value$plusargs("stall_hold=%d", stall_hold));
+    void'($value$plusargs("init_lag=%d", init_lag));
+    void'($value$plusargs("train_state=%d", train_target));
+    void'($value$plusargs("train_offset=%d", train_offset));
+    train_mode_change = $test$plusargs("train_mode_change");
+    if (stall_gap == 1) $fatal(1, "tb: two APB writes cannot complete 1 cycle apart");
     ide_configure();
   endtask
 
@@ -1482,6 +1532,13 @@ module tb;
     if (flit256) begin
       apb_write(RegFlitMode, 32'h1);
       $display("tb: FLIT_MODE.FLIT256_EN set at cycle %0d", cycle);
+    end
+`ifdef JY_FAR_RTL
+    far_init_stall = $test$plusargs("far_init_stall");
+`endif
+    if (init_stall) begin
+      apb_write(RegLlCtrlLo, 32'h2);
+      $display("tb: LL_CTRL written 00000002 (LL_Init_Stall) at cycle %0d", cycle);
     end
     if (check_first_access && register_value !== LlCapLow) begin
       $error("registers: LL_CAP low read in the first cycle after reset is %h, expected %h", register_value, LlCapLow);
@@ -1513,6 +1570,18 @@ module tb;
       if (event_beat >= 0) wait_beat(event_beat_side, event_beat);
       run_event();
     end
+
+    // LL_Reset while INIT.Param is held back, once the far end's INIT.Param has reached the device
+    if (event_name == "stall_at_init" || event_name == "stall_before_init") begin
+      wait_far_init();
+      run_event();
+    end
+`ifdef JY_FAR_RTL
+    if (event_name == "far_stall_at_init") begin
+      wait_device_init();
+      run_event();
+    end
+`endif
 
     // Wait for the link
     while (far_link_down === 1'b1 || far_link_down === 1'bx) begin
@@ -1733,6 +1802,13 @@ module tb;
   localparam longint StopSample = 340;
   localparam int     ResetSync = 2;
 
+  // An INIT.Param that left with LL_Reset reaches the lanes within this many cycles of the write
+  localparam longint InitWindow = 100;
+  localparam longint CaseWait = 20_000;
+  fresh_seen_t case_fresh;
+  fresh_seen_t case_fresh_back;
+  bit          case_back = 1'b0;
+
   // The link must be back by the deadline that a reset placed after INIT.Param sets
   longint back_deadline = -1;
 
@@ -1828,6 +1904,461 @@ module tb;
       $error("far end: the host end kept its link layer through the device's %s", event_name);
     end
 `endif
+  endtask
+
+  function automatic bit is_case_reset(input string name);
+    return name == "stall_at_init" || name == "stall_before_init" || name == "train_ll_reset" || is_far_case(name);
+  endfunction
+
+  function automatic bit is_far_case(input string name);
+    return name == "far_stall_at_init" || name == "far_train_ll_reset";
+  endfunction
+
+  // Log the cycles at which the device's INIT.Params reach the lanes
+  always @(posedge clk) begin
+    longint at;
+    if (is_case_reset(event_name)) begin
+      at = jy_model_get("lanes_init_at_0");
+      if (at != device_init_last) begin
+        device_init_last = at;
+        device_inits.push_back(at);
+        $display("tb: device INIT.Param on the lanes at cycle %0d", at);
+      end
+    end
+
+    // Keep the device's fresh flag counts up to the INIT.Param of its new session
+    if (case_reset >= 0 && !case_back) begin
+      case_fresh_back = fresh_seen(0);
+      case_back = device_init_last > case_reset + InitWindow;
+    end
+  end
+
+  // The far end's INIT.Params on the lanes, for LL_Reset at the far RTL end
+  longint far_inits[$];
+  longint far_init_last = 0;
+
+  always @(posedge clk) begin
+    longint at;
+    if (is_far_case(event_name)) begin
+      at = jy_model_get("lanes_init_at_1");
+      if (at != far_init_last) begin
+        far_init_last = at;
+        far_inits.push_back(at);
+        $display("tb: far end INIT.Param on the lanes at cycle %0d", at);
+      end
+    end
+  end
+
+  // The end that took LL_Reset has sent the INIT.Param of its next session
+  function automatic bit case_session_started();
+    if (is_far_case(event_name)) return far_init_last > case_reset + InitWindow;
+    return device_init_last > case_reset + InitWindow && device_init_last > case_clear;
+  endfunction
+
+  // First INIT.Param of the device on the lanes from one cycle to another, or -1
+  function automatic longint device_init_between(input longint first, input longint last);
+    foreach (device_inits[i]) begin
+      if (device_inits[i] >= first && device_inits[i] <= last) return device_inits[i];
+    end
+    return -1;
+  endfunction
+
+  // Clears of the far end's link layer on a fresh device
+`ifdef JY_FAR_RTL
+  longint far_rtl_clears = 0;
+
+  always @(posedge clk) begin
+    if (far_rst_n && far_uncorr_event.valid && far_uncorr_event.cause == UE_FAR_RESET) far_rtl_clears++;
+  end
+
+  function automatic longint far_clears_now();
+    return far_rtl_clears;
+  endfunction
+`else
+  function automatic longint far_clears_now();
+    return jy_hend_get("link.far_resets");
+  endfunction
+
+  // Note when the host end first sees the device in HELLO after the LL_Reset
+  always @(posedge clk) begin
+    if (event_name == "train_ll_reset" && case_reset >= 0 && host_hello_at < 0
+        && jy_hend_get("phy.far_state") == longint'(jy_phy_pkg::TS_HELLO)) begin
+      host_hello_at = cycle;
+      $display("tb: the host end sees the device in HELLO at cycle %0d, %0d cycles after LL_Reset", cycle,
+               cycle - case_reset);
+    end
+  end
+`endif
+
+  // Write a register and give the cycle of its access phase
+  task automatic apb_write_timed(input logic [ApbAddrWidth-1:0] addr, input logic [ApbDataWidth-1:0] data,
+                                 output longint done);
+    apb_write(addr, data);
+    done = cycle;
+  endtask
+
+  // Write one register twice, with the access phases the given number of cycles apart (2 or more)
+  task automatic apb_write_pair(input logic [ApbAddrWidth-1:0] addr, input logic [ApbDataWidth-1:0] first,
+                                input logic [ApbDataWidth-1:0] second, input int gap, output longint first_done,
+                                output longint second_done);
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= addr;
+    pwdata <= first;
+    pstrb <= '1;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    first_done = cycle;
+    if (pready !== 1'b1 || pslverr !== 1'b0) $error("apb: first write to %h not taken in its first access cycle", addr);
+
+    // Go idle between the accesses where the gap is longer than back to back
+    if (gap > 2) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+      repeat (gap - 2) @(posedge clk);
+    end
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwdata <= second;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    second_done = cycle;
+    if (pready !== 1'b1 || pslverr !== 1'b0) begin
+      $error("apb: second write to %h not taken in its first access cycle", addr);
+    end
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  // Wait until the device has taken the far end's INIT.Param, with its own held back, and then for the offset
+  task automatic wait_far_init();
+    logic [ApbDataWidth-1:0] data;
+    while (jy_model_get("lanes_init_at_1") <= 0) begin
+      if (cycle > LinkUpBound) $fatal(1, "tb: the far end sent no INIT.Param in %0d cycles", LinkUpBound);
+      @(posedge clk);
+    end
+    far_init_at = jy_model_get("lanes_init_at_1");
+    $display("tb: far end INIT.Param on the lanes at cycle %0d", far_init_at);
+    do begin
+      apb_read(RegLlCapLo, data);
+      if (cycle > far_init_at + 2000) begin
+        $fatal(1, "tb: LL_CAP shows no INIT.Param 2000 cycles after the far end sent it, reads %h", data);
+      end
+    end while (data[7:4] != 4'h1);
+    $display("tb: LL_CAP low reads %h at cycle %0d, the far end's INIT.Param taken", data, cycle);
+    apb_read(RegLlCtrlLo, data);
+    if (data[1] !== 1'b1 || data[4:3] !== 2'd0) begin
+      $error("registers: LL_CTRL reads %h with INIT.Param held back, expected LL_Init_Stall set and INIT_State 0",
+             data);
+    end
+    if (device_inits.size() != 0) begin
+      $error("tb: the device sent INIT.Param at cycle %0d with LL_Init_Stall set", device_inits[0]);
+    end
+    if (cycle > far_init_at + stall_wait) begin
+      $error("tb: cycle %0d is already past the offset of %0d cycles after the far end's INIT.Param", cycle,
+             stall_wait);
+    end
+    while (cycle < far_init_at + stall_wait) @(posedge clk);
+  endtask
+
+  // Release the stall and LL_Reset in one write, or release it and write LL_Reset the gap later
+  task automatic run_stall_at_init();
+    case_fresh = fresh_seen(0);
+    case_far_clears = far_clears_now();
+    if (stall_gap == 0) begin
+      apb_write_timed(RegLlCtrlLo, 32'h1, case_reset);
+      case_clear = case_reset;
+      $display("tb: LL_CTRL written 00000001 at cycle %0d, %0d cycles after the far end's INIT.Param", case_reset,
+               case_reset - far_init_at);
+    end else begin
+      apb_write_pair(RegLlCtrlLo, 32'h0, 32'h1, stall_gap, case_clear, case_reset);
+      $display("tb: LL_CTRL written 00000000 at cycle %0d and 00000001 at cycle %0d, %0d cycles after the far %s",
+               case_clear, case_reset, case_reset - far_init_at, "end's INIT.Param");
+    end
+    ll_reset_written = case_reset;
+    jy_model_event("device_down");
+  endtask
+
+  // LL_Reset with the stall kept, and the stall released a while after LL_Reset reads 0
+  task automatic run_stall_before_init();
+    logic [ApbDataWidth-1:0] data;
+    longint                  released;
+    case_fresh = fresh_seen(0);
+    case_far_clears = far_clears_now();
+    apb_write_timed(RegLlCtrlLo, 32'h3, case_reset);
+    ll_reset_written = case_reset;
+    jy_model_event("device_down");
+    $display("tb: LL_CTRL written 00000003 at cycle %0d, %0d cycles after the far end's INIT.Param", case_reset,
+             case_reset - far_init_at);
+    do begin
+      apb_read(RegLlCtrlLo, data);
+      if (cycle > case_reset + CaseWait) $fatal(1, "tb: LL_Reset still reads 1 %0d cycles after the write", CaseWait);
+    end while (data[0] !== 1'b0);
+    released = cycle;
+    $display("tb: LL_CTRL reads %h at cycle %0d, LL_Reset clear %0d cycles after the write", data, released,
+             released - case_reset);
+    while (cycle < released + stall_hold) @(posedge clk);
+    if (device_inits.size() != 0) begin
+      $error("tb: the device sent INIT.Param at cycle %0d with LL_Init_Stall set, so the case was not reached",
+             device_inits[0]);
+    end
+    apb_write_timed(RegLlCtrlLo, 32'h0, case_clear);
+    $display("tb: LL_CTRL written 00000000 at cycle %0d, %0d cycles after LL_Reset read 0", case_clear,
+             case_clear - released);
+  endtask
+
+  // Retrain, wait for a training state and write LL_Reset the offset later. Training must then start again
+  // from HELLO before it reaches ACTIVE.
+  task automatic run_train_ll_reset();
+    logic [ApbDataWidth-1:0] status;
+    longint                  start;
+    longint                  seen_at;
+    bit                      hello;
+    apb_write(RegTrainCtrl, (32'(lane_disable[PhyLanes-1:0]) << 8) | 32'h1);
+    start = cycle;
+    $display("tb: TRAIN_CTRL written 00000001 at cycle %0d, waiting for TRAIN_STATE %0d", start, train_target);
+    do begin
+      apb_read(RegLinkStatus, status);
+      if (cycle - start > CaseWait) begin
+        $fatal(1, "tb: TRAIN_STATE never read %0d in %0d cycles after the retrain", train_target, CaseWait);
+      end
+    end while (status[11:8] != 4'(train_target));
+    seen_at = cycle;
+    $display("tb: LINK_STATUS reads %h at cycle %0d, TRAIN_STATE %0d", status, seen_at, status[11:8]);
+
+    // Change the flit mode at both ends, which the next link up must apply alike
+    if (train_mode_change) begin
+      flit256 = !flit256;
+      far_flit256 = flit256;
+      apb_write(RegFlitMode, 32'(flit256));
+      tell_model_mode();
+      $display("tb: 256-byte flits %s at both ends at cycle %0d", flit256 ? "enabled" : "disabled", cycle);
+    end
+    while (cycle < seen_at + train_offset) @(posedge clk);
+    case_fresh = fresh_seen(0);
+    case_far_clears = far_clears_now();
+    apb_write_timed(RegLlCtrlLo, 32'h1, case_reset);
+    ll_reset_written = case_reset;
+    jy_model_event("device_down");
+`ifndef JY_NETLIST_DUT
+    $display("tb: LL_CTRL written 00000001 at cycle %0d, %0d cycles after TRAIN_STATE read %0d, training in state %0d",
+             case_reset, case_reset - seen_at, train_target, dut.phy_status.train_state);
+`else
+    $display("tb: LL_CTRL written 00000001 at cycle %0d, %0d cycles after TRAIN_STATE read %0d", case_reset,
+             case_reset - seen_at, train_target);
+`endif
+
+    // Poll TRAIN_STATE until HELLO or ACTIVE
+    hello = 1'b0;
+    start = cycle;
+    do begin
+      apb_read(RegLinkStatus, status);
+      hello = status[11:8] == 4'(jy_phy_pkg::TS_HELLO);
+      if (cycle - start > CaseWait) $fatal(1, "tb: training neither in HELLO nor in ACTIVE after LL_Reset");
+    end while (!hello && status[11:8] != 4'(jy_phy_pkg::TS_ACTIVE));
+    if (hello) begin
+      $display("tb: TRAIN_STATE reads HELLO at cycle %0d, %0d cycles after LL_Reset", cycle, cycle - case_reset);
+    end else begin
+      $error("train: TRAIN_STATE reads ACTIVE at cycle %0d, %0d cycles after LL_Reset, without a restart from HELLO",
+             cycle, cycle - case_reset);
+    end
+  endtask
+
+  // Checks once the link is back: the device's INIT.Param and fresh flag, the far end's clear and ERR_STATUS
+  task automatic check_case_reset();
+    fresh_seen_t later;
+    longint      sent;
+    longint      clears;
+`ifdef JY_FAR_RTL
+    if (is_far_case(event_name)) begin
+      check_far_case_reset();
+      return;
+    end
+`endif
+    later = case_back ? case_fresh_back : fresh_seen(0);
+    clears = far_clears_now();
+    sent = device_init_between(case_clear, case_reset + InitWindow);
+    $display("tb: after LL_Reset the device sent %0d whole frame(s) with the fresh flag at 0 and %0d rise(s), %s %0d",
+             later.zeros - case_fresh.zeros, later.rises - case_fresh.rises, "the last rise ending at cycle",
+             later.last_rise);
+    $display("tb: the far end cleared its link layer %0d time(s) after the LL_Reset", clears - case_far_clears);
+`ifdef JY_FAR_RTL
+`endif
+    case (event_name)
+      "stall_at_init": begin
+        if (sent < 0) begin
+          $display("tb: no INIT.Param of the device reached the lanes between the stall release at cycle %0d %s %0d",
+                   case_clear, "and the LL_Reset write plus", InitWindow);
+          if (init_lag >= 0) $error("tb: the INIT.Param did not leave with LL_Reset, so the case was not reached");
+        end else begin
+          $display("tb: the device's INIT.Param reached the lanes at cycle %0d, %0d cycles after the LL_Reset write",
+                   sent, sent - case_reset);
+          if (init_lag >= 0 && sent - case_reset != init_lag) begin
+            $error("tb: the INIT.Param reached the lanes %0d cycles after the LL_Reset write, where %0d %s", sent -
+                   case_reset, init_lag, "cycles place it in the cycle of LL_Reset, so the case was not reached");
+          end
+        end
+        check_fresh_after_init(later, clears, sent >= 0);
+      end
+      "stall_before_init": begin
+        if (device_init_between(0, case_clear) >= 0) $error("tb: the device sent INIT.Param before the stall release");
+      end
+      default: begin
+        check_fresh_after_init(later, clears, 1'b1);
+`ifndef JY_FAR_RTL
+        if (host_hello_at < 0) $error("far end: the host end never saw the device in HELLO after LL_Reset");
+`endif
+      end
+    endcase
+    expect_register(RegErrStatus, 32'h0, '1, "ERR_STATUS once the link is back after LL_Reset");
+  endtask
+
+`ifdef JY_FAR_RTL
+  // LL_Reset at the far RTL end. The request is held until its busy flag has risen and fallen, as LL_CTRL holds
+  // LL_Reset, and the stall bit takes its new value in the same cycle as the request.
+  task automatic far_ll_reset_request(input bit stall, output longint written);
+    longint start;
+    bit     busy_seen;
+    @(posedge clk);
+    far_ll_reset <= 1'b1;
+    far_init_stall <= stall;
+    @(posedge clk);
+    written = cycle;
+    busy_seen = 1'b0;
+    start = cycle;
+    while (!busy_seen || far_ll_status.ll_reset_busy) begin
+      busy_seen |= far_ll_status.ll_reset_busy;
+      if (cycle - start > CaseWait) begin
+        $fatal(1, "tb: the far end's link layer reset did not finish in %0d cycles", CaseWait);
+      end
+      @(posedge clk);
+    end
+    far_ll_reset <= 1'b0;
+    $display("tb: far end LL_Reset requested at cycle %0d and finished at cycle %0d", written, cycle);
+  endtask
+
+  // Wait until the far end has taken the device's INIT.Param, with its own held back, and then for the offset
+  task automatic wait_device_init();
+    longint device_at;
+    while (jy_model_get("lanes_init_at_0") <= 0) begin
+      if (cycle > LinkUpBound) $fatal(1, "tb: the device sent no INIT.Param in %0d cycles", LinkUpBound);
+      @(posedge clk);
+    end
+    device_at = jy_model_get("lanes_init_at_0");
+    while (far_ll_status.version_rcvd != 4'h1) begin
+      if (cycle > device_at + 2000) begin
+        $fatal(1, "tb: the far end took no INIT.Param 2000 cycles after the device sent it");
+      end
+      @(posedge clk);
+    end
+    $display("tb: device INIT.Param on the lanes at cycle %0d, taken by the far end by cycle %0d", device_at, cycle);
+    if (far_inits.size() != 0) $error("tb: the far end sent INIT.Param at cycle %0d while stalled", far_inits[0]);
+    far_init_at = device_at;
+    while (cycle < far_init_at + stall_wait) @(posedge clk);
+  endtask
+
+  // Release the far end's stall in the cycle of its LL_Reset
+  task automatic run_far_stall_at_init();
+    case_fresh = fresh_seen(1);
+    far_ll_reset_request(1'b0, case_reset);
+    case_clear = case_reset;
+    $display("tb: far end LL_Reset with its stall released at cycle %0d, %0d cycles after the device's INIT.Param",
+             case_reset, case_reset - far_init_at);
+  endtask
+
+  // Retrain at the far end, wait for its training state and request LL_Reset there the offset later
+  task automatic run_far_train_ll_reset();
+    longint start;
+    longint seen_at;
+    bit     hello;
+    @(posedge clk);
+    far_retrain <= 1'b1;
+    @(posedge clk);
+    far_retrain <= 1'b0;
+    start = cycle;
+    while (far_phy_status.train_state != 4'(train_target)) begin
+      if (cycle - start > CaseWait) $fatal(1, "tb: the far end never reached training state %0d", train_target);
+      @(posedge clk);
+    end
+    seen_at = cycle;
+    $display("tb: far end retrain at cycle %0d, in training state %0d at cycle %0d", start, train_target, seen_at);
+    while (cycle < seen_at + train_offset) @(posedge clk);
+    case_fresh = fresh_seen(1);
+    far_ll_reset_request(1'b0, case_reset);
+    $display("tb: far end LL_Reset at cycle %0d, %0d cycles into training state %0d, now in state %0d", case_reset,
+             case_reset - seen_at, train_target, far_phy_status.train_state);
+
+    // Follow the far end's training until HELLO or ACTIVE
+    hello = 1'b0;
+    start = cycle;
+    while (!hello && far_phy_status.train_state != 4'(jy_phy_pkg::TS_ACTIVE)) begin
+      hello = far_phy_status.train_state == 4'(jy_phy_pkg::TS_HELLO);
+      if (cycle - start > CaseWait) $fatal(1, "tb: far end training neither in HELLO nor in ACTIVE after LL_Reset");
+      if (!hello) @(posedge clk);
+    end
+    if (hello) begin
+      $display("tb: far end training in HELLO at cycle %0d, %0d cycles after LL_Reset", cycle, cycle - case_reset);
+    end else begin
+      $error("train: the far end reached ACTIVE at cycle %0d after LL_Reset without a restart from HELLO", cycle);
+    end
+  endtask
+
+  // The far end's INIT.Param and fresh flag, and the device's clear, logged as UE_FAR_RESET
+  task automatic check_far_case_reset();
+    fresh_seen_t later;
+    longint      sent;
+    logic [ApbDataWidth-1:0] data;
+    later = fresh_seen(1);
+    sent = -1;
+    foreach (far_inits[i]) begin
+      if (sent < 0 && far_inits[i] >= case_clear && far_inits[i] <= case_reset + InitWindow) sent = far_inits[i];
+    end
+    $display("tb: after LL_Reset the far end sent %0d whole frame(s) with the fresh flag at 0 and %0d rise(s)",
+             later.zeros - case_fresh.zeros, later.rises - case_fresh.rises);
+    if (event_name == "far_stall_at_init") begin
+      if (sent < 0) begin
+        $error("tb: no INIT.Param of the far end reached the lanes within %0d cycles of its LL_Reset, %s", InitWindow,
+               "so the case was not reached");
+      end else begin
+        $display("tb: the far end's INIT.Param reached the lanes at cycle %0d, %0d cycles after its LL_Reset", sent,
+                 sent - case_reset);
+        if (init_lag >= 0 && sent - case_reset != init_lag) begin
+          $error("tb: the far end's INIT.Param reached the lanes %0d cycles after its LL_Reset, where %0d %s",
+                 sent - case_reset, init_lag, "cycles place it in the cycle of LL_Reset");
+        end
+      end
+    end
+    if (later.rises == case_fresh.rises
+        || (event_name == "far_stall_at_init" && sent >= 0 && later.zeros == case_fresh.zeros)) begin
+      $error("train: the far end did not send the fresh flag at 0 and then 1 in whole frames after its LL_Reset");
+    end
+    apb_read(RegErrStatus, data);
+    $display("tb: device ERR_STATUS reads %h once the link is back", data);
+    if ((data & 32'hf1) !== 32'h91) $error("registers: ERR_STATUS reads %h, expected the far end's reset logged", data);
+  endtask
+`endif
+
+  // A device that sent INIT.Param and then LL_Reset must fall and rise its fresh flag, and the far end must clear
+  task automatic check_fresh_after_init(input fresh_seen_t later, input longint clears, input bit init_sent);
+    if (!init_sent) return;
+    // In training the flag has been at 0 since the INIT.Param of the old session, so only the rise is owed
+    if (event_name == "train_ll_reset" && later.rises == case_fresh.rises) begin
+      $error("train: the device's fresh flag did not rise in a whole frame after LL_Reset");
+    end else if (event_name != "train_ll_reset" && (later.zeros == case_fresh.zeros || later.rises == case_fresh.rises
+                                                    || later.last_rise < later.last_zero)) begin
+      $error("train: the device did not send the fresh flag at 0 and then 1 in whole frames after INIT.Param %s",
+             "and LL_Reset");
+    end else if (later.last_rise > case_reset + 4 * FrameCycles + StopSample) begin
+      $error("train: the device's fresh flag rose in a frame that started %0d cycles after LL_Reset, %s",
+             later.last_rise - StopSample - case_reset, "more than four frame times");
+    end
+    if (clears == case_far_clears) begin
+      $error("far end: it kept its link layer through the device's LL_Reset after INIT.Param");
+    end
   endtask
 
   // Hold the cache's flush acknowledgment and read LINK_STATUS.DRAIN_BUSY while the flush waits, then give the
