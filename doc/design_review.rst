@@ -131,10 +131,14 @@ the test or run that covers it.
      - Passed in ``make test``: c2c_reset_rst, c2c_reset_por,
        c2c_reset_far, c2c_ll_reset, the c2c_rst_fresh_sb_error,
        c2c_host_reset_fresh_sb_error, c2c_ll_reset_fresh_sb_error and
-       c2c_host_ll_reset_fresh_sb_error tests and
-       train_fresh_sideband_errors. LL_Reset during DESKEW or DESKEWED and
-       in the cycle of INIT.Param are open (known issues
-       ll_reset_in_training and ll_reset_at_init)
+       c2c_host_ll_reset_fresh_sb_error tests,
+       train_fresh_sideband_errors, and LL_Reset in the cycle of INIT.Param,
+       before INIT.Param and in the training states in both roles and both
+       modes (the c2c_ll_reset_at_init, c2c_ll_reset_before_init,
+       c2c_ll_reset_in_training, c2c_host_ll_reset_at_init,
+       c2c_host_ll_reset_before_init, c2c_host_ll_reset_in_training tests,
+       their c2c256 forms and the far RTL forms), llctl_init_ll_reset,
+       llctl_early_ll_reset and train_ll_reset_states
    * - DR10
      - During link down the cache holds a snoop response and the subordinate
        holds an R beat because ready is low. After LL_Reset both are taken

@@ -206,12 +206,13 @@ pins for recovery and removal like any other pin. The false paths from
 Results
 -------
 
-These figures come from ``make pnr`` on commit ``80189b2`` with
+These figures come from ``make pnr`` on commit ``7df19ef`` with
 ``PNR_CORES=8``, on a machine of 8 cores and 24 GB, run in two parts on the
 same build folder: ``PNR_STEPS="synthesis layout"``, then
 ``PNR_STEPS="equivalence_rtl equivalence_layout gates"``, so that the proof
-against the RTL did not share the memory of routing. Up to three test jobs of
-the simulator ran beside the layout stages. The layout build holds link
+against the RTL did not share the memory of routing. Up to four test jobs of
+the simulator ran beside the layout stages, and up to six test jobs and a
+full-size synthesis beside the proofs and the gate-level runs. The layout build holds link
 encryption, the reset control whose functional reset is one flop, and the
 input drive. The layout build's 64-entry replay buffer cannot hold the least
 wrap value of the 256-byte flit mode, so this build does not advertise the
@@ -226,22 +227,22 @@ mode (``Flit256Cap`` is 0), and synthesis removes most of the mode's logic.
      - Result
    * - Signal nets routed
      - every net
-     - 1,278,117 of 1,278,117
+     - 1,291,265 of 1,291,265
    * - Router DRC violations
      - none
      - 0
    * - Worst setup slack, slow corner (WC)
      - not negative
-     - 176.7 ps (``m_axi_bvalid_i`` to ``m_axi_bready_o``)
+     - 84.7 ps (``rst_ni`` to ``m_axi_bready_o``)
    * - Worst hold slack, slow corner (WC)
      - not negative
-     - 25.9 ps
+     - 23.7 ps
    * - Worst setup slack, fast corner (BC)
      - not negative
-     - 316.2 ps
+     - 242.2 ps
    * - Worst hold slack, fast corner (BC)
      - not negative
-     - 13.3 ps
+     - 14.0 ps
    * - Port delays
      - a minimum and a maximum on every data port
      - 3,753 of 3,753 port bits, all counted from ``u_rst_ctrl.por_sync_q``
@@ -250,11 +251,11 @@ mode (``Flit256Cap`` is 0), and synthesis removes most of the mode's logic.
      - 1,811 of 1,811 (``BUFx2_ASAP7_75t_R``)
    * - Cells, synthesized
      -
-     - 1,018,174 logic cells and 105 RAM macros, worst slack +147.1 ps in
+     - 1,019,918 logic cells and 105 RAM macros, worst slack +120.9 ps in
        synthesis's own report
    * - Logic cells after layout (without fill and tap cells)
      -
-     - 1,270,859
+     - 1,284,008
    * - RAM macros placed
      - every macro
      - 105 of 105
@@ -263,34 +264,36 @@ mode (``Flit256Cap`` is 0), and synthesis removes most of the mode's logic.
      - 0
    * - Synthesized netlist against the RTL
      - proven
-     - proven from reset in 372 s on 8 threads after the layout stages,
+     - proven from reset in 1,523 s on 8 threads after the layout stages,
        with the rule on pulses at clocks and clears off (see below)
    * - Routed netlist against the synthesized netlist
      - proven
-     - proven, in 22 s
+     - proven, in 156 s
    * - Clock pins of flip-flops and RAM macros, both netlists
      - every one from ``clk_i`` through buffers and inverters
-     - 100,086 of 100,086
+     - 100,088 of 100,088
    * - Clear and preset pins, both netlists
      - every one from the reset control or a tie, through buffers and
        inverters
-     - 19,222 from ``warm_second_q``, 131 from ``por_sync_q``, 3 from
-       ``por_rst_ni``, 19,356 tied inactive, none from another gate
+     - 19,224 from ``warm_second_q``, 131 from ``por_sync_q``, 3 from
+       ``por_rst_ni``, 19,358 tied inactive, none from another gate
    * - ``gates_mem_basic``
      - passes
-     - passes, in 18.8 s
+     - passes, in 92.2 s
    * - ``gates_x_start``
      - passes
-     - passes, in 2.4 s
+     - passes, in 17.4 s
 
 On the results of an earlier run on commit ``31de79e``, whose functional
 reset was formed by a gate, the check of clock and clear pins misses in both
 netlists (19,221 clear pins behind a ``NOR2x1``).
 
-Each stage took, in seconds: synthesis 227, reading the netlist 12, floorplan
-274, placement 310, clock tree 180, routing 415 and the final stage 314,
-about 29 minutes in all, then the proof against the RTL 372, the proof of the
-routed netlist 22 and the gate-level runs 19. Memory was not measured per
+Each stage took, in seconds: synthesis 249, reading the netlist 12, floorplan
+155, placement 293, clock tree 354, routing 330 and the final stage 403,
+about 30 minutes in all, then the proof against the RTL 1,523, the proof of
+the routed netlist 156 and the gate-level runs 93, slower than in a run on
+commit ``80189b2`` (372, 22 and 19 s) because the test jobs and the synthesis
+ran beside them. Memory was not measured per
 step. In an earlier run on commit ``5cc258d``, with the proof against the RTL
 beside the layout stages on 2 threads, the stages took about 21 minutes, the
 proof 1,057 s, and the machine had as little as 1.9 GB of its 24 GB free

@@ -789,6 +789,18 @@ values of LL_CAP read zero in the cycle after each clear.
        ``llctl_ll_reset``. At the end, LL_CAP of each end must show the
        version and wrap value of the new session and only the Retry values
        taken in it.
+   * - ``llctl_init_ll_reset``, ``llctl256_init_ll_reset``
+     - LL_Reset in the cycle in which the end sends INIT.Param, at beat 3 of
+       its flit in the 256-byte mode. The fresh flag must fall and rise, and
+       the far end must clear its link layer and come back with it.
+   * - ``llctl_early_ll_reset_same``, ``llctl_early_ll_reset_after``,
+       ``llctl_early_ll_reset_twice`` and their ``llctl256_`` forms
+     - LL_Reset after the far end's INIT.Param arrived and before this end
+       sent its own, with the clear of the link layer in the cycle of the
+       PHY fall, after it (in the 256-byte mode 5 cycles later, held by an
+       open flit), or a second LL_Reset while the PHY is down. The end must
+       send Retry.Req after the retrain, the far end must keep its session
+       and replay its INIT.Param, and the link must come back.
    * - ``llctl_ack_range``
      - Once the traffic has drained, the far end sends an LLCRD with Full_Ack
        200. The end must raise ``UE_ACK_RANGE`` with the ERR_INFO of

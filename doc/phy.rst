@@ -1016,6 +1016,18 @@ Verilator, on fixed seeds.
        frames more than the same case without it. Shortening the line by
        2 cycles for the next frame is more than synchronizer jitter can
        do, and is used only to make one error cost two frames.
+   * - ``train_ll_reset_states_s1``, ``train_ll_reset_states_s2``,
+       ``train_ll_reset_states_flit256``
+     - Each end in turn takes a one-cycle ``phy_reinit_req_i`` and raises
+       its fresh flag, as LL_Reset does, in RESET, at a random offset in
+       HELLO, LOCK, REPORT, MAP, DESKEW and DESKEWED, in the last cycle of
+       each of these states, in ACTIVE and in FAILED (30 cases a test). The
+       end must be in HELLO with ``phy_up_o`` low in the next cycle, a far
+       end past LOCK must pass through HELLO, each end must pulse
+       ``far_fresh_o`` once before the last rise of ``phy_up_o`` at either
+       end, and the request may count as a retrain only in ACTIVE. In the
+       ``flit256`` part the mode enable changes before each case and both
+       ends must agree on the mode afterwards.
 
 Every test of ``train`` checks the capable and enabled bits of each HELLO and
 LOCK frame taken.

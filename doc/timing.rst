@@ -242,17 +242,17 @@ behind the port, and the thin input groups are those whose ports fan out
 widely. The same change takes ``por_rst_ni`` and ``rst_ni`` as asynchronous
 into the reset control (see `Timing exceptions`_).
 
-``make synth`` on the current RTL and constraints (commit ``80189b2``, default
-seed and derate, four threads) meets 400 MHz with a worst slack of +41.4 ps at
-a bit of the packer's beat assignment (``u_pack.asg_pos_entry_q[7]``), no
-negative slack, 1,161,132 cells, 113,282 registers and area 170628.5. The
-other 19 of the 20 worst endpoints of its report are bits of the receive
-keystream FIFO, from +47.4 ps. Synthesis's own estimate misses the derated aim
-by 153 ps, on the path from ``cache_srsp_valid_i`` to ``cache_srsp_ready_o``.
-The group slacks of that run were not read out. The run before it, on commit
-``5cc258d``, whose RTL differs only in the fresh flag counter of the sideband,
-gave +22.1 ps at the receive keystream FIFO, 1,160,905 cells and area
-170581.1.
+``make synth`` on the current RTL and constraints (commit ``7df19ef``, default
+seed and derate, four threads) meets 400 MHz with a worst slack of +103.8 ps
+at a bit of the receive keystream FIFO (``u_ide_rx.u_stream.fifo_q[3383]``),
+no negative slack, 1,154,609 cells, 113,283 registers and area 170084.7. All
+20 worst endpoints of its report are bits of that FIFO. Synthesis's own
+estimate misses the derated aim by 86 ps, on the path from
+``cache_dat_valid_i`` to ``cache_dat_ready_o``. The group slacks of that run
+were not read out. The run before it, on commit ``80189b2``, whose RTL differs
+in the link layer's fresh flag and retry request and in the restart of
+training on LL_Reset, gave +41.4 ps at a bit of the packer's beat assignment
+(``u_pack.asg_pos_entry_q[7]``), 1,161,132 cells and area 170628.5.
 
 The input drive was measured on commit ``eabf39e`` (default seed and derate,
 two threads), which holds the input drive and the reset control of the time,
@@ -340,10 +340,10 @@ groups lose 52 to 66 ps. The cache request compare gains 108 ps, which the
 drive cannot give, so that figure shows the spread of synthesis between two
 netlists.
 
-The layout build was synthesized by ``make pnr`` on commit ``80189b2``. It
-meets 400 MHz as the report times it, with +147.1 ps worst slack, no negative
-slack, 1,018,174 logic cells, 105 RAM macros, 99,885 registers and area
-146604.5, and its layout meets setup and hold at both corners (see
+The layout build was synthesized by ``make pnr`` on commit ``7df19ef``. It
+meets 400 MHz as the report times it, with +120.9 ps worst slack, no negative
+slack, 1,020,023 cells, 105 RAM macros among them, 99,887 registers and area
+146650.7, and its layout meets setup and hold at both corners (see
 :ref:`layout`).
 
 Packer loop and the groups that moved

@@ -276,6 +276,38 @@ Plusargs
    * - ``+reset_into_frame=C``
      - As ``+reset_after_init``, but C cycles into the first sideband frame
        that the end starts after its INIT.Param
+   * - ``+init_stall``
+     - LL_CTRL is written 0x2 (LL_Init_Stall) after reset, before the first
+       training
+   * - ``+event=stall_at_init``, ``+stall_wait=C``, ``+stall_gap=G``,
+       ``+init_lag=L``
+     - With ``+init_stall``, C cycles after the far end's INIT.Param has
+       reached the device (LL_CAP), one write of LL_CTRL = 0x1, or with
+       ``+stall_gap`` a write of 0x0 and then of 0x1 G cycles later. With
+       ``+init_lag`` the device's INIT.Param must reach the lanes exactly L
+       cycles after the LL_Reset write, which shows that the write landed in
+       the cycle that sends it. The device's fresh flag must then fall and
+       rise in whole frames, the rise within four frame times, the C host
+       end must clear its link layer, and ERR_STATUS must read 0 once the
+       link is back with the INIT.Param of the new session
+   * - ``+event=stall_before_init``, ``+stall_hold=H``
+     - With ``+init_stall``, C cycles (``+stall_wait``) after the far end's
+       INIT.Param has reached the device, LL_CTRL = 0x3, and LL_CTRL = 0x0 H
+       cycles after LL_Reset reads 0. No device INIT.Param may leave before
+       the release, and ERR_STATUS must read 0 once the link is back
+   * - ``+event=train_ll_reset``, ``+train_state=S``, ``+train_offset=C``,
+       ``+train_mode_change``
+     - TRAIN_CTRL = 0x1 with the link up, LINK_STATUS polled until
+       TRAIN_STATE reads S, then LL_CTRL = 0x1 C cycles later. TRAIN_STATE
+       must read HELLO before ACTIVE, the C host end must see HELLO again,
+       the fresh flag must rise and the far end must clear its link layer.
+       With ``+train_mode_change`` FLIT_MODE.FLIT256_EN is flipped at both
+       ends before the LL_Reset, and the link must come back in the new mode
+   * - ``+event=far_stall_at_init``, ``+far_init_stall``,
+       ``+event=far_train_ll_reset``
+     - The same two cases with LL_Reset, LL_Init_Stall and the retrain
+       request at the far RTL end (``tb_far_rtl.f``). LL_Reset is held there
+       until its busy flag has risen and fallen
    * - ``+drain_check``
      - With ``ll_reset`` or ``error_ll_reset``, the cache holds
        ``cache_flush_ack_i`` low. LINK_STATUS.DRAIN_BUSY must read 1 20 and
@@ -545,7 +577,9 @@ equals the copy it accepted first.
 
 ``+host_faults=KIND.N.ACTION[=VALUE],...`` plans faults on the Nth flit of a
 kind that the host end sends, counted from the start. The kinds are those of
-``+faults`` from ``init`` to ``replay``.
+``+faults`` from ``init`` to ``replay``, ``due`` (the moment INIT.Param
+becomes due) and the host end's entries into the training states ``hello``,
+``lock``, ``report``, ``map``, ``deskew``, ``deskewed`` and ``active``.
 
 .. list-table:: Host end faults
    :header-rows: 1
@@ -573,7 +607,25 @@ kind that the host end sends, counted from the start. The kinds are those of
    * - ``reset=V``
      - ``init``
      - The host end's link layer is reset V cycles after that INIT.Param. It
-       then stays down for 3000 cycles and drops the device's flits unseen.
+       then stays down for 4500 cycles and drops the device's flits unseen.
+       The lanes do not retrain.
+   * - ``llreset=V``
+     - ``init``, ``due``, ``hello`` to ``active``
+     - LL_Reset of the host end V cycles after the moment: the link layer
+       goes down, the lanes retrain from HELLO once the flit in flight has
+       left whole, and DOWN lasts until the PHY has gone down and come up
+       again. The run fails if the reset missed its case (on ``init`` with
+       V = 0 outside the INIT.Param flit, on ``due`` with INIT.Param already
+       sent or the device's not yet received, on a training state outside
+       that state).
+   * - ``hold=V``
+     - ``due``
+     - INIT.Param is held back until V cycles after it became due, as
+       LL_Init_Stall does, also across a planned ``llreset``.
+   * - ``retrain=V``
+     - ``hello`` to ``active``
+     - The host end asks its PHY to retrain V cycles after it entered that
+       state.
 
 Host end model in the 256-byte flit mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1091,6 +1143,71 @@ Every test is one line of ``dv/tests/tests.txt`` with a fixed seed.
        (``+host_faults=init.1.reset=20``), with the same errors on its
        frames. The device must log ``UE_FAR_RESET`` and come back
      - Fresh link layer after LL_Reset, with one sideband error
+   * - ``c2c_ll_reset_at_init_w300`` to ``c2c_ll_reset_at_init_w800`` (nine
+       tests), ``c2c256_ll_reset_at_init_w300``, ``_w433``, ``_w566``,
+       ``_w700``
+     - LL_Reset in the cycle in which the device sends INIT.Param
+       (``+event=stall_at_init``), 300 to 800 cycles after the far end's
+       INIT.Param arrived, in the 256-byte mode in the cycle of the last
+       beat of its flit. The host end must see a fall and a rise of the flag,
+       clear its link layer, and the link must come back
+     - Fresh link layer after LL_Reset at INIT.Param
+   * - ``c2c256_ll_reset_at_init_clear0``, ``_clear3``, ``_clear4``
+     - LL_Reset 0, 3 and 4 cycles after the release of LL_Init_Stall in the
+       256-byte mode, so the INIT.Param flit is cut and never sent whole
+     - LL_Reset before INIT.Param
+   * - ``c2c256_ll_reset_before_init_h500`` to ``_h8500`` (five tests),
+       ``c2c256_ll_reset_before_init_clear5``,
+       ``c2c_ll_reset_before_init_h500``, ``c2c_ll_reset_before_init_h8500``
+     - LL_Reset after the far end's INIT.Param arrived and before the device
+       sent its own, with LL_Init_Stall kept and released 500 to 8,500
+       cycles later (``+event=stall_before_init``), or LL_Reset 5 cycles
+       after the release. The far end keeps its session, the device must ask
+       for its INIT.Param again with Retry.Req, and the link must come back
+       with no uncorrectable error
+     - LL_Reset before INIT.Param
+   * - ``c2c_ll_reset_in_training_s6_o0``, ``_s6_o50``, ``_s6_o100``,
+       ``_s5_o0``, ``_s5_o100``, ``_s4_o0``, ``_s3_o50``, and
+       ``c2c256_ll_reset_in_training_s6_o0``, ``_s6_o100``, ``_s5_o50``,
+       ``_s4_o0``
+     - LL_Reset 0 to 100 cycles after TRAIN_STATE read DESKEWED, DESKEW,
+       MAP or REPORT in a retrain (``+event=train_ll_reset``). Training must
+       start again from HELLO, the host end must clear its link layer on the
+       rise, and the link must come back with no uncorrectable error at the
+       device
+     - LL_Reset while the lanes train
+   * - ``c2c_ll_reset_in_training_mode``,
+       ``c2c256_ll_reset_in_training_mode``
+     - As above in DESKEWED and DESKEW with FLIT256_EN flipped at both ends
+       before the LL_Reset. The link must come back in the new mode
+     - LL_Reset while the lanes train, mode change
+   * - ``c2c_far_rtl_host_ll_reset_at_init``,
+       ``c2c_far_rtl_host_ll_reset_in_training``
+     - LL_Reset at the far RTL end in the cycle in which it sends INIT.Param,
+       and in DESKEWED of a retrain. The device must log ``UE_FAR_RESET`` and
+       come back
+     - LL_Reset in the host role
+   * - ``c2c_host_ll_reset_at_init``, ``c2c256_host_ll_reset_at_init``,
+       ``c2c256_host_ll_reset_at_init_last``
+     - LL_Reset of the C host end in the tick in which it sends INIT.Param
+       (``+host_faults=init.1.llreset=0``), at beat 3 of the flit in the
+       last test. The device must see a fall and a rise, log
+       ``UE_FAR_RESET`` and come back
+     - LL_Reset in the host role
+   * - ``c2c_host_ll_reset_before_init``, ``c2c256_host_ll_reset_before_init``
+       and their ``_short`` forms
+     - LL_Reset of the C host end 400 cycles after its INIT.Param became due,
+       with INIT.Param held 9,000 cycles (3,000 in the ``_short`` forms, so
+       the hold ends during the retrain). The host end must ask for the
+       device's INIT.Param again, and neither end may log an uncorrectable
+       error
+     - LL_Reset in the host role
+   * - ``c2c_host_ll_reset_in_training``, ``c2c256_host_ll_reset_in_training``,
+       ``c2c256_host_ll_reset_in_deskew``
+     - LL_Reset of the C host end 600 cycles into DESKEWED (300 into DESKEW)
+       of a retrain that the device or the host end started. The device must
+       log ``UE_FAR_RESET`` and come back
+     - LL_Reset in the host role
    * - ``c2c_ll_reset``
      - LL_Reset in mid-traffic with reads and snoops outstanding
      - DR9, DR10

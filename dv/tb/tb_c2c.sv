@@ -2186,8 +2186,6 @@ module tb;
              later.zeros - case_fresh.zeros, later.rises - case_fresh.rises, "the last rise ending at cycle",
              later.last_rise);
     $display("tb: the far end cleared its link layer %0d time(s) after the LL_Reset", clears - case_far_clears);
-`ifdef JY_FAR_RTL
-`endif
     case (event_name)
       "stall_at_init": begin
         if (sent < 0) begin

@@ -97,10 +97,11 @@ against the RTL with the equivalence checker and runs the synthesized netlist
 in the simulator, and it fails on any miss. The full-size design is too large
 for one layout run, so the layout build uses these reduced sizes, and the whole
 block is placed with its own ports and constraints and proved against its RTL
-in one piece. At these sizes it still synthesizes to 1,018,174 logic cells and
+in one piece. At these sizes it still synthesizes to 1,019,918 logic cells and
 105 RAM macros, because the lane datapath, the receive queues, the packer and
 link encryption do not shrink with them. Its synthesis and layout stages took
-about 29 minutes on 8 threads, the proofs and gate-level runs 7 more, and it
+about 30 minutes on 8 threads, the proofs and gate-level runs 7 more on a quiet
+machine (30 beside a full test run), and it
 needs most of a machine of 24 GB. The port budgets count from the clock at the flip-flops,
 as [doc/interface.rst](doc/interface.rst) specifies. Both targets need
 `FLOW_HOME` set to an OpenROAD-flow-scripts folder with the ASAP7 platform, and
@@ -113,11 +114,11 @@ These run outside CI.
 ## Measured results
 
 Each figure is printed by the make target named beside it. The test counts are
-from `make test` on `6a29066`, whose RTL and tests are those of the current
+from `make test` on `13b6687`, whose RTL and tests are those of the current
 tree. The latency, bandwidth and encryption figures are from `make test` on
-`dd32ace`, and that run on `6a29066` printed every one of them again unchanged.
+`dd32ace`, and that run on `13b6687` printed every one of them again unchanged.
 Each other row names the commit or run it comes from. `make synth` and
-`make pnr` ran on `80189b2`, whose RTL and constraints are those of the current
+`make pnr` ran on `7df19ef`, whose RTL and constraints are those of the current
 tree. `make model` ran on the models of `b4bd428`, and the IDE.Idle gap model
 on the current tree. The latency and bandwidth figures come from the top-level tests,
 which run the device against the C host end of the testbench over a 40-cycle
@@ -125,7 +126,7 @@ wire.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | every test passes | 441 tests listed; every test outside link encryption passes, 62 of the 79 top-level encryption tests pass, and the 19 failing tests are known issues | `make test` |
+| Tests | every test passes | 501 tests listed; every test outside link encryption passes, 62 of the 79 top-level encryption tests pass, and the 19 failing tests are known issues | `make test` |
 | Idle transmit latency | at most 5 cycles | 5 cycles, with and without 6 cycles of lane skew | `make test` (c2c_latency, c2c_latency_skew) |
 | Receive latency | at most 6 cycles plus the deskew | 5 cycles without skew, 11 with 6 cycles of skew (bound 12) | `make test` (c2c_latency, c2c_latency_skew) |
 | Replay latency after one corrupted flit | at most the round trip plus 20 cycles | 101 cycles (bound 122), 115 with 6 cycles of skew and 119 over all gearbox phases at that skew (bound 134) | `make test` (c2c_replay, c2c_replay_skew, c2c_replay_sweep) |
@@ -149,15 +150,15 @@ wire.
 | Formal proofs | every proof passes | every task passes on `a1ee7cd` in `.ci/run`, among them the proofs of the link encryption units (no counter block twice or zero, the transmit epoch bookkeeping in both modes, the receive epoch and compare bookkeeping) | `make formal` |
 | One-line RTL faults | every fault caught, at most two waived | 58 rows on `a1ee7cd` in `.ci/run`: 55 killed, 2 proved equivalent (M003, M011), 1 waived (M013) | `make mutants` |
 | Protocol models | no error or deadlock | all nine runs pass on `b4bd428`: the retry model, four sizes of the 256-byte flit retry model, the snoop and snoop pipeline models and the link encryption model, the longest (retry_safety) in 52 s; on the current tree the two sizes of the IDE.Idle gap model pass, and retry_safety hit its 300 s limit on a loaded machine and passed in 124 s when the same verifier was run again alone | `make model` |
-| Full-size design at 400 MHz, both flit modes, link encryption in, every input driven | no negative slack | on `80189b2`: worst slack +41.4 ps (the packer's beat assignment; the receive keystream FIFO +47.4 ps), no negative slack; 1,161,132 cells, 113,282 registers, area 170,628.5 (63,096.8 before link encryption); synthesis's own layout estimate misses its derated aim by 153 ps (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
-| Layout build, every net routed | every net routed | 1,278,117 of 1,278,117 signal nets | `make pnr` |
+| Full-size design at 400 MHz, both flit modes, link encryption in, every input driven | no negative slack | on `7df19ef`: worst slack +103.8 ps (the receive keystream FIFO), no negative slack; 1,154,609 cells, 113,283 registers, area 170,084.7 (63,096.8 before link encryption); synthesis's own layout estimate misses its derated aim by 86 ps (see [doc/timing.rst](doc/timing.rst)) | `make synth` |
+| Layout build, every net routed | every net routed | 1,291,265 of 1,291,265 signal nets | `make pnr` |
 | Layout build, router DRC violations | none | 0 | `make pnr` |
-| Layout build, setup slack at the slow corner (WC) | no negative slack | 176.7 ps (316.2 ps at BC) | `make pnr` |
-| Layout build, hold slack at the fast corner (BC) | no negative slack | 13.3 ps (25.9 ps at WC) | `make pnr` |
+| Layout build, setup slack at the slow corner (WC) | no negative slack | 84.7 ps (242.2 ps at BC) | `make pnr` |
+| Layout build, hold slack at the fast corner (BC) | no negative slack | 14.0 ps (23.7 ps at WC) | `make pnr` |
 | Layout build, ports | a minimum and a maximum delay on every port, a driving cell on every input | 3,753 of 3,753 port bits with both delays, counted from the clock at `u_rst_ctrl.por_sync_q`; 1,811 of 1,811 inputs driven by `BUFx2_ASAP7_75t_R` | `make pnr` |
-| Layout build, cells and macros | (no target) | 1,018,174 logic cells synthesized, 1,270,859 after layout; 105 RAM macros placed, no logic cell in a 2 um halo | `make pnr` |
+| Layout build, cells and macros | (no target) | 1,019,918 logic cells synthesized, 1,284,008 after layout; 105 RAM macros placed, no logic cell in a 2 um halo | `make pnr` |
 | Routed netlist against the RTL | proven equal | proven: the routed netlist equals the synthesized one, and the synthesized one equals the RTL from reset, a proof run without the checker's rule on pulses at clocks and clears (see [doc/layout.rst](doc/layout.rst)) | `make pnr` |
-| Clock, clear and preset pins of the synthesized and routed netlists | through buffers and inverters only, from `clk_i`, the reset control or a tie | 100,086 of 100,086 clock pins from `clk_i`; 19,222 clears from the functional reset flop, 131 from the power-on reset flop, 3 from `por_rst_ni`, the rest tied; none behind another gate | `make pnr` |
+| Clock, clear and preset pins of the synthesized and routed netlists | through buffers and inverters only, from `clk_i`, the reset control or a tie | 100,088 of 100,088 clock pins from `clk_i`; 19,224 clears from the functional reset flop, 131 from the power-on reset flop, 3 from `por_rst_ni`, the rest tied; none behind another gate | `make pnr` |
 | Gate-level top-level test (`c2c_mem_basic` on the synthesized netlist) | passes | passes | `make pnr` |
 | Synthesized netlist started from X | every control output known after reset | every control output known in reset and for 200 cycles after | `make pnr` |
 
@@ -175,13 +176,10 @@ fail. Among them are an idle transmit latency with encryption on of 6 cycles in
 the 528-bit mode and 9 in the 256-byte mode when an IDE.MAC meets a message,
 Retry flits inside the full-rate encrypted stream, and several tests whose
 traffic does not reach their case yet. `make synth` meets 400 MHz with link
-encryption in and every input driven, with a thin worst slack of +41.4 ps. The
+encryption in and every input driven, with a worst slack of +103.8 ps. The
 layout build with link encryption is laid out and meets every layout figure,
 but the proof against the RTL does not cover pulses on clocks and clears; a
-structural check of the report traces those pins instead. LL_Reset written
-while training is in DESKEW or DESKEWED, or in the cycle in which the link
-layer sends INIT.Param, can leave the link down, as probes found; no test of
-the suite runs these cases yet.
+structural check of the report traces those pins instead.
 
 ## Tool flow
 
