@@ -3240,13 +3240,15 @@ status, fails the run.
      - The unchanged copy and every mutant of the units in CI, each against
        its test
 
-One run of ``.ci/run`` on commit ``a1ee7cd``, in a fresh clone with an empty
+One run of ``.ci/run`` on commit ``4613b0e``, in a fresh clone with an empty
 home folder on an 8-core machine with no other job running, passed with
-1,334 s for the six targets side by side, after the packages and the tool
+3,041 s for the six targets side by side, after the packages and the tool
 check. Each target's time below counts from the start of the targets, so it
-includes the time that it waited for a free slot. An earlier run on commit
+includes the time that it waited for a free slot. A run on commit ``a1ee7cd``,
+with 441 tests, took 1,334 s on the same machine, and an earlier run on commit
 ``c6368ca``, on an 8-core machine shared with other runs (a load of 11 to 17),
-took 1,819 s.
+took 1,819 s. The cause of the longer run on ``4613b0e`` was not measured
+beyond the 60 added tests.
 
 .. list-table::
    :header-rows: 1
@@ -3256,24 +3258,24 @@ took 1,819 s.
      - Finished after
      - What ran
    * - ``elab``
-     - 31 s
+     - 44 s
      - Every shipped build and extra top
    * - ``lint``
-     - 350 s
+     - 554 s
      - Every run clean
-   * - ``mutants``
-     - 821 s
-     - 58 rows: 55 killed, 2 equivalent, 1 waived
    * - ``formal``
-     - 822 s
-     - Every task passes
+     - 1,361 s
+     - Every task passes (34 tasks)
+   * - ``mutants``
+     - 1,842 s
+     - 58 rows: 55 killed, 2 equivalent, 1 waived
    * - ``coverage``
-     - 1,042 s
+     - 1,960 s
      - The 46 tests of the coverage test set in 17 builds, every threshold
        met (99.5 % of lines, 99.1 % of branches, 24 of 24 cover points)
    * - ``test``
-     - 1,334 s
-     - 441 tests: 422 pass and the 19 known issues fail, 4,863 s of CPU time
+     - 3,040 s
+     - 501 tests: 482 pass and the 19 known issues fail, 13,723 s of CPU time
        in all
 
 Every test therefore runs in the simulator for its verdict, and the tests of

@@ -83,9 +83,9 @@ You need Verilator, slang, Python 3 and the tools of the flow in
 Continuous integration (`.ci/run`) runs `make lint elab formal test coverage mutants`
 side by side, sharing one job slot for each core of the machine
 ([doc/verification.rst](doc/verification.rst) says which tool runs what). On
-`a1ee7cd`, in a fresh clone on 8 cores with no other job running, the targets
-took 22.2 minutes side by side, the tests the longest, above the ten minutes
-that CI aims at.
+`4613b0e`, in a fresh clone on 8 cores with no other job running, the targets
+took 50.7 minutes side by side, the tests the longest, well above the ten
+minutes that CI aims at (22.2 minutes on `a1ee7cd`, 60 tests fewer).
 
 `make synth` synthesizes and times the full-size design. Synthesis builds for a
 10 % late derate on its own estimate of the layout, as margin, and the report
